@@ -1,0 +1,490 @@
+Mineola-GTD interface specification
+====================================
+
+Mineola-GTD keeps the good-till-date state of one matching-engine shard and
+tells the book which resting orders have expired. The book reports every
+insert, cancel, fill and amend on an event stream. The block files each
+order by its expiry and, when its time comes, sends an expiry request on a
+second stream whenever the book grants a deletion slot. The book answers each
+request on a third stream. Software configures and watches the block over APB.
+
+This document gives everything that can be seen at the ports and registers.
+The reference model and the top-level tests are written from it.
+
+Parameters
+----------
+
+The block is built at full size for the product. The same RTL is built at
+smaller sizes for formal proofs and layout trials.
+
+============  ==========  ==========================================
+Parameter     Full size   Meaning
+============  ==========  ==========================================
+NODE_AW       16          handles 0 to 2^NODE_AW - 1
+L0_BITS       8           level 0 slots (1 tick each)
+L1_BITS       6           level 1 slots (2^L0_BITS ticks each)
+L2_BITS       6           level 2 slots
+L3_BITS       6           level 3 slots
+POOL_BITS     6           session list pool (64 lists)
+SESS_BITS     3           session-close buckets (8)
+DATE_BITS     5           ring of future trading dates (32)
+WIN_BITS      5           request window (32 tags)
+============  ==========  ==========================================
+
+The horizon is H = 2^(L0_BITS + L1_BITS + L2_BITS + L3_BITS) ticks, which is
+2^26 ticks (18.6 hours) at full size. Wire formats do not change with the
+parameters. A handle field is always 16 bits and a tag field always 5 bits.
+
+Ports
+-----
+
+====================  =====  =====  ==========================================
+Port                  Dir    Width  Use
+====================  =====  =====  ==========================================
+clk                   in     1      single clock (600 MHz target)
+rst_n                 in     1      asynchronous active-low reset, synchronized inside
+time_ns               in     64     PTP time in nanoseconds, sampled every cycle
+s_evt_tvalid          in     1      book event stream
+s_evt_tready          out    1      high at all times after initialization
+s_evt_tdata           in     64
+s_evt_tlast           in     1      marks the second beat of each event
+m_exp_tvalid          out    1      expiry request stream
+m_exp_tready          in     1      deletion-slot grant
+m_exp_tdata           out    64
+m_exp_tlast           out    1      always 1 (one beat per request)
+s_rsp_tvalid          in     1      book verdicts
+s_rsp_tready          out    1      always 1 after reset
+s_rsp_tdata           in     32
+apb_psel              in     1      APB3 slave, zero wait states
+apb_penable           in     1
+apb_pwrite            in     1
+apb_paddr             in     12
+apb_pwdata            in     32
+apb_prdata            out    32
+apb_pready            out    1      always 1
+apb_pslverr           out    1      1 for an unmapped address
+irq                   out    1      high while any enabled interrupt status bit is set
+====================  =====  =====  ==========================================
+
+All streams follow AXI4-Stream rules. A TVALID, once high, stays high with
+stable data until the handshake. rst_n may be asserted at any time, including
+under traffic. The block then drops every order, every request in flight and
+all register state.
+
+Orders and time
+---------------
+
+An order is named by a handle and an 8-bit generation. The book gives a new
+generation each time it reuses a handle. An order has one of three classes.
+
+=====  =====  ==================================================================
+Class  Code   Expires
+=====  =====  ==================================================================
+TIME   0      at its expiry timestamp
+DAY    1      when its session closes (bucket 0 to 7)
+GTD    2      at the session close that ends its trading date
+=====  =====  ==================================================================
+
+Time is kept in ticks of 1 ms. now_tick is floor(time_ns / 10^6) as tracked
+by the block. The block keeps cur, the last tick it has processed, and
+advances cur toward now_tick one tick at a time. A TIME order with expiry
+``e`` nanoseconds has the tick T = ceil(e / 10^6) and expires when cur
+reaches T. So an order with expiry 5,000,001 ns has T = 6 and is never
+requested before time_ns reaches 6,000,000.
+
+A TIME order is ELAPSED if T <= cur when the block places it and PAST_HORIZON
+if T - cur >= H. A forward step of time_ns makes the block process every tick
+between the old and the new position, in order. A backward step lowers
+now_tick and leaves cur unchanged, so nothing is expired again, and an order
+with T <= cur is still ELAPSED.
+
+Before the block is first enabled, cur follows now_tick. From the first
+enable on, cur moves only by processing ticks. now_tick follows a step of
+time_ns within 64 cycles for any step up to H ticks, and within 1,024 cycles
+for any step at all. After reset, now_tick has converged before
+initialization completes.
+
+Book events
+-----------
+
+Every event is exactly two beats. The block keeps s_evt_tready high from the
+end of initialization on, also in FAULT and during a rebuild, so the stream
+can carry one event every two cycles indefinitely.
+
+Beat 0 fields (reserved bits are ignored):
+
+=========  ======  ================================================
+Bits       Field   Use
+=========  ======  ================================================
+3:0        opcode  see the opcode table
+5:4        class   INSERT, AMEND, SNAP_ORDER
+23:8       handle  INSERT, CANCEL, FILL, AMEND, SNAP_ORDER
+31:24      gen     INSERT, CANCEL, FILL, AMEND, SNAP_ORDER
+34:32      session DAY orders, CLOSE, ROLL
+55:40      date    GTD orders, ROLL
+=========  ======  ================================================
+
+Beat 1 holds the expiry in nanoseconds (bits 63:0) for TIME orders and is
+ignored otherwise. TLAST must be 0 on beat 0 and 1 on beat 1.
+
+======  ==========  ===============================================================
+Code    Opcode      Effect
+======  ==========  ===============================================================
+1       INSERT      files a new order
+2       CANCEL      removes an order
+3       FILL        removes an order (fully filled), same as CANCEL
+4       AMEND       refiles an order with a new class, session, date or expiry
+5       CLOSE       closes bucket ``session`` and expires its orders
+6       ROLL        starts trading date ``date``, ended by the close of bucket ``session``
+7       SNAP_BEGIN  starts a snapshot during a rebuild
+8       SNAP_ORDER  one resting order of the snapshot
+9       SNAP_END    ends the snapshot
+======  ==========  ===============================================================
+
+Events take effect in stream order. An amended order takes a new insertion
+sequence, as if it had been cancelled and inserted again by that event. A
+CANCEL, FILL or AMEND of a handle that is not live with that generation is
+stale. It is counted in CNT_STALE and changes nothing.
+
+Framing. A beat 0 with TLAST set is a framing error and is dropped, and the
+next beat is taken as beat 0. A beat 1 without TLAST is a framing error. Both
+beats are dropped, and so is every following beat up to and including the
+next beat with TLAST set. Each framing error is logged once.
+
+Sessions and trading dates
+--------------------------
+
+The block keeps the current trading date D (register DATE), eight buckets and
+a ring of the 32 dates D+1 to D+32 (16-bit arithmetic). Each bucket is OPEN or
+CLOSED. After reset every bucket is open.
+
+- A DAY order is filed in its bucket, which must be open.
+- A GTD order for date d is filed under that date, which must lie in D+1 to
+  D+32.
+- CLOSE k closes open bucket k. Every order filed in the bucket so far is
+  expired, in insertion order. A DAY insert into bucket k is then rejected
+  until a ROLL reopens it.
+- ROLL d with bucket b needs d = D+1 and bucket b closed. D becomes d. The GTD
+  orders for d become the first orders of bucket b, in their insertion order,
+  and expire at the next CLOSE b together with the DAY orders inserted into b
+  after the ROLL. Every closed bucket reopens. The ring gains the date d+32.
+
+A ROLL that is rejected changes nothing. The lists behind buckets and dates
+come from a pool of 64. A ROLL takes a fresh pool list for each closed bucket
+other than b and one for the new ring date, so it needs as many free lists as
+there are closed buckets. A closed
+bucket's list returns to the pool once its orders have been drained. With
+eight buckets and 32 dates at most 40 lists are bound, so the pool runs short
+only while more than 24 closed lists wait to be drained. Register POOL shows
+the free lists.
+
+Expiry requests
+---------------
+
+Requests leave in expiry order. The block holds a FIFO of due lists. A tick
+whose level 0 slot holds orders and a CLOSE each add one list, in the order in
+which the block processes them, and the lists are sent in that order. Within
+a list, orders are sent in insertion order. For TIME orders this is exactly
+(tick, insertion sequence) order. A CLOSE's orders come after the orders of
+every tick processed before the CLOSE took effect and ahead of every later
+tick.
+
+m_exp_tdata fields:
+
+=========  ========  =====================================================
+Bits       Field     Value
+=========  ========  =====================================================
+4:0        tag       send count modulo 32
+6:5        class     the order's class
+7          overdue   1 for an order from the overdue list after a rebuild
+23:8       handle
+31:24      gen
+63:32      key       TIME: T[31:0]. DAY: session in 34:32. GTD: date in 47:32
+=========  ========  =====================================================
+
+Tags are bound at the handshake, in send order modulo 32. A request whose tag
+is still outstanding waits with TVALID low, so at most 32 requests are
+outstanding. The block never sends a request for an order that has already
+been answered with accept, and never sends two requests for one order without
+an amend or a new insert in between. A request for an order cancelled, filled
+or amended at the book is possible only inside the race window given below.
+
+s_rsp_tdata fields:
+
+=========  ========  =====================================================
+Bits       Field     Value
+=========  ========  =====================================================
+4:0        tag       tag of the request
+5          verdict   1 accept, 0 stale-reject
+23:8       handle    handle of the request
+31:24      gen       generation of the request
+=========  ========  =====================================================
+
+The book may answer in any order. A reply whose tag is not outstanding, or
+whose handle or generation differ from the request, is a protocol error. It is
+counted in CNT_PROTOCOL, raises IRQ_STATUS.PROTOCOL and is dropped. An accept
+deletes the order. A stale-reject closes the request and leaves the block's
+view of the order as the events have left it.
+
+Contract with the book:
+
+- The book answers accept if and only if the order (handle, generation) rests
+  in the book when the request arrives.
+- Every cancel, fill and amend reaches the block as an event, in the order the
+  book executed them.
+- The book answers every request it has received before it takes a snapshot.
+
+The drain target assumes that the book answers within 56 cycles of the
+request handshake.
+
+Races and ordering
+------------------
+
+The block is deterministic. Two instances that see the same inputs cycle for
+cycle, from the same reset, produce the same outputs cycle for cycle.
+
+Event latency. An event's effect is decided when its list operation issues.
+That happens at least 4 and at most 64 cycles after the handshake of its last
+beat, while the block is enabled, not in FAULT and the event rate is at most
+one event every two cycles. All the windows below come from this bound.
+
+============================================  ==============================================
+Case                                          Outcome
+============================================  ==============================================
+CANCEL or FILL of an order that is not yet    The order is removed and never requested.
+due
+CANCEL or FILL of a due order whose request   The request is never sent. CNT_DROPPED counts it.
+is waiting in the block and not committed
+CANCEL or FILL of an order whose request is   The order is removed from the block. The reply
+committed or sent and not yet answered        only closes the request.
+CANCEL or FILL after the accept               Stale.
+AMEND of a due order whose request is         The request is never sent. The order is filed
+waiting and not committed                     under its new expiry.
+AMEND of an order whose request is committed  The order is filed under its new expiry. An
+or sent and not yet answered                  accept then removes it, a stale-reject leaves it
+                                              filed.
+Request against a CANCEL, FILL or AMEND       A request is committed when its TVALID rises.
+                                              An event whose operation issues before that
+                                              stops it. Later, the request is sent. So a
+                                              request for such an order rises at most 72
+                                              cycles after the event's last beat, and may
+                                              leave later if the grant is withheld.
+INSERT or AMEND to tick T near cur            ELAPSED if T <= cur when it issues. If its last
+                                              beat is taken 64 cycles or more before cur
+                                              reaches T it is filed. The block never makes cur
+                                              reach T before time_ns >= T * 10^6.
+CLOSE against a tick                          The CLOSE's list is due after the slots of every
+                                              tick that cur reached before the CLOSE issued.
+CLOSE or ROLL against inserts before it       Every insert ahead of it in the stream is
+                                              filed before it takes effect.
+Reply against a CANCEL, FILL or AMEND of the  The reply is applied first. The request is
+same order in the same cycle                  closed, the order counts as gone and the event
+                                              is stale.
+Snapshot records against live events          Live events during a snapshot are rejected with
+                                              RECOVERING.
+============================================  ==============================================
+
+Note that whether an order cancelled while its expiry is pending is still
+requested depends on grant and reply timing. Two replicas with different
+grant or reply timing can therefore differ in such requests. Without such a
+race, the set and order of requests is fixed by the event stream and the
+ticks.
+
+Throughput
+----------
+
+With no backpressure the block accepts one event every two cycles for any mix
+of events. The skid queue holds 16 events and never overflows. An AMEND costs
+two list operations and every other event one, so with an amend share a,
+events take (1+a)/2 of the list slots and background work (ticks, cascades,
+drains, scrubbing) keeps (1-a)/2. A sustained stream of nothing but amends at
+the full rate stops background work until it eases. No event is lost.
+
+======================================================  =================
+Target                                                  Figure
+======================================================  =================
+Event rate without backpressure                         one every 2 cycles
+First request of a tick after the tick edge, idle       at most 40 cycles
+Drain of 65,536 orders of one CLOSE, grant one in two    at most 140,000 cycles
+Rebuild from a 65,536-order snapshot                    at most 300,000 cycles
+======================================================  =================
+
+The first-request figure applies to a tick that does not start a level 0
+page. At a page start, the orders of the page are first moved down from
+level 1, at one order every two cycles.
+
+Errors
+------
+
+A rejected event changes nothing. It is counted in CNT_REJECTED and logged in
+the error log. The first rule that matches, in table order, gives the code.
+
+====  ================  =============================================================
+Code  Name              Raised by
+====  ================  =============================================================
+1     FRAMING           a framing error (see Book events)
+3     NOT_ENABLED       any event while STATUS.ENABLED is 0
+2     OPCODE            an opcode outside 1 to 9
+16    RECOVERING        INSERT, CANCEL, FILL, AMEND, CLOSE or ROLL from FAULT until SNAP_END
+15    SNAP_MISPLACED    SNAP_BEGIN unless STATUS.REBUILD_READY, SNAP_ORDER or SNAP_END outside a snapshot
+7     HANDLE_RANGE      a handle at or above 2^NODE_AW
+8     CLASS             class 3 in INSERT, AMEND or SNAP_ORDER
+4     ELAPSED           TIME order with T <= cur
+5     PAST_HORIZON      TIME order with T - cur >= H
+9     SESSION_CLOSED    DAY order for a closed bucket
+10    DATE_RANGE        GTD order for a date outside D+1 to D+32
+11    CLOSE_CLOSED      CLOSE of a closed bucket
+12    ROLL_DATE         ROLL of a date other than D+1
+13    ROLL_OPEN         ROLL naming an open bucket
+14    ROLL_POOL         ROLL with fewer free pool lists than closed buckets
+6     HANDLE_LIVE       INSERT or SNAP_ORDER on a handle that is live with any generation
+====  ================  =============================================================
+
+An AMEND is checked against its new class and expiry first, so an AMEND to an
+elapsed tick is rejected with ELAPSED and the order keeps its old expiry.
+HANDLE_LIVE is found later than the other codes, so its log entry can follow
+entries of younger events. Every event gets an index, counting from 0 after
+reset, and each framing error takes one index as well. Every index is
+counted in exactly one of CNT_EVENTS, CNT_REJECTED and CNT_STALE.
+
+The error log is a FIFO of 16 entries. A full log drops new entries and counts
+them in CNT_ERRLOG_LOST.
+
+Registers
+---------
+
+All registers are 32 bits. Reserved bits read 0 and ignore writes. Counters
+are 32 bits, wrap, and are cleared by CTRL.COUNTER_CLEAR. A write to a
+read-only register is ignored.
+
+======  ====================  ======  ===========  ===========================================
+Offset  Name                  Access  Reset        Content
+======  ====================  ======  ===========  ===========================================
+0x000   ID                    RO      0x4D475444   block identifier
+0x004   VERSION               RO      0x00010000   major 31:16, minor 15:0
+0x008   CTRL                  RW      0            see below
+0x00C   STATUS                RO      0            see below
+0x010   IRQ_STATUS            W1C     0            see below
+0x014   IRQ_ENABLE            RW      0            same bits as IRQ_STATUS
+0x018   CUR_TICK_LO           RO      0            cur, bits 31:0
+0x01C   CUR_TICK_HI           RO      0            cur, bits 43:32
+0x020   NOW_TICK_LO           RO      0            now_tick, bits 31:0
+0x024   NOW_TICK_HI           RO      0            now_tick, bits 43:32
+0x028   DATE                  RW      0            current trading date D, writable until the first enable
+0x02C   BUCKETS               RO      0x000000FF   bit k is 1 while bucket k is open
+0x030   SCRUB_INTERVAL        RW      64           idle cycles between scrubber steps
+0x034   POOL                  RO      see text     free pool lists
+0x038   FAULT_INFO            RO      0            cause of the last FAULT
+0x03C   LEVELS                RO      0            window 5:0, due lists 15:8, skid queue 20:16
+0x040   CNT_EVENTS            RO      0            events that took effect
+0x044   CNT_REJECTED          RO      0            rejected events and framing errors
+0x048   CNT_STALE             RO      0            stale CANCEL, FILL and AMEND
+0x04C   CNT_REQUESTS          RO      0            requests sent
+0x050   CNT_ACCEPTS           RO      0            accepts received
+0x054   CNT_STALE_REJECTS     RO      0            stale-rejects received
+0x058   CNT_PROTOCOL          RO      0            replies matching no request
+0x05C   CNT_CORRECTED         RO      0            single-bit errors corrected
+0x060   CNT_UNCORRECTABLE     RO      0            double-bit errors found
+0x064   CNT_DROPPED           RO      0            waiting requests dropped by an event
+0x068   CNT_SCRUB_LISTS       RO      0            lists checked by the scrubber
+0x06C   CNT_SCRUB_MISMATCH    RO      0            scrubber mismatches
+0x070   CNT_ERRLOG_LOST       RO      0            error log entries lost
+0x074   SKID_HIGH_WATER       RO      0            highest skid queue level
+0x080   ERRLOG_LEVEL          RO      0            entries in the error log (4:0)
+0x084   ERRLOG_INFO           RO      0            head entry, see below
+0x088   ERRLOG_ORDER          RO      0            head entry, date 31:16, handle 15:0
+0x08C   ERRLOG_INDEX          RO      0            head entry, event index
+0x090   ERRLOG_POP            WO      -            any write removes the head entry
+======  ====================  ======  ===========  ===========================================
+
+POOL resets to 64 minus the 40 lists bound to buckets and dates (24 at full
+size).
+
+CTRL:
+
+====  ===============  =========================================================
+Bit   Name             Use
+====  ===============  =========================================================
+0     ENABLE           1 accepts events. The first 0 to 1 sets cur to now_tick.
+1     SCRUB_EN         1 runs the scrubber in idle list slots
+8     REBUILD_REQ      write 1 in FAULT to start a rebuild, reads 0
+9     COUNTER_CLEAR    write 1 to clear every counter, reads 0
+====  ===============  =========================================================
+
+STATUS:
+
+====  ===============  =========================================================
+Bit   Name             Meaning
+====  ===============  =========================================================
+0     INIT_DONE        initialization pass finished, s_evt_tready is high
+1     ENABLED          events are accepted
+2     FAULT            an uncorrectable error or audit mismatch stopped the lists
+3     CLEARING         rebuild clearing in progress
+4     REBUILD_READY    clearing done, waiting for SNAP_BEGIN
+5     SNAPSHOT         between SNAP_BEGIN and SNAP_END
+6     CATCHING_UP      cur is behind now_tick
+====  ===============  =========================================================
+
+IRQ_STATUS and IRQ_ENABLE:
+
+====  ===============  =========================================================
+Bit   Name             Set when
+====  ===============  =========================================================
+0     FAULT            the block enters FAULT
+1     ERRLOG           an entry is written to the error log
+2     ERRLOG_LOST      an entry is lost because the log is full
+3     CORRECTED        a single-bit error is corrected
+4     REBUILD_READY    clearing finishes
+5     PROTOCOL         a reply matches no request
+6     SCRUB_MISMATCH   the scrubber finds a mismatch
+====  ===============  =========================================================
+
+ERRLOG_INFO: bit 31 valid (the log is not empty), bits 28:24 code, 19:16
+opcode, 13:12 class, 10:8 session, 7:0 generation, all copied from the event.
+
+Initialization and enable
+-------------------------
+
+After reset the block writes every node word and list entry, which takes
+about 2^NODE_AW cycles (65,536 at full size). STATUS.INIT_DONE is then set and
+s_evt_tready goes high. Events are rejected with NOT_ENABLED until software
+sets CTRL.ENABLE. Software can write DATE before that. Clearing ENABLE later
+rejects events again and leaves ticks and requests running.
+
+Faults and rebuild
+------------------
+
+Every node word and list entry carries SECDED check bits. A single-bit error
+is corrected where it is read and counted. A double-bit error in a word that
+an operation needs, or a mismatch found by the scrubber, puts the block in
+FAULT. The block then stops changing its lists, stops sending requests,
+defers ticks (cur stays), keeps consuming events and rejects them with
+RECOVERING, and raises IRQ_STATUS.FAULT. Replies to requests already sent are
+still taken.
+
+Software recovers the block with a rebuild:
+
+1. Write CTRL.REBUILD_REQ. STATUS.CLEARING is set while every node word and
+   list entry is cleared (about 2^NODE_AW cycles).
+2. STATUS.REBUILD_READY and IRQ_STATUS.REBUILD_READY are set.
+3. The book answers every request it has received, then sends SNAP_BEGIN, one
+   SNAP_ORDER for each resting order in insertion order (fields as in INSERT),
+   and SNAP_END.
+4. SNAP_BEGIN abandons every request in flight. Replies that arrive for
+   abandoned tags are dropped without a protocol error.
+5. At SNAP_END the block leaves FAULT, processes the deferred ticks in order
+   and resumes requests.
+
+The block keeps cur, now_tick, DATE, the bucket states and its FIFO of due
+lists across the rebuild. A snapshot record is filed where its order was at
+the fault. A TIME record whose tick is still ahead of cur goes back on the
+wheel. A TIME record whose tick is at or before cur joins the due list of its
+tick when that list is still waiting, and a DAY or GTD record joins its bucket
+or date. Only a due record that fits no waiting list (an order the fault had
+lost) goes onto an overdue list, which is sent ahead of every waiting list
+with the overdue bit set and in snapshot order. Requests after a rebuild
+therefore come in the same order as without the fault.
+
+A rebuild from a 65,536-order snapshot, from REBUILD_REQ until every deferred
+expiry has been sent, takes at most 300,000 cycles when the book sends the
+snapshot at full rate as soon as REBUILD_READY is set.
