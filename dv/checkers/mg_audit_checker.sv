@@ -1,0 +1,208 @@
+// Bound checker for the audit unit
+module mg_audit_checker (
+    clk,
+    rst_n,
+    au_op_valid,
+    au_op_code,
+    au_op_node,
+    au_op_list,
+    le_au_grant,
+    le_res_valid,
+    le_res_src,
+    le_res_status,
+    le_idle,
+    au_init_done,
+    au_hold,
+    au_fault,
+    au_clearing,
+    au_rebuild_ready,
+    au_snapshot,
+    au_recovering,
+    au_fault_info,
+    au_cnt_scrub_list,
+    au_cnt_scrub_mismatch
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // The checker reads only a part of the shared set.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic au_op_valid;
+  input logic [LOP_W-1:0] au_op_code;
+  input logic [NODE_AW-1:0] au_op_node;
+  input logic [LIST_W-1:0] au_op_list;
+  input logic le_au_grant;
+  input logic le_res_valid;
+  input logic [SRC_W-1:0] le_res_src;
+  input logic [RES_W-1:0] le_res_status;
+  input logic le_idle;
+  input logic au_init_done;
+  input logic au_hold;
+  input logic au_fault;
+  input logic au_clearing;
+  input logic au_rebuild_ready;
+  input logic au_snapshot;
+  input logic au_recovering;
+  input logic [31:0] au_fault_info;
+  input logic au_cnt_scrub_list;
+  input logic au_cnt_scrub_mismatch;
+
+  localparam CLEAR_COUNT = (NODE_COUNT > LIST_COUNT) ? NODE_COUNT : LIST_COUNT;
+  localparam CLEAR_W = mg_clog2(CLEAR_COUNT + 1);
+  localparam NODES_LEAD = NODE_COUNT >= LIST_COUNT;
+  localparam FAULT_SRC_LSB = 8;
+
+  logic past_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
+  // Clear pass tracking
+  // Our own counters give the node and list that every CLEAR must carry. The
+  // seen flags count how many distinct words the pass has written.
+  wire clear_issue = au_op_valid && le_au_grant && (au_op_code == LOP_CLEAR);
+  logic [CLEAR_W-1:0] clear_count;
+  logic [NODE_AW-1:0] expect_node;
+  logic [LIST_W-1:0] expect_list;
+  logic node_seen[NODE_COUNT];
+  logic list_seen[LIST_COUNT];
+  logic [CLEAR_W-1:0] nodes_covered;
+  logic [CLEAR_W-1:0] lists_covered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_count   <= '0;
+      expect_node   <= '0;
+      expect_list   <= '0;
+      nodes_covered <= '0;
+      lists_covered <= '0;
+      for (int node = 0; node < NODE_COUNT; node++) node_seen[node] <= 1'b0;
+      for (int list = 0; list < LIST_COUNT; list++) list_seen[list] <= 1'b0;
+    end else if (clear_issue && !au_init_done) begin
+      clear_count <= clear_count + 1'b1;
+      expect_node <= expect_node + 1'b1;
+      expect_list <= (int'(expect_list) == LIST_COUNT - 1) ? '0 : expect_list + 1'b1;
+      node_seen[au_op_node] <= 1'b1;
+      list_seen[au_op_list] <= 1'b1;
+      if (!node_seen[au_op_node]) nodes_covered <= nodes_covered + 1'b1;
+      if (!list_seen[au_op_list]) lists_covered <= lists_covered + 1'b1;
+    end
+  end
+
+  // Init done edge
+  logic init_done_last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_done_last <= 1'b0;
+    else init_done_last <= au_init_done;
+  end
+
+  wire init_rise = au_init_done && !init_done_last;
+  wire repeat_clear = NODES_LEAD ? node_seen[au_op_node] : list_seen[au_op_list];
+  wire pass_complete = (int'(clear_count) == CLEAR_COUNT) && (int'(nodes_covered) == NODE_COUNT) &&
+    (int'(lists_covered) == LIST_COUNT);
+  wire fault_result = le_res_valid && (le_res_status == RES_FAULT);
+  wire rebuild_quiet = !au_clearing && !au_rebuild_ready && !au_snapshot && !au_cnt_scrub_list &&
+    !au_cnt_scrub_mismatch;
+
+  // Verible breaks every $past call across several lines, so the properties
+  // below are laid out by hand.
+  // verilog_format: off
+
+  // Request interface
+  assert_op_stable : assert property (@(posedge clk)
+    !past_valid || !$past(au_op_valid && !le_au_grant) ||
+      (au_op_valid && (au_op_code == $past(au_op_code)) && (au_op_node == $past(au_op_node)) &&
+        (au_op_list == $past(au_op_list))));
+  assert_op_clear_only : assert property (@(posedge clk)
+    !past_valid || !au_op_valid || (au_op_code == LOP_CLEAR));
+  assert_no_op_after_init : assert property (@(posedge clk)
+    !past_valid || !au_op_valid || !au_init_done);
+
+  // Clear pass coverage
+  assert_clear_sequence : assert property (@(posedge clk)
+    !past_valid || !clear_issue || ((au_op_node == expect_node) && (au_op_list == expect_list)));
+  assert_clear_once : assert property (@(posedge clk)
+    !past_valid || !clear_issue || !repeat_clear);
+  assert_clear_bounded : assert property (@(posedge clk)
+    !past_valid || (int'(clear_count) <= CLEAR_COUNT));
+  assert_init_complete : assert property (@(posedge clk)
+    !past_valid || !init_rise || (pass_complete && $past(le_idle)));
+
+  // Hold and init done
+  assert_hold_before_init : assert property (@(posedge clk)
+    !past_valid || au_init_done || au_hold);
+  assert_init_sticky : assert property (@(posedge clk)
+    !past_valid || !$past(au_init_done) || au_init_done);
+  assert_hold_released : assert property (@(posedge clk)
+    !past_valid || !init_rise || !au_hold);
+  assert_hold_cause : assert property (@(posedge clk)
+    !past_valid || !au_hold || !au_init_done || au_fault);
+
+  // Fault entry
+  assert_fault_entry : assert property (@(posedge clk)
+    !past_valid || !$past(au_init_done && fault_result) || (au_fault && au_hold && au_recovering));
+  assert_fault_cause : assert property (@(posedge clk)
+    !past_valid || $past(au_fault) || !au_fault || $past(au_init_done && fault_result));
+  assert_fault_source : assert property (@(posedge clk)
+    !past_valid || $past(au_fault) || !au_fault ||
+      (au_fault_info[FAULT_SRC_LSB+:SRC_W] == $past(le_res_src)));
+  assert_fault_sticky : assert property (@(posedge clk)
+    !past_valid || !$past(au_fault) ||
+      (au_fault && au_hold && au_recovering && (au_fault_info == $past(au_fault_info))));
+  assert_no_fault_before_init : assert property (@(posedge clk)
+    !past_valid || au_init_done || (!au_fault && !au_recovering));
+
+  // Rebuild and scrubber outputs
+  assert_rebuild_quiet : assert property (@(posedge clk)
+    !past_valid || rebuild_quiet);
+
+  // verilog_format: on
+
+endmodule
+
+bind mg_audit mg_audit_checker #(
+    .NODE_AW  (NODE_AW),
+    .L0_BITS  (L0_BITS),
+    .L1_BITS  (L1_BITS),
+    .L2_BITS  (L2_BITS),
+    .L3_BITS  (L3_BITS),
+    .POOL_BITS(POOL_BITS),
+    .SESS_BITS(SESS_BITS),
+    .DATE_BITS(DATE_BITS),
+    .WIN_BITS (WIN_BITS)
+) u_audit_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .au_op_valid          (au_op_valid),
+    .au_op_code           (au_op_code),
+    .au_op_node           (au_op_node),
+    .au_op_list           (au_op_list),
+    .le_au_grant          (le_au_grant),
+    .le_res_valid         (le_res_valid),
+    .le_res_src           (le_res_src),
+    .le_res_status        (le_res_status),
+    .le_idle              (le_idle),
+    .au_init_done         (au_init_done),
+    .au_hold              (au_hold),
+    .au_fault             (au_fault),
+    .au_clearing          (au_clearing),
+    .au_rebuild_ready     (au_rebuild_ready),
+    .au_snapshot          (au_snapshot),
+    .au_recovering        (au_recovering),
+    .au_fault_info        (au_fault_info),
+    .au_cnt_scrub_list    (au_cnt_scrub_list),
+    .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch)
+);
