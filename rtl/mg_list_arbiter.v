@@ -1,0 +1,122 @@
+// List operation arbiter.
+// We grant at most one requestor per cycle, in the same cycle as its request,
+// and the granted operation issues at P0. The audit hold, the amend pair lock,
+// the placement bubble and the range check are applied first, then the
+// first-expiry path, the urgent front end and the front end and background
+// alternation.
+module mg_list_arbiter (
+    clk,
+    rst_n,
+    fe_op_valid,
+    fe_op_code,
+    fe_op_pair,
+    fe_urgent,
+    fe_near_full,
+    te_op_valid,
+    te_op_code,
+    te_op_first,
+    te_op_chk,
+    em_op_valid,
+    em_op_first,
+    au_op_valid,
+    au_hold,
+    le_sb_hit,
+    le_fe_grant,
+    le_te_grant,
+    le_em_grant,
+    le_au_grant
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+
+  input fe_op_valid;
+  input [LOP_W-1:0] fe_op_code;
+  input fe_op_pair;
+  input fe_urgent;
+  input fe_near_full;
+  input te_op_valid;
+  input [LOP_W-1:0] te_op_code;
+  input te_op_first;
+  input te_op_chk;
+  input em_op_valid;
+  input em_op_first;
+  input au_op_valid;
+  input au_hold;
+  input le_sb_hit;
+  output reg le_fe_grant;
+  output reg le_te_grant;
+  output reg le_em_grant;
+  output reg le_au_grant;
+
+  reg  pair_lock;
+  reg  bubble;
+  reg  fe_last;
+
+  // Eligible requestors
+  wire fe_ready = fe_op_valid & ~bubble;
+  wire te_ready = te_op_valid & ~(te_op_chk & le_sb_hit);
+  wire em_ready = em_op_valid;
+  wire au_ready = au_op_valid;
+  wire first_ready = (te_ready & te_op_first) | (em_ready & em_op_first);
+  wire background_ready = em_ready | te_ready | au_ready;
+
+  // Grant selection
+  always @(*) begin
+    le_fe_grant = 1'b0;
+    le_te_grant = 1'b0;
+    le_em_grant = 1'b0;
+    le_au_grant = 1'b0;
+    if (au_hold) begin
+      le_au_grant = au_ready;
+    end else if (pair_lock) begin
+      le_fe_grant = fe_op_valid;
+    end else if (first_ready & ~fe_near_full) begin
+      le_em_grant = em_ready & em_op_first;
+      le_te_grant = ~(em_ready & em_op_first);
+    end else if (fe_ready & (fe_urgent | ~(fe_last & background_ready))) begin
+      le_fe_grant = 1'b1;
+    end else if (em_ready) begin
+      le_em_grant = 1'b1;
+    end else if (te_ready) begin
+      le_te_grant = 1'b1;
+    end else begin
+      le_au_grant = au_ready;
+    end
+  end
+
+  // Operations that move a placement boundary
+  wire te_moves_placement = (te_op_code == LOP_TICK) | (te_op_code == LOP_ADVANCE) |
+    (te_op_code == LOP_CHECKIN);
+  wire fe_moves_placement = (fe_op_code == LOP_CLOSE) | (fe_op_code == LOP_ROLL);
+
+  // Lock, bubble and alternation state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_lock <= 1'b0;
+      bubble <= 1'b0;
+      fe_last <= 1'b0;
+    end else begin
+      if (le_fe_grant) begin
+        pair_lock <= fe_op_pair;
+      end
+      bubble  <= (le_te_grant & te_moves_placement) | (le_fe_grant & fe_moves_placement);
+      fe_last <= le_fe_grant;
+    end
+  end
+
+endmodule
