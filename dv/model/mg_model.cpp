@@ -1,0 +1,892 @@
+#include "mg_model.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+
+namespace mg {
+
+namespace {
+
+std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* fmt, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  return buffer;
+}
+
+}  // namespace
+
+const char* opcode_name(unsigned opcode) {
+  static const char* names[] = {"OPC0", "INSERT", "CANCEL", "FILL", "AMEND", "CLOSE",
+                                "ROLL", "SNAP_BEGIN", "SNAP_ORDER", "SNAP_END"};
+  return opcode < 10 ? names[opcode] : "OPC?";
+}
+
+const char* error_name(unsigned code) {
+  static const char* names[] = {"NONE", "FRAMING", "OPCODE", "NOT_ENABLED", "ELAPSED",
+                                "PAST_HORIZON", "HANDLE_LIVE", "HANDLE_RANGE", "CLASS",
+                                "SESSION_CLOSED", "DATE_RANGE", "CLOSE_CLOSED", "ROLL_DATE",
+                                "ROLL_OPEN", "ROLL_POOL", "SNAP_MISPLACED", "RECOVERING"};
+  return code < 17 ? names[code] : "ERR?";
+}
+
+// Timeline
+
+void Timeline::push(uint64_t ns) {
+  uint64_t cycle = ns_.size();
+  uint64_t tick = ns / kNsPerTick;
+  ns_.push_back(ns);
+  if (cycle == epoch_ || cycle == 0)
+    max_tick_.push_back(tick);
+  else
+    max_tick_.push_back(std::max(max_tick_[cycle - 1], tick));
+}
+
+void Timeline::restart(uint64_t cycle) {
+  epoch_ = std::max(epoch_, cycle);
+  for (uint64_t c = cycle; c < ns_.size(); ++c) {
+    uint64_t tick = ns_[c] / kNsPerTick;
+    max_tick_[c] = c == epoch_ ? tick : std::max(max_tick_[c - 1], tick);
+  }
+}
+
+uint64_t Timeline::ns_at(uint64_t cycle) const {
+  if (cycle >= ns_.size()) throw StimulusError(format("time_ns for cycle %lu not committed", (unsigned long)cycle));
+  return ns_[cycle];
+}
+
+uint64_t Timeline::max_tick_by(uint64_t cycle) const {
+  if (cycle >= ns_.size())
+    throw StimulusError(format("time_ns for cycle %lu not committed", (unsigned long)cycle));
+  return max_tick_[cycle];
+}
+
+uint64_t Timeline::crossing(uint64_t tick) const {
+  auto begin = max_tick_.begin() + std::min<uint64_t>(epoch_, max_tick_.size());
+  auto it = std::lower_bound(begin, max_tick_.end(), tick);
+  return it == max_tick_.end() ? kNever : uint64_t(it - max_tick_.begin());
+}
+
+// Events
+
+Event Event::order(unsigned opcode, unsigned handle, unsigned gen, unsigned cls,
+                   uint64_t expiry_ns, unsigned session, unsigned date) {
+  Event e;
+  e.beat0 = uint64_t(opcode & 0xF) | uint64_t(cls & 3) << 4 | uint64_t(handle & 0xFFFF) << 8 |
+            uint64_t(gen & 0xFF) << 24 | uint64_t(session & 7) << 32 |
+            uint64_t(date & 0xFFFF) << 40;
+  e.beat1 = cls == kTime ? expiry_ns : 0;
+  return e;
+}
+
+Event Event::time_order(unsigned opcode, unsigned handle, unsigned gen, uint64_t expiry_ns) {
+  return order(opcode, handle, gen, kTime, expiry_ns, 0, 0);
+}
+
+Event Event::day_order(unsigned opcode, unsigned handle, unsigned gen, unsigned session) {
+  return order(opcode, handle, gen, kDay, 0, session, 0);
+}
+
+Event Event::gtd_order(unsigned opcode, unsigned handle, unsigned gen, unsigned date) {
+  return order(opcode, handle, gen, kGtd, 0, 0, date);
+}
+
+Event Event::remove(unsigned opcode, unsigned handle, unsigned gen) {
+  return order(opcode, handle, gen, 0, 0, 0, 0);
+}
+
+Event Event::close(unsigned session) { return order(kClose, 0, 0, 0, 0, session, 0); }
+
+Event Event::roll(unsigned date, unsigned session) {
+  return order(kRoll, 0, 0, 0, 0, session, date);
+}
+
+Event Event::raw(uint64_t beat0, uint64_t beat1) {
+  Event e;
+  e.beat0 = beat0;
+  e.beat1 = beat1;
+  return e;
+}
+
+std::string Event::text() const {
+  if (framing) return "FRAMING";
+  unsigned op = opcode();
+  switch (op) {
+    case kInsert:
+    case kAmend:
+    case kSnapOrder:
+      if (cls() == kTime)
+        return format("%s h=%u g=%u TIME e=%lu T=%lu", opcode_name(op), handle(), gen(),
+                      (unsigned long)expiry(), (unsigned long)tick_of_expiry(expiry()));
+      if (cls() == kDay) return format("%s h=%u g=%u DAY s=%u", opcode_name(op), handle(), gen(), session());
+      if (cls() == kGtd) return format("%s h=%u g=%u GTD d=%u", opcode_name(op), handle(), gen(), date());
+      return format("%s h=%u g=%u class=%u", opcode_name(op), handle(), gen(), cls());
+    case kCancel:
+    case kFill:
+      return format("%s h=%u g=%u", opcode_name(op), handle(), gen());
+    case kClose:
+      return format("CLOSE s=%u", session());
+    case kRoll:
+      return format("ROLL d=%u s=%u", date(), session());
+    default:
+      return format("%s beat0=%016lx", opcode_name(op), (unsigned long)beat0);
+  }
+}
+
+Request Request::decode(uint64_t data) {
+  Request r;
+  r.tag = data & 0x1F;
+  r.cls = (data >> 5) & 3;
+  r.overdue = (data >> 7) & 1;
+  r.handle = (data >> 8) & 0xFFFF;
+  r.gen = (data >> 24) & 0xFF;
+  r.key = uint32_t(data >> 32);
+  return r;
+}
+
+std::string Counter::text() const {
+  if (lo == hi) return format("%lu", (unsigned long)lo);
+  return format("%lu..%lu", (unsigned long)lo, (unsigned long)hi);
+}
+
+// Model
+
+Model::Model(const Params& params) : params_(params) { reset(0); }
+
+void Model::reset(uint64_t cycle) {
+  timeline_.restart(cycle);
+  parse_ = kExpectBeat0;
+  index_ = 0;
+  epoch_ = 0;
+  records_.clear();
+  enabled_ = false;
+  enabled_once_ = false;
+  enable_guard_until_ = 0;
+  fault_ = rebuild_ready_ = snapshot_ = false;
+  cur_lo_ = 0;
+  last_time_tick_ = 0;
+  last_event_cycle_ = cycle;
+  date_ = 0;
+  open_.assign(params_.sessions, true);
+  live_.assign(size_t(1) << 16, -1);
+  open_filings_.assign(size_t(1) << 16, {});
+  filings_.clear();
+  seq_ = 0;
+  wheel_.clear();
+  buckets_.assign(params_.sessions, {});
+  date_lists_.clear();
+  closes_.clear();
+  close_head_ = 0;
+  dropped_lo_ = dropped_hi_ = 0;
+  log_occupancy_ = 0;
+  errlog_lost_ = 0;
+}
+
+void Model::set_enable(bool on, uint64_t cycle) {
+  if (on == enabled_) return;
+  if (index_ && last_event_cycle_ + params_.latency_max + 8 > cycle)
+    throw StimulusError("ENABLE changed while an event was in flight");
+  if (on && !enabled_once_) {
+    // cur takes now_tick, which may still lag a step by up to 64 cycles
+    uint64_t from = cycle > uint64_t(params_.latency_max) ? cycle - params_.latency_max : 0;
+    cur_lo_ = timeline_.ns_at(from) / kNsPerTick;
+    // Before the first enable cur followed now_tick, so older time no longer bounds it
+    timeline_.restart(cycle > 1100 ? cycle - 1100 : 0);
+    enabled_once_ = true;
+  }
+  enabled_ = on;
+  enable_guard_until_ = cycle + 8;
+}
+
+void Model::write_date(unsigned date) {
+  if (!enabled_once_) date_ = date & 0xFFFF;
+}
+
+void Model::clear_counters() {
+  ++epoch_;
+  dropped_lo_ = dropped_hi_ = 0;
+  errlog_lost_ = 0;
+}
+
+uint64_t Model::cur_hi(uint64_t cycle) const {
+  return std::max(cur_lo_, timeline_.max_tick_by(cycle));
+}
+
+void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
+  if (enabled_once_ && tick > cur_hi(cycle))
+    mismatch(format("CUR_TICK reads %lu, ahead of time_ns (tick %lu)", (unsigned long)tick,
+                    (unsigned long)cur_hi(cycle)));
+  if (enabled_once_ && tick < cur_lo_)
+    mismatch(format("CUR_TICK reads %lu but cur already reached %lu", (unsigned long)tick,
+                    (unsigned long)cur_lo_));
+  cur_lo_ = std::max(cur_lo_, tick);
+}
+
+void Model::mismatch(const std::string& text) const { throw Mismatch(text); }
+
+std::string Model::describe(uint32_t id) const {
+  const Filing& f = filings_.at(id);
+  std::string where;
+  if (f.cls == kTime) where = format("TIME T=%lu", (unsigned long)f.tick);
+  else if (f.cls == kDay) where = format("DAY s=%u", f.session);
+  else where = format("GTD d=%u", f.date);
+  return format("h=%u g=%u %s seq=%lu ev#%lu", f.handle, f.gen, where.c_str(),
+                (unsigned long)f.seq, (unsigned long)f.event);
+}
+
+bool Model::handle_uncertain(unsigned handle) const {
+  int64_t id = live_[handle];
+  if (id < 0) return false;
+  const Filing& f = filings_[id];
+  if (f.maybe && records_[f.event].possible != kEffect) return true;
+  if (f.cond_on >= 0) return true;
+  return f.state == kSent;
+}
+
+int Model::closed_buckets() const {
+  return int(std::count(open_.begin(), open_.end(), false));
+}
+
+unsigned Model::buckets_open_mask() const {
+  unsigned mask = 0;
+  for (int k = 0; k < params_.sessions; ++k)
+    if (open_[k]) mask |= 1u << k;
+  return mask;
+}
+
+uint64_t Model::undrained_closes() const {
+  uint64_t count = 0;
+  for (size_t i = close_head_; i < closes_.size(); ++i)
+    if (!closes_[i].finished) ++count;
+  return count;
+}
+
+uint64_t Model::expected_pool() const {
+  return uint64_t(params_.pool - params_.bound_lists() + closed_buckets()) - undrained_closes();
+}
+
+// Beats and events
+
+const EventRecord* Model::on_beat(uint64_t data, bool last, uint64_t cycle) {
+  switch (parse_) {
+    case kExpectBeat0:
+      if (last) {
+        Event e;
+        e.framing = true;
+        e.beat0 = data;
+        process(e, cycle, index_++);
+        return &records_.back();
+      }
+      pending_beat0_ = data;
+      parse_ = kExpectBeat1;
+      return nullptr;
+    case kExpectBeat1: {
+      Event e;
+      e.beat0 = pending_beat0_;
+      e.beat1 = data;
+      if (!last) {
+        e.framing = true;
+        parse_ = kDiscard;
+      } else {
+        parse_ = kExpectBeat0;
+      }
+      process(e, cycle, index_++);
+      return &records_.back();
+    }
+    case kDiscard:
+      if (last) parse_ = kExpectBeat0;
+      return nullptr;
+  }
+  return nullptr;
+}
+
+void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
+  if (cycle < enable_guard_until_) throw StimulusError("event taken right after an ENABLE change");
+  last_event_cycle_ = cycle;
+
+  EventRecord record;
+  record.index = index;
+  record.cycle = cycle;
+  record.event = event;
+  record.epoch = epoch_;
+
+  Check check = check_rules(event, cycle);
+  if (check.code && !check.ambiguous) {
+    record.possible = kRejected;
+    record.code = check.code;
+    if (log_occupancy_ < uint64_t(params_.errlog_depth))
+      ++log_occupancy_;
+    else
+      ++errlog_lost_;
+    records_.push_back(record);
+    return;
+  }
+  record.possible = kEffect;
+  if (check.ambiguous) {
+    if (event.opcode() != kInsert)
+      throw StimulusError("ambiguous outcome for " + event.text());
+    record.possible = kEffect | kRejected;
+    record.code = check.code;
+  }
+  records_.push_back(record);
+  apply(records_.back());
+}
+
+Model::Check Model::check_time(uint64_t tick, uint64_t cycle) {
+  Check check;
+  uint64_t lo = cur_lo_;
+  uint64_t hi = cur_hi(cycle + params_.latency_max);
+  uint64_t horizon = params_.horizon();
+  if (tick <= lo) {
+    check.code = kErrElapsed;
+  } else if (tick <= hi) {
+    check.code = kErrElapsed;
+    check.ambiguous = true;
+  } else if (tick - lo >= horizon) {
+    check.code = kErrPastHorizon;
+    check.ambiguous = tick - hi < horizon;
+  }
+  return check;
+}
+
+Model::Check Model::check_roll_pool(uint64_t cycle) {
+  int closed = closed_buckets();
+  int64_t sure = 0, maybe = 0;
+  uint64_t budget = params_.latency_max;
+  uint64_t queued = 0;
+  for (size_t i = 0; i < closes_.size(); ++i) {
+    const CloseList& list = closes_[i];
+    if (list.finished) {
+      // Give the pool the same 64 cycles to take a drained list back
+      if (list.finished_cycle + params_.latency_max >= cycle) ++maybe;
+      continue;
+    }
+    uint64_t remaining = 0;
+    for (size_t k = list.pos; k < list.members.size(); ++k) {
+      const Filing& f = filings_[list.members[k]];
+      if (f.state == kCloseList && !optional(f, cycle)) ++remaining;
+    }
+    queued += remaining;
+    if (remaining == 0 || queued <= budget)
+      ++maybe;
+    else
+      ++sure;
+  }
+  int64_t free_hi = params_.pool - params_.bound_lists() + closed - sure;
+  int64_t free_lo = free_hi - maybe;
+  Check check;
+  if (free_lo >= closed) return check;
+  if (free_hi < closed) {
+    check.code = kErrRollPool;
+    return check;
+  }
+  throw StimulusError(format("ROLL with %d closed buckets and %ld..%ld free lists", closed,
+                             (long)free_lo, (long)free_hi));
+}
+
+Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
+  Check check;
+  if (event.framing) {
+    check.code = kErrFraming;
+    return check;
+  }
+  unsigned op = event.opcode();
+  auto reject = [&](unsigned code) {
+    check.code = code;
+    return check;
+  };
+  if (!enabled_) return reject(kErrNotEnabled);
+  if (op < kInsert || op > kSnapEnd) return reject(kErrOpcode);
+  if (fault_ && op <= kRoll) return reject(kErrRecovering);
+  if (op == kSnapBegin && !rebuild_ready_) return reject(kErrSnapMisplaced);
+  if ((op == kSnapOrder || op == kSnapEnd) && !snapshot_) return reject(kErrSnapMisplaced);
+  bool has_handle = op == kInsert || op == kCancel || op == kFill || op == kAmend || op == kSnapOrder;
+  if (has_handle && (event.handle() >> params_.node_aw)) return reject(kErrHandleRange);
+  bool is_order = op == kInsert || op == kAmend || op == kSnapOrder;
+  if (is_order && event.cls() == 3) return reject(kErrClass);
+  if (is_order && event.cls() == kTime && op != kSnapOrder) {
+    Check time = check_time(tick_of_expiry(event.expiry()), cycle);
+    if (time.code) {
+      if (time.ambiguous && op == kInsert && live_[event.handle()] >= 0)
+        throw StimulusError("near-cur insert on a live handle");
+      return time;
+    }
+  }
+  if (is_order && event.cls() == kDay && !open_[event.session()]) return reject(kErrSessionClosed);
+  if (is_order && event.cls() == kGtd) {
+    unsigned offset = (event.date() - date_) & 0xFFFF;
+    if (offset < 1 || offset > unsigned(params_.dates)) return reject(kErrDateRange);
+  }
+  if (op == kClose && !open_[event.session()]) return reject(kErrCloseClosed);
+  if (op == kRoll) {
+    if (event.date() != ((date_ + 1) & 0xFFFF)) return reject(kErrRollDate);
+    if (open_[event.session()]) return reject(kErrRollOpen);
+    Check pool = check_roll_pool(cycle);
+    if (pool.code) return pool;
+  }
+  if ((op == kInsert || op == kSnapOrder) && live_[event.handle()] >= 0) {
+    if (handle_uncertain(event.handle()) && filings_[live_[event.handle()]].maybe)
+      throw StimulusError("insert on a handle whose earlier insert is undecided");
+    return reject(kErrHandleLive);
+  }
+  if ((op == kCancel || op == kFill || op == kAmend) && live_[event.handle()] >= 0) {
+    const Filing& f = filings_[live_[event.handle()]];
+    if (f.maybe && records_[f.event].possible != kEffect)
+      throw StimulusError("event on a handle whose insert is undecided");
+  }
+  return check;
+}
+
+uint32_t Model::new_filing(const Event& event, unsigned cls, uint64_t event_index) {
+  Filing f;
+  f.id = uint32_t(filings_.size());
+  f.handle = event.handle();
+  f.gen = event.gen();
+  f.cls = cls;
+  f.session = event.session();
+  f.date = event.date();
+  f.tick = cls == kTime ? tick_of_expiry(event.expiry()) : 0;
+  f.seq = seq_++;
+  f.event = event_index;
+  filings_.push_back(f);
+  return f.id;
+}
+
+void Model::open_add(uint32_t id) { open_filings_[filings_[id].handle].push_back(id); }
+
+void Model::open_remove(uint32_t id) {
+  auto& list = open_filings_[filings_[id].handle];
+  list.erase(std::remove(list.begin(), list.end(), id), list.end());
+}
+
+void Model::place(Filing& f) {
+  if (f.cls == kTime) {
+    wheel_.emplace(std::make_pair(f.tick, f.seq), f.id);
+    f.state = kWheel;
+  } else if (f.cls == kDay) {
+    buckets_[f.session][f.seq] = f.id;
+    f.state = kBucket;
+  } else {
+    date_lists_[f.date][f.seq] = f.id;
+    f.state = kDateList;
+  }
+  open_add(f.id);
+}
+
+void Model::unplace(Filing& f) {
+  switch (f.state) {
+    case kWheel: {
+      auto range = wheel_.equal_range(std::make_pair(f.tick, f.seq));
+      for (auto it = range.first; it != range.second; ++it)
+        if (it->second == f.id) {
+          wheel_.erase(it);
+          break;
+        }
+      break;
+    }
+    case kBucket:
+      buckets_[f.session].erase(f.seq);
+      break;
+    case kDateList:
+      date_lists_[f.date].erase(f.seq);
+      break;
+    default:
+      break;
+  }
+  open_remove(f.id);
+}
+
+bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index, bool amend) {
+  switch (f.state) {
+    case kWheel:
+      if (f.tick > cur_hi(cycle + params_.latency_max)) {
+        unplace(f);
+        f.state = kRemoved;
+        return false;
+      }
+      f.ghost = true;
+      f.deadline = cycle + params_.request_window;
+      f.due_for_sure = f.tick <= cur_lo_;
+      f.drop_counts = !amend || params_.amend_counts_dropped;
+      f.race_event = event_index;
+      return true;
+    case kBucket:
+    case kDateList:
+      unplace(f);
+      f.state = kRemoved;
+      return false;
+    case kCloseList:
+      f.ghost = true;
+      f.deadline = cycle + params_.request_window;
+      f.due_for_sure = true;
+      f.drop_counts = !amend || params_.amend_counts_dropped;
+      f.race_event = event_index;
+      return true;
+    case kSent:
+      f.race_event = event_index;
+      return true;
+    case kRejectedLive:
+      f.state = kRejectedDone;
+      return false;
+    default:
+      mismatch("model: detach of a filing that is not live: " + describe(f.id));
+  }
+}
+
+void Model::apply(EventRecord& record) {
+  const Event& e = record.event;
+  unsigned op = e.opcode();
+  unsigned handle = e.handle();
+  switch (op) {
+    case kInsert: {
+      uint32_t id = new_filing(e, e.cls(), record.index);
+      Filing& f = filings_[id];
+      f.maybe = record.possible != kEffect;
+      record.filing = id;
+      live_[handle] = id;
+      place(f);
+      break;
+    }
+    case kCancel:
+    case kFill:
+    case kAmend: {
+      int64_t live = live_[handle];
+      if (live < 0 || filings_[live].gen != e.gen()) {
+        record.possible = kStale;
+        break;
+      }
+      bool racing = detach(filings_[live], record.cycle, record.index, op == kAmend);
+      live_[handle] = -1;
+      if (op == kAmend) {
+        uint32_t id = new_filing(e, e.cls(), record.index);
+        Filing& f = filings_[id];
+        if (racing) f.cond_on = live;
+        record.filing = id;
+        live_[handle] = id;
+        place(f);
+      }
+      break;
+    }
+    case kClose:
+      do_close(e.session(), record.cycle);
+      break;
+    case kRoll:
+      do_roll(e.date(), e.session());
+      break;
+    default:
+      break;
+  }
+}
+
+void Model::do_close(unsigned session, uint64_t cycle) {
+  CloseList list;
+  list.bucket = session;
+  list.cycle = cycle;
+  list.cur_lo = cur_lo_;
+  int index = int(closes_.size());
+  for (auto& entry : buckets_[session]) {
+    Filing& f = filings_[entry.second];
+    f.state = kCloseList;
+    f.close_list = index;
+    list.members.push_back(f.id);
+  }
+  buckets_[session].clear();
+  open_[session] = false;
+  if (list.members.empty()) {
+    list.started = list.finished = true;
+    list.finished_cycle = cycle + params_.latency_max;
+  }
+  closes_.push_back(std::move(list));
+}
+
+void Model::do_roll(unsigned date, unsigned session) {
+  date_ = date;
+  auto it = date_lists_.find(date);
+  if (it != date_lists_.end()) {
+    for (auto& entry : it->second) {
+      Filing& f = filings_[entry.second];
+      f.state = kBucket;
+      f.session = session;
+      buckets_[session][f.seq] = f.id;
+    }
+    date_lists_.erase(it);
+  }
+  open_.assign(params_.sessions, true);
+}
+
+// Requests
+
+bool Model::optional(const Filing& f, uint64_t cycle) const {
+  if (f.ghost) return true;
+  if (f.maybe && records_[f.event].possible != kEffect) return true;
+  if (f.cond_on >= 0) {
+    const Filing& p = filings_[f.cond_on];
+    if (p.state == kSent) return true;
+    if ((p.state == kWheel || p.state == kCloseList) && p.ghost && cycle <= p.deadline) return true;
+  }
+  return false;
+}
+
+void Model::record_drop(const Filing& f) {
+  if (!f.ghost || !f.drop_counts) return;
+  if (f.due_for_sure) ++dropped_lo_;
+  ++dropped_hi_;
+}
+
+void Model::skip(Filing& f, uint64_t cycle) {
+  (void)cycle;
+  if (f.state == kWheel) unplace(f);
+  else open_remove(f.id);
+  f.state = kSkipped;
+  record_drop(f);
+}
+
+void Model::finish_close(CloseList& list, uint64_t cycle, const char* why) {
+  for (; list.pos < list.members.size(); ++list.pos) {
+    Filing& f = filings_[list.members[list.pos]];
+    if (f.state != kCloseList) continue;
+    if (!optional(f, cycle))
+      mismatch(format("%s: CLOSE list of bucket %u (CLOSE at cycle %lu) still owes %s", why,
+                      list.bucket, (unsigned long)list.cycle, describe(f.id).c_str()));
+    skip(f, cycle);
+  }
+  list.started = list.finished = true;
+  list.finished_cycle = cycle;
+}
+
+void Model::check_wheel_before(uint64_t tick, uint64_t seq, uint64_t cycle, const std::string& who) {
+  while (!wheel_.empty()) {
+    auto it = wheel_.begin();
+    if (it->first >= std::make_pair(tick, seq)) break;
+    Filing& f = filings_[it->second];
+    if (!optional(f, cycle))
+      mismatch(format("missing request for %s before %s", describe(f.id).c_str(), who.c_str()));
+    skip(f, cycle);
+  }
+}
+
+void Model::settle_closes_before_time(uint64_t tick, uint64_t cycle, const std::string& who) {
+  while (close_head_ < closes_.size()) {
+    CloseList& list = closes_[close_head_];
+    if (list.finished) {
+      ++close_head_;
+      continue;
+    }
+    if (list.started) {
+      finish_close(list, cycle, ("TIME request " + who).c_str());
+      continue;
+    }
+    uint64_t bound = cur_hi(std::min<uint64_t>(list.cycle + params_.latency_max, cycle));
+    if (tick > bound) {
+      finish_close(list, cycle, format("tick %lu beyond cur when the CLOSE issued (at most %lu)",
+                                       (unsigned long)tick, (unsigned long)bound).c_str());
+      continue;
+    }
+    break;
+  }
+}
+
+uint32_t Model::on_request(uint64_t data, uint64_t cycle) {
+  Request q = Request::decode(data);
+  std::string who = format("request h=%u g=%u class=%u key=%u", q.handle, q.gen, q.cls, q.key);
+  if (q.overdue) mismatch(who + " has the overdue bit set without a rebuild");
+
+  int64_t match = -1;
+  for (uint32_t id : open_filings_[q.handle]) {
+    const Filing& f = filings_[id];
+    if (f.gen != q.gen || f.cls != q.cls) continue;
+    if (f.state != kWheel && f.state != kCloseList) continue;
+    bool key_ok = f.cls == kTime  ? uint32_t(f.tick) == q.key
+                  : f.cls == kDay ? (q.key & 7) == f.session
+                                  : (q.key & 0xFFFF) == f.date;
+    if (!key_ok) continue;
+    if (match < 0 || (f.ghost && cycle <= f.deadline)) match = id;
+  }
+  if (match < 0) mismatch("unexpected " + who);
+
+  Filing& f = filings_[match];
+  if (f.ghost && cycle > f.deadline) {
+    const EventRecord& r = records_[f.race_event];
+    mismatch(format("%s left %lu cycles after %s (ev#%lu), window is %d", who.c_str(),
+                    (unsigned long)(cycle - r.cycle), r.event.text().c_str(),
+                    (unsigned long)r.index, params_.request_window));
+  }
+
+  if (f.state == kWheel) {
+    if (f.tick > cur_hi(cycle))
+      mismatch(format("%s for tick %lu before time_ns reached it (tick %lu)", who.c_str(),
+                      (unsigned long)f.tick, (unsigned long)cur_hi(cycle)));
+    settle_closes_before_time(f.tick, cycle, who);
+    check_wheel_before(f.tick, f.seq, cycle, who);
+    unplace(f);
+    last_time_tick_ = std::max(last_time_tick_, f.tick);
+    cur_lo_ = std::max(cur_lo_, f.tick);
+  } else {
+    size_t index = size_t(f.close_list);
+    for (; close_head_ < index; ++close_head_) {
+      CloseList& before = closes_[close_head_];
+      if (!before.finished) finish_close(before, cycle, ("later CLOSE list " + who).c_str());
+    }
+    CloseList& list = closes_[index];
+    if (!list.started) {
+      check_wheel_before(list.cur_lo + 1, 0, cycle, who + " of a CLOSE list");
+      uint64_t bound = cur_hi(std::min<uint64_t>(list.cycle + params_.latency_max, cycle));
+      if (last_time_tick_ > bound)
+        mismatch(format("%s: CLOSE list of bucket %u sent after tick %lu, but cur was at most %lu when "
+                        "the CLOSE issued",
+                        who.c_str(), list.bucket, (unsigned long)last_time_tick_, (unsigned long)bound));
+      list.started = true;
+    }
+    for (; list.pos < list.members.size(); ++list.pos) {
+      Filing& m = filings_[list.members[list.pos]];
+      if (m.id == f.id) break;
+      if (m.state != kCloseList) continue;
+      if (!optional(m, cycle))
+        mismatch(format("%s overtook %s in the CLOSE list of bucket %u", who.c_str(),
+                        describe(m.id).c_str(), list.bucket));
+      skip(m, cycle);
+    }
+    ++list.pos;
+    open_remove(f.id);
+    if (list.pos >= list.members.size()) {
+      list.finished = true;
+      list.finished_cycle = cycle;
+    }
+  }
+
+  f.state = kSent;
+  f.sent_cycle = cycle;
+  if (f.maybe) {
+    EventRecord& r = records_[f.event];
+    if (r.logged) mismatch(who + " for an insert that was also logged as rejected");
+    r.possible = kEffect;
+  }
+  return f.id;
+}
+
+void Model::resolve_race(uint64_t event_index, uint64_t reply_cycle) {
+  EventRecord& r = records_[event_index];
+  if (!(r.possible & kEffect)) return;
+  if (reply_cycle < r.cycle + params_.latency_min)
+    r.possible = kStale;
+  else if (reply_cycle <= r.cycle + params_.latency_max)
+    r.possible = kEffect | kStale;
+}
+
+void Model::on_reply(uint32_t id, bool accept, uint64_t cycle) {
+  Filing& f = filings_.at(id);
+  if (f.state != kSent) mismatch("model: reply for a filing that was not sent: " + describe(id));
+  int64_t live = live_[f.handle];
+  if (accept) {
+    f.state = kAccepted;
+    if (live == int64_t(id)) {
+      live_[f.handle] = -1;
+      return;
+    }
+    if (f.race_event != kNever) resolve_race(f.race_event, cycle);
+    if (live >= 0 && filings_[live].cond_on == int64_t(id)) {
+      Filing& next = filings_[live];
+      if (next.state == kWheel || next.state == kBucket || next.state == kDateList) {
+        unplace(next);
+        next.state = kRemoved;
+      } else if (next.state == kCloseList) {
+        open_remove(next.id);
+        next.state = kRemoved;
+      }
+      live_[f.handle] = -1;
+    }
+    return;
+  }
+  f.state = live == int64_t(id) ? kRejectedLive : kRejectedDone;
+  if (live >= 0 && filings_[live].cond_on == int64_t(id)) filings_[live].cond_on = -1;
+}
+
+void Model::on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t order) {
+  if (index >= records_.size())
+    mismatch(format("error log entry for event index %lu, only %lu events taken", (unsigned long)index,
+                    (unsigned long)records_.size()));
+  EventRecord& r = records_[index];
+  std::string what = format("error log entry ev#%lu (%s) code %u %s", (unsigned long)index,
+                            r.event.text().c_str(), code, error_name(code));
+  if (r.logged) mismatch(what + " logged twice");
+  if (!(r.possible & kRejected)) mismatch(what + ", but the model expects it to be accepted");
+  if (code != r.code)
+    mismatch(what + format(", expected %u %s", r.code, error_name(r.code)));
+  if (!r.event.framing) {
+    const Event& e = r.event;
+    unsigned opcode = (info >> 16) & 0xF, cls = (info >> 12) & 3, session = (info >> 8) & 7,
+             gen = info & 0xFF, date = order >> 16, handle = order & 0xFFFF;
+    if (opcode != e.opcode() || cls != e.cls() || session != e.session() || gen != e.gen() ||
+        date != e.date() || handle != e.handle())
+      mismatch(what + format(": fields opc=%u class=%u s=%u g=%u d=%u h=%u differ from the event", opcode,
+                             cls, session, gen, date, handle));
+  }
+  r.logged = true;
+  if (r.possible != kRejected && r.filing >= 0) {
+    Filing& f = filings_[r.filing];
+    if (f.state == kWheel || f.state == kBucket || f.state == kDateList) {
+      unplace(f);
+      f.state = kRemoved;
+    } else if (f.state == kSkipped) {
+      f.state = kRemoved;
+    }
+    if (live_[f.handle] == int64_t(f.id)) live_[f.handle] = -1;
+  }
+  r.possible = kRejected;
+}
+
+void Model::final_check(uint64_t cycle) {
+  for (; close_head_ < closes_.size(); ++close_head_) {
+    CloseList& list = closes_[close_head_];
+    if (!list.finished) finish_close(list, cycle, "end of test");
+  }
+  while (!wheel_.empty()) {
+    auto it = wheel_.begin();
+    Filing& f = filings_[it->second];
+    if (f.tick > cur_lo_) break;
+    if (f.maybe && records_[f.event].possible != kEffect && !records_[f.event].logged)
+      mismatch("insert " + describe(f.id) + " was neither requested nor logged as rejected");
+    if (!optional(f, cycle)) mismatch("due order never requested: " + describe(f.id));
+    skip(f, cycle);
+  }
+  for (auto& f : filings_) {
+    if (f.state == kSent) mismatch("request never answered: " + describe(f.id));
+    if (f.maybe && records_[f.event].possible != kEffect && !records_[f.event].logged) {
+      if (f.state == kSkipped || f.state == kRemoved)
+        mismatch("insert " + describe(f.id) + " was neither requested nor logged as rejected");
+      records_[f.event].possible = kEffect;
+    }
+    if (f.ghost && (f.state == kWheel || f.state == kCloseList)) skip(f, cycle);
+  }
+  for (auto& r : records_)
+    if ((r.possible & kRejected) && r.possible != kRejected && !r.logged) r.possible &= ~kRejected;
+  for (auto& r : records_)
+    if (r.possible == kRejected && !r.logged && r.epoch == epoch_ && errlog_lost_ == 0)
+      mismatch("rejected event never logged: ev#" + std::to_string(r.index) + " " + r.event.text() + " " +
+               error_name(r.code));
+}
+
+CounterView Model::counters() const {
+  CounterView view;
+  auto add = [](Counter& counter, uint8_t possible, uint8_t bit) {
+    if (possible == bit) ++counter.lo;
+    if (possible & bit) ++counter.hi;
+  };
+  for (const auto& r : records_) {
+    if (r.epoch != epoch_) continue;
+    ++view.total_indices;
+    add(view.events, r.possible, kEffect);
+    add(view.rejected, r.possible, kRejected);
+    add(view.stale, r.possible, kStale);
+  }
+  view.dropped.lo = dropped_lo_;
+  view.dropped.hi = dropped_hi_;
+  return view;
+}
+
+}  // namespace mg

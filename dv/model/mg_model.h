@@ -1,0 +1,285 @@
+// Mineola-GTD transaction-level reference model
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+namespace mg {
+
+constexpr uint64_t kNsPerTick = 1000000;
+constexpr uint64_t kNever = ~0ull;
+
+struct Params {
+  int node_aw = 16;
+  int wheel_bits = 26;
+  int sessions = 8;
+  int dates = 32;
+  int window = 32;
+  int pool = 64;
+  int errlog_depth = 16;
+  int latency_min = 4;
+  int latency_max = 64;
+  int request_window = 72;
+  // CNT_DROPPED also counts a waiting request dropped by an AMEND.
+  bool amend_counts_dropped = true;
+
+  uint64_t horizon() const { return 1ull << wheel_bits; }
+  int bound_lists() const { return sessions + dates; }
+};
+
+// The design disagrees with the model.
+struct Mismatch : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+// The stimulus left the model unable to predict the outcome.
+struct StimulusError : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+enum Opcode : unsigned {
+  kInsert = 1, kCancel = 2, kFill = 3, kAmend = 4, kClose = 5, kRoll = 6,
+  kSnapBegin = 7, kSnapOrder = 8, kSnapEnd = 9
+};
+
+enum OrderClass : unsigned { kTime = 0, kDay = 1, kGtd = 2 };
+
+enum ErrCode : unsigned {
+  kErrNone = 0, kErrFraming = 1, kErrOpcode = 2, kErrNotEnabled = 3,
+  kErrElapsed = 4, kErrPastHorizon = 5, kErrHandleLive = 6, kErrHandleRange = 7,
+  kErrClass = 8, kErrSessionClosed = 9, kErrDateRange = 10, kErrCloseClosed = 11,
+  kErrRollDate = 12, kErrRollOpen = 13, kErrRollPool = 14, kErrSnapMisplaced = 15,
+  kErrRecovering = 16
+};
+
+const char* opcode_name(unsigned opcode);
+const char* error_name(unsigned code);
+
+inline uint64_t tick_of_expiry(uint64_t ns) {
+  return ns / kNsPerTick + (ns % kNsPerTick ? 1 : 0);
+}
+
+// time_ns as driven, one value per cycle
+class Timeline {
+ public:
+  void push(uint64_t ns);
+  void restart(uint64_t cycle);
+  uint64_t size() const { return ns_.size(); }
+  uint64_t ns_at(uint64_t cycle) const;
+  uint64_t max_tick_by(uint64_t cycle) const;
+  uint64_t crossing(uint64_t tick) const;
+
+ private:
+  std::vector<uint64_t> ns_;
+  std::vector<uint64_t> max_tick_;
+  uint64_t epoch_ = 0;
+};
+
+struct Event {
+  uint64_t beat0 = 0;
+  uint64_t beat1 = 0;
+  bool framing = false;
+
+  unsigned opcode() const { return beat0 & 0xF; }
+  unsigned cls() const { return (beat0 >> 4) & 0x3; }
+  unsigned handle() const { return (beat0 >> 8) & 0xFFFF; }
+  unsigned gen() const { return (beat0 >> 24) & 0xFF; }
+  unsigned session() const { return (beat0 >> 32) & 0x7; }
+  unsigned date() const { return (beat0 >> 40) & 0xFFFF; }
+  uint64_t expiry() const { return beat1; }
+  std::string text() const;
+
+  static Event order(unsigned opcode, unsigned handle, unsigned gen, unsigned cls,
+                     uint64_t expiry_ns, unsigned session, unsigned date);
+  static Event time_order(unsigned opcode, unsigned handle, unsigned gen, uint64_t expiry_ns);
+  static Event day_order(unsigned opcode, unsigned handle, unsigned gen, unsigned session);
+  static Event gtd_order(unsigned opcode, unsigned handle, unsigned gen, unsigned date);
+  static Event remove(unsigned opcode, unsigned handle, unsigned gen);
+  static Event close(unsigned session);
+  static Event roll(unsigned date, unsigned session);
+  static Event raw(uint64_t beat0, uint64_t beat1 = 0);
+};
+
+enum KindBit : uint8_t { kEffect = 1, kRejected = 2, kStale = 4 };
+
+struct EventRecord {
+  uint64_t index = 0;
+  uint64_t cycle = 0;
+  Event event;
+  uint8_t possible = 0;
+  unsigned code = 0;
+  uint32_t epoch = 0;
+  bool logged = false;
+  int64_t filing = -1;
+};
+
+struct Request {
+  unsigned tag, cls, overdue, handle, gen;
+  uint32_t key;
+  static Request decode(uint64_t data);
+};
+
+struct Counter {
+  uint64_t lo = 0, hi = 0;
+  bool contains(uint64_t value) const { return value >= lo && value <= hi; }
+  std::string text() const;
+};
+
+struct CounterView {
+  Counter events, rejected, stale, dropped;
+  uint64_t total_indices = 0;
+};
+
+class Model {
+ public:
+  explicit Model(const Params& params = Params());
+
+  Timeline& timeline() { return timeline_; }
+  const Timeline& timeline() const { return timeline_; }
+  const Params& params() const { return params_; }
+
+  void reset(uint64_t cycle);
+  void set_enable(bool on, uint64_t cycle);
+  void write_date(unsigned date);
+  void clear_counters();
+  void note_cur_at_least(uint64_t tick, uint64_t cycle);
+
+  const EventRecord* on_beat(uint64_t data, bool last, uint64_t cycle);
+  bool beat_pending() const { return parse_ != kExpectBeat0; }
+
+  // Returns the filing id the request was matched to.
+  uint32_t on_request(uint64_t data, uint64_t cycle);
+  void on_reply(uint32_t filing, bool accept, uint64_t cycle);
+  void on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t order);
+
+  void final_check(uint64_t cycle);
+  CounterView counters() const;
+  uint64_t expected_pool() const;
+  unsigned buckets_open_mask() const;
+  unsigned date() const { return date_; }
+  bool enabled() const { return enabled_; }
+  uint64_t cur_lo() const { return cur_lo_; }
+  uint64_t cur_hi(uint64_t cycle) const;
+  uint64_t log_occupancy() const { return log_occupancy_; }
+  uint64_t errlog_lost() const { return errlog_lost_; }
+  void log_popped() { if (log_occupancy_) --log_occupancy_; }
+  uint64_t last_event_cycle() const { return last_event_cycle_; }
+  uint64_t pending_time_orders() const { return wheel_.size(); }
+  uint64_t events_seen() const { return index_; }
+  const EventRecord& record(uint64_t index) const { return records_.at(index); }
+
+  bool handle_live(unsigned handle) const { return live_[handle] >= 0; }
+  bool handle_uncertain(unsigned handle) const;
+  bool bucket_open(unsigned session) const { return open_[session]; }
+  uint64_t undrained_closes() const;
+  int closed_buckets() const;
+
+  std::string describe(uint32_t filing) const;
+
+ private:
+  enum Parse { kExpectBeat0, kExpectBeat1, kDiscard };
+  enum State : uint8_t {
+    kWheel, kBucket, kDateList, kCloseList, kSent, kAccepted, kRejectedLive,
+    kRejectedDone, kRemoved, kSkipped
+  };
+
+  struct Filing {
+    uint32_t id = 0;
+    unsigned handle = 0, gen = 0, cls = 0, session = 0, date = 0;
+    uint64_t tick = 0;
+    uint64_t seq = 0;
+    uint64_t event = 0;
+    State state = kWheel;
+    int close_list = -1;
+    bool ghost = false;
+    uint64_t deadline = kNever;
+    bool due_for_sure = false;
+    bool drop_counts = true;
+    uint64_t race_event = kNever;
+    bool maybe = false;
+    int64_t cond_on = -1;
+    uint64_t sent_cycle = 0;
+  };
+
+  struct CloseList {
+    unsigned bucket = 0;
+    uint64_t cycle = 0;
+    uint64_t cur_lo = 0;
+    std::vector<uint32_t> members;
+    size_t pos = 0;
+    bool started = false;
+    bool finished = false;
+    uint64_t finished_cycle = 0;
+  };
+
+  struct Check {
+    unsigned code = 0;
+    bool ambiguous = false;
+  };
+
+  void process(const Event& event, uint64_t cycle, uint64_t index);
+  Check check_rules(const Event& event, uint64_t cycle);
+  Check check_time(uint64_t tick, uint64_t cycle);
+  Check check_roll_pool(uint64_t cycle);
+  void apply(EventRecord& record);
+  uint32_t new_filing(const Event& event, unsigned cls, uint64_t event_index);
+  void place(Filing& filing);
+  bool detach(Filing& filing, uint64_t cycle, uint64_t event_index, bool amend);
+  void unplace(Filing& filing);
+  void do_close(unsigned session, uint64_t cycle);
+  void do_roll(unsigned date, unsigned session);
+  void open_add(uint32_t id);
+  void open_remove(uint32_t id);
+  bool optional(const Filing& filing, uint64_t cycle) const;
+  void skip(Filing& filing, uint64_t cycle);
+  void finish_close(CloseList& list, uint64_t cycle, const char* why);
+  void check_wheel_before(uint64_t tick, uint64_t seq, uint64_t cycle, const std::string& who);
+  void settle_closes_before_time(uint64_t tick, uint64_t cycle, const std::string& who);
+  void resolve_race(uint64_t event_index, uint64_t reply_cycle);
+  void record_drop(const Filing& filing);
+  [[noreturn]] void mismatch(const std::string& text) const;
+
+  Params params_;
+  Timeline timeline_;
+
+  Parse parse_ = kExpectBeat0;
+  uint64_t pending_beat0_ = 0;
+  uint64_t index_ = 0;
+  uint32_t epoch_ = 0;
+  std::vector<EventRecord> records_;
+  EventRecord framing_scratch_;
+
+  bool enabled_ = false;
+  bool enabled_once_ = false;
+  uint64_t enable_guard_until_ = 0;
+  bool fault_ = false;
+  bool rebuild_ready_ = false;
+  bool snapshot_ = false;
+
+  uint64_t cur_lo_ = 0;
+  uint64_t last_time_tick_ = 0;
+  uint64_t last_event_cycle_ = 0;
+
+  unsigned date_ = 0;
+  std::vector<bool> open_;
+  std::vector<int64_t> live_;
+  std::vector<std::vector<uint32_t>> open_filings_;
+  std::vector<Filing> filings_;
+  uint64_t seq_ = 0;
+
+  std::multimap<std::pair<uint64_t, uint64_t>, uint32_t> wheel_;
+  std::vector<std::map<uint64_t, uint32_t>> buckets_;
+  std::map<unsigned, std::map<uint64_t, uint32_t>> date_lists_;
+  std::deque<CloseList> closes_;
+  size_t close_head_ = 0;
+
+  uint64_t dropped_lo_ = 0, dropped_hi_ = 0;
+  uint64_t log_occupancy_ = 0;
+  uint64_t errlog_lost_ = 0;
+};
+
+}  // namespace mg

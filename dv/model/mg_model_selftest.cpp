@@ -1,0 +1,381 @@
+// Reference model self-tests, no design involved
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "mg_model.h"
+
+using namespace mg;
+
+namespace {
+
+struct Bench {
+  Model model;
+  uint64_t cycle = 0;
+  uint64_t ns = 0;
+  uint64_t rate = 0;
+  uint64_t tag = 0;
+
+  explicit Bench(uint64_t ns_per_cycle = 0) : ns(1000 * kNsPerTick) {
+    rate = ns_per_cycle;
+    commit();
+    model.reset(0);
+    run(1200);
+    model.set_enable(true, cycle);
+    run(10);
+  }
+
+  void commit() {
+    while (model.timeline().size() < cycle + 256) {
+      model.timeline().push(ns);
+      ns += rate;
+    }
+  }
+
+  void run(uint64_t cycles) {
+    cycle += cycles;
+    commit();
+  }
+
+  // The timeline is committed 256 cycles ahead, so a jump shows after that
+  void jump(uint64_t to_ns) {
+    ns = to_ns;
+    run(300);
+  }
+
+  const EventRecord* send(const Event& e) {
+    run(1);
+    model.on_beat(e.beat0, false, cycle);
+    run(1);
+    return model.on_beat(e.beat1, true, cycle);
+  }
+
+  uint64_t now_tick() const { return model.timeline().max_tick_by(cycle); }
+
+  uint32_t request(unsigned handle, unsigned gen, unsigned cls, uint32_t key) {
+    run(1);
+    uint64_t data = (tag++ & 31) | uint64_t(cls) << 5 | uint64_t(handle) << 8 | uint64_t(gen) << 24 |
+                    uint64_t(key) << 32;
+    return model.on_request(data, cycle);
+  }
+};
+
+int failures = 0;
+int passes = 0;
+
+void expect(bool ok, const std::string& what) {
+  if (ok) {
+    ++passes;
+  } else {
+    ++failures;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+bool throws_mismatch(const std::function<void()>& body) {
+  try {
+    body();
+  } catch (const Mismatch&) {
+    return true;
+  }
+  return false;
+}
+
+void expect_code(Bench& b, const Event& e, unsigned code, const std::string& what) {
+  const EventRecord* r = b.send(e);
+  bool ok = r && (code ? (r->possible == kRejected && r->code == code) : r->possible == kEffect);
+  if (!ok && r)
+    std::printf("  got possible=%u code=%u for %s\n", r->possible, r->code, e.text().c_str());
+  expect(ok, what);
+}
+
+uint64_t expiry_at(uint64_t tick) { return (tick - 1) * kNsPerTick + 1; }
+
+void time_order() {
+  Bench b;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 5)));
+  b.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 3)));
+  b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 5)));
+  b.send(Event::time_order(kInsert, 4, 1, expiry_at(t0 + 9)));
+  expect(throws_mismatch([&] { b.request(2, 1, kTime, t0 + 3); }), "request before its tick is rejected");
+  b.jump((t0 + 6) * kNsPerTick);
+  b.run(100);
+  expect(throws_mismatch([&] { b.request(1, 1, kTime, t0 + 5); }), "skipping tick t0+3 is caught");
+
+  Bench c;
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 5)));
+  c.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 3)));
+  c.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 5)));
+  c.jump((t0 + 6) * kNsPerTick);
+  c.run(100);
+  uint32_t a = c.request(2, 1, kTime, t0 + 3);
+  expect(throws_mismatch([&] { c.request(3, 1, kTime, t0 + 5); }), "insertion order within a tick");
+  Bench d;
+  t0 = d.now_tick();
+  d.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 5)));
+  d.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 3)));
+  d.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 5)));
+  d.jump((t0 + 6) * kNsPerTick);
+  d.run(100);
+  a = d.request(2, 1, kTime, t0 + 3);
+  uint32_t x = d.request(1, 1, kTime, t0 + 5);
+  uint32_t y = d.request(3, 1, kTime, t0 + 5);
+  d.model.on_reply(a, true, d.cycle);
+  d.model.on_reply(x, true, d.cycle);
+  d.model.on_reply(y, true, d.cycle);
+  expect(throws_mismatch([&] { d.request(3, 1, kTime, t0 + 5); }), "second request for an answered order");
+  d.model.note_cur_at_least(d.now_tick(), d.cycle);
+  bool ok = !throws_mismatch([&] { d.model.final_check(d.cycle); });
+  expect(ok, "legal TIME stream passes the final check");
+  CounterView view = d.model.counters();
+  expect(view.events.lo == 3 && view.events.hi == 3 && view.rejected.hi == 0, "counters after TIME stream");
+
+  Bench e;
+  t0 = e.now_tick();
+  e.send(Event::time_order(kInsert, 7, 1, expiry_at(t0 + 2)));
+  e.jump((t0 + 3) * kNsPerTick);
+  e.run(100);
+  e.model.note_cur_at_least(e.now_tick(), e.cycle);
+  expect(throws_mismatch([&] { e.model.final_check(e.cycle); }), "missing request found at the end");
+}
+
+void error_codes() {
+  Bench b;
+  uint64_t t0 = b.now_tick();
+  Model& m = b.model;
+  expect_code(b, Event::time_order(kInsert, 10, 1, expiry_at(t0)), kErrElapsed, "ELAPSED at cur");
+  expect_code(b, Event::time_order(kInsert, 10, 1, expiry_at(t0 + (1ull << 26))), kErrPastHorizon,
+              "PAST_HORIZON at cur+H");
+  expect_code(b, Event::time_order(kInsert, 10, 1, expiry_at(t0 + (1ull << 26) - 1)), 0, "cur+H-1 is filed");
+  expect_code(b, Event::time_order(kInsert, 10, 2, expiry_at(t0 + 100)), kErrHandleLive, "HANDLE_LIVE");
+  expect_code(b, Event::order(kInsert, 10, 2, 3, 0, 0, 0), kErrClass, "CLASS before HANDLE_LIVE");
+  expect_code(b, Event::raw(0), kErrOpcode, "OPCODE 0");
+  expect_code(b, Event::raw(12), kErrOpcode, "OPCODE 12");
+  expect_code(b, Event::raw(kSnapBegin), kErrSnapMisplaced, "SNAP_BEGIN outside a rebuild");
+  expect_code(b, Event::order(kSnapOrder, 11, 1, 3, 0, 0, 0), kErrSnapMisplaced, "SNAP_ORDER before CLASS");
+  expect_code(b, Event::raw(kSnapEnd), kErrSnapMisplaced, "SNAP_END outside a snapshot");
+  expect_code(b, Event::gtd_order(kInsert, 12, 1, 0), kErrDateRange, "GTD for D");
+  expect_code(b, Event::gtd_order(kInsert, 12, 1, 33), kErrDateRange, "GTD for D+33");
+  expect_code(b, Event::gtd_order(kInsert, 12, 1, 32), 0, "GTD for D+32");
+  expect_code(b, Event::close(3), 0, "CLOSE 3");
+  expect_code(b, Event::close(3), kErrCloseClosed, "CLOSE_CLOSED");
+  expect_code(b, Event::day_order(kInsert, 13, 1, 3), kErrSessionClosed, "SESSION_CLOSED");
+  expect_code(b, Event::roll(2, 3), kErrRollDate, "ROLL_DATE");
+  expect_code(b, Event::roll(2, 4), kErrRollDate, "ROLL_DATE before ROLL_OPEN");
+  expect_code(b, Event::roll(1, 4), kErrRollOpen, "ROLL_OPEN");
+  expect_code(b, Event::roll(1, 3), 0, "ROLL 1 on bucket 3");
+  expect(m.date() == 1 && m.buckets_open_mask() == 0xFF, "ROLL reopens buckets and advances D");
+  expect_code(b, Event::gtd_order(kInsert, 14, 1, 33), 0, "GTD for new D+32");
+  expect_code(b, Event::time_order(kAmend, 10, 1, expiry_at(t0)), kErrElapsed, "AMEND to an elapsed tick");
+  expect_code(b, Event::time_order(kAmend, 99, 1, expiry_at(t0)), kErrElapsed, "ELAPSED before stale");
+  b.send(Event::remove(kCancel, 10, 7));
+  expect(m.record(m.events_seen() - 1).possible == kStale, "wrong generation is stale");
+  expect_code(b, Event::remove(kFill, 10, 1), 0, "FILL");
+  expect(m.record(m.events_seen() - 1).possible == kEffect && !m.handle_live(10), "FILL removes");
+  m.set_enable(false, b.cycle + 200);
+  b.run(300);
+  expect_code(b, Event::raw(0), kErrNotEnabled, "NOT_ENABLED before OPCODE");
+}
+
+void framing() {
+  Bench b;
+  Model& m = b.model;
+  b.run(1);
+  expect(m.on_beat(kClose, true, b.cycle) != nullptr, "beat 0 with TLAST is an error");
+  b.run(1);
+  expect(m.on_beat(Event::close(1).beat0, false, b.cycle) == nullptr, "beat 0");
+  b.run(1);
+  const EventRecord* r = m.on_beat(0, false, b.cycle);
+  expect(r && r->possible == kRejected && r->code == kErrFraming, "beat 1 without TLAST");
+  b.run(1);
+  expect(m.on_beat(Event::close(2).beat0, false, b.cycle) == nullptr, "discarded beat");
+  b.run(1);
+  expect(m.on_beat(0, true, b.cycle) == nullptr, "discard ends at TLAST");
+  r = b.send(Event::close(2));
+  expect(r && r->index == 2 && r->possible == kEffect, "next event parses, index 2");
+}
+
+void cancel_race() {
+  Bench b(5000);
+  Model& m = b.model;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 3)));
+  b.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 3)));
+  b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 30)));
+  b.run(650);
+  b.send(Event::remove(kCancel, 1, 1));
+  b.send(Event::remove(kCancel, 3, 1));
+  uint32_t a = b.request(1, 1, kTime, t0 + 3);
+  m.on_reply(a, false, b.cycle + 5);
+  b.run(80);
+  expect(throws_mismatch([&] { b.request(2, 1, kTime, t0 + 3); }) == false, "tick t0+3 continues");
+
+  Bench c(5000);
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 3)));
+  c.run(650);
+  c.send(Event::remove(kCancel, 1, 1));
+  c.run(80);
+  expect(throws_mismatch([&] { c.request(1, 1, kTime, t0 + 3); }), "request after the 72-cycle window");
+
+  Bench d(5000);
+  t0 = d.now_tick();
+  d.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 30)));
+  d.send(Event::remove(kCancel, 1, 1));
+  d.jump((t0 + 31) * kNsPerTick);
+  d.run(10);
+  expect(throws_mismatch([&] { d.request(1, 1, kTime, t0 + 30); }), "cancel before due removes the order");
+
+  Bench e(5000);
+  t0 = e.now_tick();
+  e.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 3)));
+  e.run(700);
+  CounterView loose = e.model.counters();
+  e.model.note_cur_at_least(e.now_tick(), e.cycle);
+  e.send(Event::remove(kCancel, 1, 1));
+  e.run(100);
+  e.model.note_cur_at_least(e.now_tick(), e.cycle);
+  e.model.final_check(e.cycle);
+  CounterView view = e.model.counters();
+  expect(view.dropped.lo == 1 && view.dropped.hi == 1 && loose.dropped.hi == 0,
+         "cancel of a surely due order counts one drop");
+}
+
+void amend_race() {
+  Bench b(5000);
+  Model& m = b.model;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  b.run(400);
+  uint32_t a = b.request(1, 1, kTime, t0 + 2);
+  b.send(Event::time_order(kAmend, 1, 1, expiry_at(t0 + 40)));
+  m.on_reply(a, true, b.cycle + 30);
+  b.jump((t0 + 41) * kNsPerTick);
+  b.run(100);
+  expect(throws_mismatch([&] { b.request(1, 1, kTime, t0 + 40); }), "accept removes the amended filing");
+  CounterView view = m.counters();
+  expect(view.events.lo == 1 && view.events.hi == 2 && view.stale.hi == 1, "amend racing an accept");
+
+  Bench c(5000);
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  c.run(400);
+  a = c.request(1, 1, kTime, t0 + 2);
+  c.send(Event::time_order(kAmend, 1, 1, expiry_at(t0 + 40)));
+  c.model.on_reply(a, false, c.cycle + 30);
+  c.jump((t0 + 41) * kNsPerTick);
+  c.run(100);
+  uint32_t x = c.request(1, 1, kTime, t0 + 40);
+  c.model.on_reply(x, true, c.cycle);
+  c.model.note_cur_at_least(c.now_tick(), c.cycle);
+  expect(!throws_mismatch([&] { c.model.final_check(c.cycle); }), "stale-reject keeps the amended filing");
+
+  Bench d(5000);
+  t0 = d.now_tick();
+  d.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  d.run(400);
+  a = d.request(1, 1, kTime, t0 + 2);
+  d.send(Event::time_order(kAmend, 1, 1, expiry_at(t0 + 40)));
+  d.model.on_reply(a, false, d.cycle + 30);
+  d.jump((t0 + 41) * kNsPerTick);
+  d.run(100);
+  d.model.note_cur_at_least(d.now_tick(), d.cycle);
+  expect(throws_mismatch([&] { d.model.final_check(d.cycle); }), "amended filing must be requested");
+}
+
+void sessions() {
+  Bench b;
+  Model& m = b.model;
+  b.send(Event::gtd_order(kInsert, 1, 1, 1));
+  b.send(Event::day_order(kInsert, 2, 1, 0));
+  b.send(Event::gtd_order(kInsert, 3, 1, 1));
+  b.send(Event::gtd_order(kInsert, 4, 1, 2));
+  b.send(Event::close(0));
+  b.send(Event::roll(1, 0));
+  b.send(Event::day_order(kInsert, 5, 1, 0));
+  b.send(Event::close(0));
+  uint32_t a = b.request(2, 1, kDay, 0);
+  expect(throws_mismatch([&] { b.request(5, 1, kDay, 0); }), "rolled GTD orders come first");
+  uint32_t x = b.request(1, 1, kGtd, 1);
+  uint32_t y = b.request(3, 1, kGtd, 1);
+  uint32_t z = b.request(5, 1, kDay, 0);
+  for (uint32_t id : {a, x, y, z}) m.on_reply(id, true, b.cycle);
+  expect(m.expected_pool() == 25, "POOL with one closed bucket drained");
+  b.model.note_cur_at_least(b.now_tick(), b.cycle);
+  expect(!throws_mismatch([&] { m.final_check(b.cycle); }), "session stream passes");
+}
+
+void close_against_ticks() {
+  Bench b(5000);
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  b.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 9)));
+  b.send(Event::day_order(kInsert, 3, 1, 1));
+  b.run(450);
+  b.request(1, 1, kTime, t0 + 2);
+  b.send(Event::close(1));
+  b.run(2000);
+  expect(throws_mismatch([&] { b.request(2, 1, kTime, t0 + 9); }), "CLOSE list ahead of a later tick");
+
+  Bench c(5000);
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  c.send(Event::day_order(kInsert, 3, 1, 1));
+  c.run(600);
+  c.send(Event::close(1));
+  c.run(10);
+  bool either = !throws_mismatch([&] { c.request(3, 1, kDay, 1); });
+  expect(either, "CLOSE may pass a tick cur has not been seen to reach");
+}
+
+void roll_pool() {
+  Bench b;
+  Model& m = b.model;
+  unsigned handle = 0;
+  for (int round = 0; round < 25; ++round) {
+    for (int k = 0; k < 70; ++k) b.send(Event::day_order(kInsert, handle++, 1, 0));
+    b.send(Event::close(0));
+    if (round < 24) {
+      const EventRecord* r = b.send(Event::roll(m.date() + 1, 0));
+      if (r->possible != kEffect) {
+        expect(false, "ROLL with a pool list to spare, round " + std::to_string(round));
+        return;
+      }
+    }
+  }
+  expect_code(b, Event::roll(m.date() + 1, 0), kErrRollPool, "ROLL_POOL with 25 waiting lists");
+}
+
+void near_cur() {
+  Bench b(5000);
+  uint64_t t0 = b.now_tick();
+  b.run(150);
+  const EventRecord* r = b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 1)));
+  expect(r->possible == (kEffect | kRejected), "insert at the next tick edge is undecided");
+  r = b.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 3)));
+  expect(r->possible == kEffect, "insert two ticks out is filed");
+}
+
+}  // namespace
+
+int main() {
+  std::vector<std::pair<const char*, void (*)()>> tests = {
+      {"time_order", time_order}, {"error_codes", error_codes}, {"framing", framing},
+      {"cancel_race", cancel_race}, {"amend_race", amend_race}, {"sessions", sessions},
+      {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur}};
+  for (auto& test : tests) {
+    int before = failures;
+    try {
+      test.second();
+    } catch (const std::exception& e) {
+      ++failures;
+      std::printf("FAIL %s: exception %s\n", test.first, e.what());
+    }
+    std::printf("%s model_%s\n", failures == before ? "PASS" : "FAIL", test.first);
+  }
+  std::printf("%d checks passed, %d failed\n", passes, failures);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,187 @@
+// Top-level test environment around Vmg_sweeper
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "mg_gtd_regs.h"
+#include "mg_model.h"
+#include "tb_book.h"
+
+class Vmg_sweeper;
+class VerilatedContext;
+class VerilatedFstC;
+
+namespace tb {
+
+struct Fail : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t max_cycles = 0;
+  bool trace = false;
+  bool twin = false;
+  int argc = 0;
+  char** argv = nullptr;
+};
+
+enum class Grant { kAlways, kHalf, kRandom, kOff };
+
+class History {
+ public:
+  explicit History(const char* name) : name_(name) {}
+  void add(uint64_t cycle, const std::string& text);
+  void print() const;
+  void clear() { lines_.clear(); }
+
+ private:
+  const char* name_;
+  std::deque<std::string> lines_;
+};
+
+struct Outstanding {
+  bool busy = false;
+  uint32_t filing = 0;
+  unsigned handle = 0, gen = 0;
+  uint64_t cycle = 0;
+};
+
+class Env {
+ public:
+  explicit Env(const Options& options);
+  ~Env();
+
+  // clock and time
+  void step();
+  void run(uint64_t cycles);
+  void wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  uint64_t cycle() const { return cycle_; }
+  uint64_t set_time_rate(uint64_t ns_per_cycle);
+  uint64_t jump_time(uint64_t ns);
+  void settle_time() { run(kLookahead + 8); }
+  uint64_t now_tick() const { return model.timeline().max_tick_by(cycle_); }
+  uint64_t time_rate() const { return time_rate_; }
+  uint64_t committed_cycle() const { return model.timeline().size() - 1; }
+
+  // registers
+  uint32_t read(uint32_t addr);
+  void write(uint32_t addr, uint32_t value);
+  bool last_slverr() const { return last_slverr_; }
+  uint64_t read_cur_tick();
+
+  // events
+  void send(const mg::Event& event);
+  void send_beat(uint64_t data, bool last);
+  void wait_events_sent(uint64_t limit = 200000);
+  size_t events_queued() const { return beats_.size() + (evt_valid_ ? 1 : 0); }
+  void set_event_gap(unsigned min_cycles, unsigned max_cycles);
+  void traffic(bool on) { traffic_on_ = on; }
+
+  // streams
+  void set_grant(Grant mode, double probability = 0.5);
+  void inject_reply(uint32_t data, uint64_t delay = 0);
+  unsigned outstanding() const;
+
+  // lifecycle
+  void reset_dut(unsigned cycles = 8);
+  void init();
+  void wait_ready();
+  void enable(bool on = true);
+  void write_date(unsigned date);
+  void drain_errlog();
+  void quiesce(uint64_t limit = 2000000);
+  void check_counters();
+  void final_checks();
+  void clear_counters();
+
+  // results
+  void metric(const std::string& name, double value, double limit);
+  void info(const std::string& text);
+  bool metrics_missed() const { return metrics_missed_; }
+  void print_history() const;
+
+  static constexpr uint64_t kLookahead = 256;
+  static constexpr uint64_t kInitLimit = 140000;
+
+  Options options;
+  std::mt19937_64 rng;
+  mg::Model model;
+  Book book;
+  TrafficMix mix;
+  std::function<void(uint64_t, const mg::Request&, uint32_t)> on_request;
+  std::function<void(uint64_t, uint32_t)> on_reply;
+  std::function<void(uint64_t, const mg::EventRecord&)> on_event;
+
+  uint64_t requests_sent = 0;
+  uint64_t accepts = 0;
+  uint64_t stale_rejects = 0;
+  uint64_t protocol_errors = 0;
+  uint64_t evt_ready_low_after_init = 0;
+
+ private:
+  struct Beat {
+    uint64_t data;
+    bool last;
+    bool first;
+  };
+
+  void apply_inputs();
+  void sample();
+  void drive();
+  void commit_time();
+  void compare_twin();
+  void check_irq(uint32_t irq_status);
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmg_sweeper> dut_;
+  std::unique_ptr<Vmg_sweeper> twin_;
+  std::unique_ptr<VerilatedFstC> trace_;
+  uint64_t cycle_ = 0;
+  uint64_t reset_cycle_ = 0;
+
+  // input state
+  bool rst_n_ = false;
+  uint64_t time_next_ns_ = 0;
+  uint64_t time_rate_ = 0;
+  bool evt_valid_ = false;
+  Beat evt_beat_{0, false, false};
+  std::deque<Beat> beats_;
+  unsigned gap_min_ = 2, gap_max_ = 2;
+  uint64_t next_event_at_ = 0;
+  bool traffic_on_ = false;
+  Grant grant_ = Grant::kAlways;
+  double grant_probability_ = 0.5;
+  bool exp_ready_ = true;
+  bool rsp_valid_ = false;
+  uint32_t rsp_data_ = 0;
+  bool psel_ = false, penable_ = false, pwrite_ = false;
+  uint32_t paddr_ = 0, pwdata_ = 0;
+
+  // monitors
+  bool init_seen_ = false;
+  bool exp_hold_ = false;
+  uint64_t exp_hold_data_ = 0;
+  uint32_t apb_rdata_ = 0;
+  bool last_slverr_ = false;
+  Outstanding window_[32];
+  uint32_t irq_enable_ = 0;
+  bool metrics_missed_ = false;
+  uint64_t requests_sent_epoch_ = 0;
+  bool requests_cleared_ = false;
+
+  History evt_history_{"s_evt"};
+  History exp_history_{"m_exp"};
+  History rsp_history_{"s_rsp"};
+  History apb_history_{"apb"};
+};
+
+}  // namespace tb

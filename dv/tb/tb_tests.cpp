@@ -1,0 +1,907 @@
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdio>
+#include <map>
+#include <numeric>
+
+using mg::Event;
+using mg::kNsPerTick;
+
+namespace tb {
+
+namespace {
+
+std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* fmt, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  return buffer;
+}
+
+constexpr uint64_t kHorizon = 1ull << 26;
+
+// helpers
+
+void start(Env& env, uint64_t ns_per_cycle, unsigned date = 0) {
+  env.set_time_rate(ns_per_cycle);
+  env.init();
+  if (date) env.write_date(date);
+  env.enable();
+}
+
+// Time stands still through initialization so cur starts at the given tick
+void start_at(Env& env, uint64_t tick, uint64_t ns_per_cycle, unsigned date = 0) {
+  env.jump_time(tick * kNsPerTick + 1);
+  start(env, 0, date);
+  env.set_time_rate(ns_per_cycle);
+}
+
+uint64_t expiry_in(Env& env, uint64_t tick) {
+  return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick;
+}
+
+// First tick the model can promise is ahead of cur for an event sent now
+uint64_t safe_tick(Env& env) { return env.model.cur_hi(env.committed_cycle()) + 1; }
+
+void insert_time(Env& env, unsigned handle, uint64_t tick) {
+  env.send(env.book.insert_time(handle, expiry_in(env, tick), env.cycle()));
+}
+
+void run_to_tick(Env& env, uint64_t tick, uint64_t limit = 4000000) {
+  env.wait_until([&] { return env.now_tick() >= tick; }, limit, format("time to reach tick %" PRIu64, tick));
+}
+
+void expect_reg(Env& env, uint32_t addr, uint32_t value, const char* what) {
+  uint32_t got = env.read(addr);
+  if (got != value) throw Fail(format("%s reads 0x%x, expected 0x%x", what, got, value));
+}
+
+void sync_cur(Env& env) {
+  uint32_t status;
+  int polls = 0;
+  do {
+    env.run(32);
+    status = env.read(MG_GTD_STATUS);
+    if (++polls > 20000) throw Fail("STATUS.CATCHING_UP does not clear");
+  } while (status & MG_GTD_STATUS_CATCHING_UP);
+  env.read_cur_tick();
+}
+
+// Requests seen per tick, for ordering and latency checks
+struct RequestLog {
+  std::vector<std::pair<uint64_t, mg::Request>> seen;
+  void attach(Env& env) {
+    env.on_request = [this](uint64_t cycle, const mg::Request& q, uint32_t) { seen.push_back({cycle, q}); };
+  }
+};
+
+void run_mix(Env& env, uint64_t cycles, const std::function<void(uint64_t)>& each_chunk = nullptr) {
+  env.traffic(true);
+  // Drain often enough that the 16-entry log never overflows
+  uint64_t chunk = 500;
+  for (uint64_t done = 0, n = 0; done < cycles; done += chunk, ++n) {
+    env.run(chunk);
+    if (each_chunk) each_chunk(n);
+    env.drain_errlog();
+  }
+  env.traffic(false);
+}
+
+TrafficMix order_mix() {
+  TrafficMix mix;
+  mix.insert = 40;
+  mix.cancel = 15;
+  mix.fill = 10;
+  mix.amend = 20;
+  mix.close = 1;
+  mix.roll = 2;
+  mix.stale = 2;
+  mix.ahead_min = 2;
+  mix.ahead_max = 300;
+  mix.resting_target = 600;
+  return mix;
+}
+
+// tests
+
+void test_smoke(Env& env) {
+  start(env, 5000);
+  RequestLog log;
+  log.attach(env);
+  uint64_t base = safe_tick(env) + 2;
+  const uint64_t offsets[] = {0, 0, 1, 3, 3, 3, 7, 10};
+  for (unsigned i = 0; i < 8; ++i) insert_time(env, 100 + i, base + offsets[i]);
+  run_to_tick(env, base + 12);
+  env.final_checks();
+  if (log.seen.size() != 8) throw Fail(format("%zu requests, expected 8", log.seen.size()));
+}
+
+void test_registers(Env& env) {
+  env.set_time_rate(0);
+  env.init();
+  env.write(MG_GTD_ID, 0);
+  env.write(MG_GTD_VERSION, 0);
+  env.write(MG_GTD_STATUS, 0xFF);
+  env.write(MG_GTD_POOL, 0);
+  expect_reg(env, MG_GTD_ID, MG_GTD_ID_VALUE, "ID after a write");
+  expect_reg(env, MG_GTD_VERSION, MG_GTD_VERSION_VALUE, "VERSION after a write");
+  expect_reg(env, MG_GTD_STATUS, MG_GTD_STATUS_INIT_DONE, "STATUS after a write");
+  expect_reg(env, MG_GTD_POOL, 24, "POOL after a write");
+  for (uint32_t addr : {0x078u, 0x07Cu, 0x094u, 0x100u, 0xFFCu}) {
+    env.read(addr);
+    if (!env.last_slverr()) throw Fail(format("no PSLVERR on unmapped 0x%03x", addr));
+  }
+  env.read(MG_GTD_ID);
+  if (env.last_slverr()) throw Fail("PSLVERR on ID");
+  env.write(MG_GTD_SCRUB_INTERVAL, 100);
+  expect_reg(env, MG_GTD_SCRUB_INTERVAL, 100, "SCRUB_INTERVAL");
+  env.write(MG_GTD_SCRUB_INTERVAL, 64);
+  env.write(MG_GTD_IRQ_ENABLE, 0xFFFFFFFF);
+  expect_reg(env, MG_GTD_IRQ_ENABLE, 0x7F, "IRQ_ENABLE reserved bits");
+  env.write(MG_GTD_DATE, 0x1234);
+  expect_reg(env, MG_GTD_DATE, 0x1234, "DATE before enable");
+
+  env.send(Event::raw(0x3));
+  env.send(Event::time_order(mg::kInsert, 5, 1, 0));
+  env.wait_events_sent();
+  env.run(100);
+  expect_reg(env, MG_GTD_CNT_REJECTED, 2, "CNT_REJECTED before enable");
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if (!(irq & MG_GTD_IRQ_ERRLOG)) throw Fail("IRQ_STATUS.ERRLOG not set after a logged rejection");
+  env.write(MG_GTD_IRQ_STATUS, MG_GTD_IRQ_ERRLOG);
+  expect_reg(env, MG_GTD_IRQ_STATUS, 0, "IRQ_STATUS after W1C");
+  env.drain_errlog();
+  env.write(MG_GTD_ERRLOG_POP, 1);
+  expect_reg(env, MG_GTD_ERRLOG_LEVEL, 0, "ERRLOG_LEVEL after popping an empty log");
+
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_COUNTER_CLEAR);
+  expect_reg(env, MG_GTD_CTRL, 0, "CTRL after COUNTER_CLEAR");
+  expect_reg(env, MG_GTD_CNT_REJECTED, 0, "CNT_REJECTED after COUNTER_CLEAR");
+
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN | MG_GTD_CTRL_REBUILD_REQ);
+  env.run(16);
+  expect_reg(env, MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN, "CTRL readback");
+  expect_reg(env, MG_GTD_STATUS, MG_GTD_STATUS_INIT_DONE | MG_GTD_STATUS_ENABLED, "STATUS after enable");
+  uint64_t cur = env.read_cur_tick();
+  if (cur != env.now_tick()) throw Fail(format("CUR_TICK %" PRIu64 " after enable, now_tick %" PRIu64, cur, env.now_tick()));
+  env.write(MG_GTD_DATE, 0x5555);
+  expect_reg(env, MG_GTD_DATE, 0x1234, "DATE written after enable");
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE);
+  env.final_checks();
+}
+
+void test_errors(Env& env) {
+  env.set_time_rate(0);
+  env.init();
+  env.send(Event::raw(0));
+  env.send(Event::time_order(mg::kInsert, 1, 1, 0));
+  env.send(Event::close(0));
+  env.enable();
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  auto batch = [&](const std::vector<Event>& events) {
+    for (const auto& e : events) env.send(e);
+    env.wait_events_sent();
+    env.run(100);
+    env.drain_errlog();
+  };
+  uint64_t ahead = (cur + 50) * kNsPerTick;
+  batch({Event::raw(0), Event::raw(10), Event::raw(15), Event::raw(0xFFFFFFFFFFFFFFF0ull),
+         Event::raw(mg::kSnapBegin), Event::order(mg::kSnapOrder, 2, 1, 3, 0, 0, 0), Event::raw(mg::kSnapEnd)});
+  batch({Event::order(mg::kInsert, 2, 1, 3, ahead, 0, 0), Event::time_order(mg::kInsert, 2, 1, cur * kNsPerTick),
+         Event::time_order(mg::kInsert, 2, 1, (cur - 100) * kNsPerTick),
+         Event::time_order(mg::kInsert, 2, 1, (cur + kHorizon) * kNsPerTick),
+         Event::time_order(mg::kInsert, 2, 1, (cur + kHorizon) * kNsPerTick - kNsPerTick + 1),
+         Event::time_order(mg::kInsert, 3, 1, (cur + kHorizon - 1) * kNsPerTick)});
+  batch({Event::time_order(mg::kInsert, 4, 1, ahead), Event::time_order(mg::kInsert, 4, 2, ahead + kNsPerTick),
+         Event::order(mg::kInsert, 4, 2, 3, ahead, 0, 0), Event::time_order(mg::kAmend, 4, 1, cur * kNsPerTick),
+         Event::order(mg::kAmend, 4, 1, 3, 0, 0, 0), Event::time_order(mg::kAmend, 9, 1, cur * kNsPerTick),
+         Event::remove(mg::kCancel, 4, 9), Event::remove(mg::kFill, 9, 1), Event::day_order(mg::kAmend, 9, 1, 0)});
+  batch({Event::close(2), Event::close(2), Event::day_order(mg::kInsert, 5, 1, 2),
+         Event::day_order(mg::kInsert, 4, 1, 2), Event::day_order(mg::kAmend, 4, 1, 2),
+         Event::gtd_order(mg::kInsert, 6, 1, 0), Event::gtd_order(mg::kInsert, 6, 1, 33),
+         Event::gtd_order(mg::kInsert, 6, 1, 0xFFFF), Event::gtd_order(mg::kInsert, 6, 1, 32)});
+  batch({Event::roll(2, 2), Event::roll(2, 3), Event::roll(1, 3), Event::roll(0, 2), Event::roll(1, 2),
+         Event::roll(2, 2), Event::close(2), Event::roll(2, 2), Event::gtd_order(mg::kInsert, 7, 1, 34),
+         Event::gtd_order(mg::kInsert, 8, 1, 35)});
+  batch({Event::remove(mg::kCancel, 3, 1), Event::remove(mg::kCancel, 6, 1), Event::remove(mg::kCancel, 7, 1),
+         Event::remove(mg::kCancel, 7, 1), Event::remove(mg::kFill, 4, 1)});
+  env.final_checks();
+  uint64_t codes = 0;
+  for (uint64_t i = 0; i < env.model.events_seen(); ++i) {
+    const auto& r = env.model.record(i);
+    if (r.possible == mg::kRejected) codes |= 1ull << r.code;
+  }
+  for (unsigned code = 1; code <= 16; ++code) {
+    bool reachable = code != mg::kErrFraming && code != mg::kErrHandleRange && code != mg::kErrRecovering &&
+                     code != mg::kErrRollPool;
+    if (reachable && !(codes & (1ull << code))) throw Fail(format("code %u %s never raised", code, mg::error_name(code)));
+  }
+}
+
+void test_framing(Env& env) {
+  start(env, 5000);
+  uint64_t tick = safe_tick(env) + 20;
+  Event good = Event::time_order(mg::kInsert, 10, 1, tick * kNsPerTick);
+  env.send_beat(Event::close(1).beat0, true);
+  env.send(good);
+  Event a = Event::time_order(mg::kInsert, 11, 1, tick * kNsPerTick);
+  env.send_beat(a.beat0, false);
+  env.send_beat(a.beat1, false);
+  env.send_beat(Event::close(1).beat0, false);
+  env.send_beat(0, false);
+  env.send_beat(0, true);
+  env.send(Event::time_order(mg::kInsert, 12, 1, tick * kNsPerTick));
+  env.send_beat(a.beat0, false);
+  env.send_beat(a.beat1, false);
+  env.send_beat(0, true);
+  env.send_beat(0, true);
+  env.send(Event::time_order(mg::kInsert, 13, 1, (tick + 1) * kNsPerTick));
+  env.wait_events_sent();
+  env.book.add(10, BookOrder{1});
+  env.book.add(12, BookOrder{1});
+  env.book.add(13, BookOrder{1});
+  run_to_tick(env, tick + 3);
+  env.final_checks();
+  mg::CounterView view = env.model.counters();
+  if (view.rejected.lo != 4) throw Fail(format("model counts %" PRIu64 " framing errors, expected 4", view.rejected.lo));
+}
+
+void test_errlog_overflow(Env& env) {
+  start(env, 0);
+  env.write(MG_GTD_IRQ_ENABLE, MG_GTD_IRQ_ERRLOG_LOST);
+  for (int i = 0; i < 20; ++i) env.send(Event::raw(0x100ull * i));
+  env.wait_events_sent();
+  env.run(200);
+  expect_reg(env, MG_GTD_ERRLOG_LEVEL, 16, "ERRLOG_LEVEL with a full log");
+  expect_reg(env, MG_GTD_CNT_ERRLOG_LOST, 4, "CNT_ERRLOG_LOST");
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if ((irq & (MG_GTD_IRQ_ERRLOG | MG_GTD_IRQ_ERRLOG_LOST)) != (MG_GTD_IRQ_ERRLOG | MG_GTD_IRQ_ERRLOG_LOST))
+    throw Fail(format("IRQ_STATUS = 0x%x after losing log entries", irq));
+  env.write(MG_GTD_IRQ_STATUS, MG_GTD_IRQ_ERRLOG_LOST | MG_GTD_IRQ_ERRLOG);
+  env.read(MG_GTD_IRQ_STATUS);
+  env.drain_errlog();
+  env.final_checks();
+}
+
+void test_protocol(Env& env) {
+  start(env, 5000);
+  env.book.timing = {150, 150, false};
+  uint64_t tick = safe_tick(env) + 2;
+  for (unsigned h = 0; h < 4; ++h) insert_time(env, 200 + h, tick);
+  bool injected = false;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
+    if (injected) return;
+    injected = true;
+    env.inject_reply(uint32_t(20) | 1u << 5 | q.handle << 8 | q.gen << 24, 3);
+    env.inject_reply(uint32_t(q.tag) | 1u << 5 | (q.handle ^ 1) << 8 | q.gen << 24, 5);
+    env.inject_reply(uint32_t(q.tag) | 1u << 5 | q.handle << 8 | ((q.gen + 1) & 0xFF) << 24, 7);
+  };
+  env.write(MG_GTD_IRQ_ENABLE, MG_GTD_IRQ_PROTOCOL);
+  run_to_tick(env, tick + 3);
+  env.run(400);
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if (!(irq & MG_GTD_IRQ_PROTOCOL)) throw Fail(format("IRQ_STATUS = 0x%x after bad replies", irq));
+  env.final_checks();
+  if (env.protocol_errors != 3) throw Fail("protocol errors were not injected");
+}
+
+void test_classes(Env& env) {
+  start(env, 5000, 40);
+  uint64_t tick = safe_tick(env) + 40;
+  unsigned handle = 1000;
+  auto make = [&](unsigned cls, unsigned h, uint64_t t) {
+    if (cls == mg::kTime) return env.book.insert_time(h, expiry_in(env, t), env.cycle());
+    if (cls == mg::kDay) return env.book.insert_day(h, 3, env.cycle());
+    return env.book.insert_gtd(h, 41, env.cycle());
+  };
+  for (unsigned from = 0; from < 3; ++from) {
+    for (int action = 0; action < 3; ++action) {
+      unsigned h = handle++;
+      env.send(make(from, h, tick + action));
+      env.send(env.book.cancel(h, action == 1, env.cycle()));
+      if (action == 2) env.send(Event::remove(mg::kCancel, h, env.book.next_gen(h)));
+    }
+    for (unsigned to = 0; to < 3; ++to) {
+      unsigned h = handle++;
+      env.send(make(from, h, tick + to));
+      BookOrder order;
+      order.cls = to;
+      order.expiry = expiry_in(env, tick + 10 + from);
+      order.session = 3;
+      order.date = 41;
+      env.send(env.book.amend(h, order));
+      unsigned h2 = handle++;
+      env.send(make(from, h2, tick + 5));
+      env.send(env.book.amend(h2, order));
+      order.expiry = expiry_in(env, tick + 20);
+      env.send(env.book.amend(h2, order));
+    }
+  }
+  env.wait_events_sent();
+  run_to_tick(env, tick + 25);
+  env.send(Event::close(3));
+  env.send(Event::roll(41, 3));
+  env.send(Event::close(3));
+  env.wait_events_sent();
+  env.final_checks();
+}
+
+void mix_common(Env& env, Grant grant, ReplyTiming timing, uint64_t cycles, TrafficMix mix, bool withhold = false) {
+  start(env, 4000 + env.rng() % 6000);
+  env.mix = mix;
+  env.book.timing = timing;
+  env.set_grant(grant, 0.3);
+  env.set_event_gap(2, 6);
+  run_mix(env, cycles, [&](uint64_t chunk) {
+    if (withhold) env.set_grant(chunk % 12 >= 8 ? Grant::kOff : Grant::kRandom, 0.5);
+  });
+  env.set_grant(Grant::kAlways);
+  env.final_checks();
+  env.info(format("requests %" PRIu64 " accepts %" PRIu64 " stale-rejects %" PRIu64 " events %" PRIu64,
+                  env.requests_sent, env.accepts, env.stale_rejects, env.model.events_seen()));
+}
+
+void test_mix_basic(Env& env) { mix_common(env, Grant::kAlways, {4, 4, false}, 120000, order_mix()); }
+
+void test_mix_half(Env& env) { mix_common(env, Grant::kHalf, {1, 56, false}, 120000, order_mix()); }
+
+void test_mix_random(Env& env) { mix_common(env, Grant::kRandom, {1, 200, true}, 120000, order_mix()); }
+
+void test_mix_withhold(Env& env) { mix_common(env, Grant::kRandom, {2, 40, true}, 120000, order_mix(), true); }
+
+void test_mix_sessions(Env& env) {
+  TrafficMix mix = order_mix();
+  mix.time = 30;
+  mix.day = 40;
+  mix.gtd = 30;
+  mix.close = 4;
+  mix.roll = 6;
+  mix_common(env, Grant::kHalf, {1, 30, true}, 120000, mix);
+}
+
+void test_mix_errors(Env& env) {
+  TrafficMix mix = order_mix();
+  mix.bad = 3;
+  mix.stale = 6;
+  mix_common(env, Grant::kRandom, {1, 60, true}, 100000, mix);
+}
+
+void test_reset_traffic(Env& env) {
+  start(env, 5000);
+  env.mix = order_mix();
+  env.book.timing = {1, 40, true};
+  env.set_grant(Grant::kRandom, 0.6);
+  env.traffic(true);
+  env.run(30000 + env.rng() % 5000);
+  env.reset_dut(3);
+  env.run(2000);
+  env.traffic(false);
+  env.reset_dut(5);
+  env.wait_ready();
+  env.enable();
+  run_mix(env, 30000);
+  env.final_checks();
+}
+
+void test_race_cancel(Env& env) {
+  start(env, 5000);
+  env.book.timing = {2, 2, false};
+  unsigned handle = 3000;
+  struct Scenario {
+    const char* name;
+    int offset;
+    unsigned opcode;
+    bool hold_grant;
+    unsigned release_after;
+    unsigned latency;
+  };
+  std::vector<Scenario> scenarios;
+  for (int offset = -160; offset <= 120; offset += 8) scenarios.push_back({"pop", offset, mg::kCancel, false, 0, 2});
+  for (int offset = -100; offset <= 100; offset += 20) scenarios.push_back({"pop", offset, mg::kFill, false, 0, 30});
+  for (int offset = -100; offset <= 100; offset += 20) scenarios.push_back({"pop", offset, mg::kAmend, false, 0, 2});
+  for (unsigned release : {0u, 1u, 2u, 4u, 8u, 30u, 60u, 200u})
+    for (unsigned opcode : {unsigned(mg::kCancel), unsigned(mg::kAmend)})
+      scenarios.push_back({"waiting", 150, opcode, true, release, 100});
+  for (unsigned latency : {1u, 3u, 10u, 60u, 150u}) scenarios.push_back({"sent", 150, mg::kCancel, true, 1, latency});
+
+  for (const auto& s : scenarios) {
+    unsigned h = handle++;
+    env.book.timing = {s.latency, s.latency, false};
+    uint64_t tick = safe_tick(env) + 3;
+    insert_time(env, h, tick);
+    env.wait_events_sent();
+    if (s.hold_grant) env.set_grant(Grant::kOff);
+    uint64_t edge = env.model.timeline().crossing(tick);
+    while (edge == mg::kNever) {
+      env.run(50);
+      edge = env.model.timeline().crossing(tick);
+    }
+    uint64_t at = uint64_t(int64_t(edge) + s.offset);
+    if (at > env.cycle()) env.run(at - env.cycle());
+    if (s.hold_grant) env.read_cur_tick();
+    if (env.book.find(h)) {
+      if (s.opcode == mg::kAmend) {
+        BookOrder order;
+        order.cls = mg::kTime;
+        order.expiry = expiry_in(env, safe_tick(env) + 4);
+        env.send(env.book.amend(h, order));
+      } else {
+        env.send(env.book.cancel(h, s.opcode == mg::kFill, env.cycle()));
+      }
+    } else {
+      env.send(Event::remove(s.opcode == mg::kFill ? mg::kFill : mg::kCancel, h, 1));
+    }
+    env.wait_events_sent();
+    if (s.hold_grant) {
+      env.run(s.release_after);
+      env.set_grant(Grant::kAlways);
+    }
+    env.run(1500);
+  }
+  env.book.timing = {2, 2, false};
+  env.final_checks();
+  mg::CounterView view = env.model.counters();
+  env.info(format("dropped %s stale %s", view.dropped.text().c_str(), view.stale.text().c_str()));
+}
+
+void test_amend_cascade(Env& env) {
+  const uint64_t hyper = 1ull << 20;
+  uint64_t boundary = 3 * hyper;
+  start_at(env, boundary - 400, 10000);
+  std::vector<unsigned> far;
+  for (unsigned h = 0; h < 1500; ++h) {
+    insert_time(env, h, boundary + 1000 + env.rng() % 30000);
+    far.push_back(h);
+  }
+  for (unsigned h = 1500; h < 1550; ++h) insert_time(env, h, boundary + 1 + env.rng() % 200);
+  env.wait_events_sent();
+  uint64_t edge = env.model.timeline().crossing(boundary);
+  while (edge == mg::kNever) {
+    env.run(100);
+    edge = env.model.timeline().crossing(boundary);
+  }
+  if (edge + 20 > env.cycle()) env.run(edge + 20 - env.cycle());
+  std::shuffle(far.begin(), far.end(), env.rng);
+  for (unsigned i = 0; i < 100; ++i) {
+    BookOrder order;
+    order.cls = mg::kTime;
+    order.expiry = expiry_in(env, safe_tick(env) + 3 + env.rng() % 20);
+    env.send(env.book.amend(far[i], order));
+  }
+  env.wait_events_sent();
+  run_to_tick(env, boundary + 300);
+  env.set_time_rate(0);
+  env.jump_time((boundary + 32000) * kNsPerTick);
+  env.settle_time();
+  env.final_checks();
+}
+
+void step_test(Env& env, uint64_t slot, const char* name) {
+  uint64_t start_tick = 7 * slot * 4 - 10;
+  start_at(env, start_tick, 0);
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  uint64_t span = 2 * slot + 100;
+  for (unsigned h = 0; h < 400; ++h) insert_time(env, h, cur + 1 + env.rng() % span);
+  for (unsigned h = 400; h < 420; ++h) insert_time(env, h, cur + 1 + (h - 400) * slot / 8);
+  env.wait_events_sent();
+  env.run(200);
+  uint64_t at = env.jump_time((cur + span) * kNsPerTick);
+  env.settle_time();
+  env.final_checks();
+  env.info(format("%s stepped %" PRIu64 " ticks at cycle %" PRIu64, name, span, at));
+}
+
+void test_step_l1(Env& env) { step_test(env, 256, "level-1"); }
+void test_step_l2(Env& env) { step_test(env, 16384, "level-2"); }
+
+void horizon_test(Env& env, bool sparse) {
+  start_at(env, 5000000, 0);
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  RequestLog log;
+  log.attach(env);
+  unsigned orders = sparse ? 300 : 0;
+  for (unsigned h = 0; h < orders; ++h) insert_time(env, h, cur + 1 + env.rng() % (kHorizon - 1));
+  if (sparse) insert_time(env, orders, cur + kHorizon - 1);
+  env.wait_events_sent();
+  env.run(200);
+  uint64_t at = env.jump_time((cur + kHorizon) * kNsPerTick);
+  env.run(at - env.cycle() + 70);
+  uint64_t lo = env.read(MG_GTD_NOW_TICK_LO), hi = env.read(MG_GTD_NOW_TICK_HI);
+  if (((hi & 0xFFF) << 32 | lo) != cur + kHorizon)
+    throw Fail(format("NOW_TICK %" PRIu64 " 70 cycles after a step to %" PRIu64, (hi & 0xFFF) << 32 | lo, cur + kHorizon));
+  uint64_t done = 0;
+  for (;;) {
+    uint32_t status = env.read(MG_GTD_STATUS);
+    if (!(status & MG_GTD_STATUS_CATCHING_UP)) {
+      done = env.cycle();
+      break;
+    }
+    env.run(62);
+  }
+  env.info(format("catch-up over the horizon, %s wheel: %" PRIu64 " cycles", sparse ? "sparse" : "empty", done - at));
+  env.final_checks();
+  if (log.seen.size() != orders + (sparse ? 1 : 0)) throw Fail(format("%zu requests after the step", log.seen.size()));
+}
+
+void test_horizon_empty(Env& env) { horizon_test(env, false); }
+void test_horizon_sparse(Env& env) { horizon_test(env, true); }
+
+void test_backward(Env& env) {
+  start(env, 5000);
+  uint64_t base = safe_tick(env) + 2;
+  for (unsigned h = 0; h < 30; ++h) insert_time(env, h, base + h);
+  run_to_tick(env, base + 40);
+  env.set_time_rate(0);
+  env.settle_time();
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  uint64_t back = cur - 1000;
+  uint64_t at = env.jump_time(back * kNsPerTick + 5);
+  env.run(at - env.cycle() + 70);
+  uint64_t lo = env.read(MG_GTD_NOW_TICK_LO);
+  if (lo != uint32_t(back)) throw Fail(format("NOW_TICK_LO %" PRIu64 " after the backward step to %" PRIu64, lo, back));
+  uint64_t still = env.read_cur_tick();
+  if (still != cur) throw Fail(format("CUR_TICK moved from %" PRIu64 " to %" PRIu64 " on a backward step", cur, still));
+  if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_CATCHING_UP) throw Fail("CATCHING_UP set after a backward step");
+  for (unsigned h = 100; h < 110; ++h) insert_time(env, h, back + 1 + (h - 100) * 99);
+  insert_time(env, 110, cur);
+  for (unsigned h = 111; h < 120; ++h) insert_time(env, h, cur + 1 + (h - 111) * 3);
+  env.wait_events_sent();
+  env.set_time_rate(50000);
+  run_to_tick(env, cur + 40);
+  env.final_checks();
+}
+
+void test_close_roll(Env& env) {
+  start(env, 5000, 7);
+  for (unsigned h = 0; h < 5; ++h) env.send(env.book.insert_day(h, 1, env.cycle()));
+  for (unsigned h = 5; h < 8; ++h) env.send(env.book.insert_gtd(h, 8, env.cycle()));
+  env.send(env.book.insert_gtd(20, 9, env.cycle()));
+  env.send(Event::close(1));
+  env.send(Event::close(1));
+  env.send(Event::day_order(mg::kInsert, 30, 1, 1));
+  env.send(Event::roll(8, 1));
+  for (unsigned h = 8; h < 11; ++h) env.send(env.book.insert_day(h, 1, env.cycle()));
+  env.send(env.book.insert_gtd(11, 9, env.cycle()));
+  env.send(Event::close(1));
+  env.wait_events_sent();
+  env.run(2000);
+  env.final_checks();
+  if (env.requests_sent != 11) throw Fail(format("%" PRIu64 " requests, expected 11", env.requests_sent));
+}
+
+void test_roll32(Env& env) {
+  const unsigned first = 100;
+  start(env, 5000, first);
+  unsigned handle = 0;
+  for (unsigned offset = 1; offset <= 32; ++offset)
+    for (int k = 0; k < 3; ++k) env.send(env.book.insert_gtd(handle++, first + offset, env.cycle()));
+  env.wait_events_sent();
+  for (unsigned i = 0; i < 32; ++i) {
+    unsigned bucket = i % 8;
+    unsigned date = env.model.date();
+    env.send(env.book.insert_gtd(handle++, date + 33, env.cycle()));
+    env.send(Event::close(bucket));
+    env.send(Event::roll(date + 1, bucket));
+    env.send(env.book.insert_gtd(handle++, date + 33, env.cycle()));
+    env.send(env.book.insert_day(handle++, bucket, env.cycle()));
+    env.send(Event::close(bucket));
+    env.wait_events_sent();
+    env.wait_until([&] { return env.model.undrained_closes() == 0 && env.outstanding() == 0; }, 20000,
+                   "the CLOSE lists to drain");
+    env.run(100);
+  }
+  env.final_checks();
+  if (env.model.date() != first + 32) throw Fail("DATE did not advance through 32 rolls");
+}
+
+void test_gtd_offsets(Env& env) {
+  const unsigned first = 65530;
+  start(env, 5000, first);
+  unsigned handle = 0;
+  for (unsigned offset = 0; offset <= 40; ++offset) env.send(env.book.insert_gtd(handle++, first + offset, env.cycle()));
+  env.send(env.book.insert_gtd(handle++, first - 1, env.cycle()));
+  env.send(env.book.insert_gtd(handle++, first + 32768, env.cycle()));
+  env.send(Event::close(5));
+  env.send(Event::roll((first + 1) & 0xFFFF, 5));
+  env.send(Event::close(5));
+  env.send(env.book.insert_gtd(handle++, first + 33, env.cycle()));
+  env.wait_events_sent();
+  env.run(1000);
+  env.final_checks();
+}
+
+void test_roll_pool(Env& env) {
+  start(env, 0);
+  env.set_grant(Grant::kOff);
+  unsigned handle = 0;
+  for (int round = 0; round < 25; ++round) {
+    for (int k = 0; k < 70; ++k) env.send(env.book.insert_day(handle++, 0, env.cycle()));
+    env.send(Event::close(0));
+    if (round < 24) env.send(Event::roll(env.model.date() + 1, 0));
+    env.wait_events_sent();
+  }
+  env.send(Event::roll(env.model.date() + 1, 0));
+  env.wait_events_sent();
+  env.run(200);
+  expect_reg(env, MG_GTD_POOL, 0, "POOL with 25 lists waiting");
+  env.drain_errlog();
+  env.set_grant(Grant::kAlways);
+  env.quiesce();
+  env.send(Event::roll(env.model.date() + 1, 0));
+  env.wait_events_sent();
+  env.final_checks();
+}
+
+void test_near_cur(Env& env) {
+  start(env, 5000);
+  unsigned handle = 5000;
+  for (int offset = -120; offset <= 120; offset += 6) {
+    uint64_t tick = safe_tick(env) + 2;
+    uint64_t edge;
+    while ((edge = env.model.timeline().crossing(tick)) == mg::kNever) env.run(20);
+    uint64_t at = uint64_t(int64_t(edge) + offset - 2);
+    if (at > env.cycle()) env.run(at - env.cycle());
+    insert_time(env, handle++, tick);
+    insert_time(env, handle++, tick + 1);
+    env.wait_events_sent();
+    env.run(300);
+    if (offset % 30 == 0) env.drain_errlog();
+  }
+  env.final_checks();
+}
+
+void test_close_vs_tick(Env& env) {
+  start(env, 5000);
+  unsigned handle = 0;
+  uint64_t base = safe_tick(env) + 4;
+  for (unsigned t = 0; t < 40; ++t) {
+    insert_time(env, handle++, base + t);
+    insert_time(env, handle++, base + t);
+  }
+  for (unsigned b = 0; b < 8; ++b)
+    for (int k = 0; k < 4; ++k) env.send(env.book.insert_day(handle++, b, env.cycle()));
+  env.wait_events_sent();
+  for (unsigned b = 0; b < 8; ++b) {
+    uint64_t tick = base + 4 + b * 4;
+    uint64_t edge;
+    while ((edge = env.model.timeline().crossing(tick)) == mg::kNever) env.run(20);
+    int offset = -60 + int(b) * 16;
+    uint64_t at = uint64_t(int64_t(edge) + offset);
+    if (at > env.cycle()) env.run(at - env.cycle());
+    env.send(Event::close(b));
+    env.wait_events_sent();
+  }
+  run_to_tick(env, base + 45);
+  env.final_checks();
+}
+
+void test_dual(Env& env) {
+  TrafficMix mix = order_mix();
+  mix.bad = 2;
+  mix_common(env, Grant::kRandom, {1, 50, true}, 60000, mix);
+}
+
+void test_close_timing(Env& env) {
+  start(env, 0);
+  std::vector<unsigned> handles(300);
+  std::iota(handles.begin(), handles.end(), 0);
+  std::shuffle(handles.begin(), handles.end(), env.rng);
+  struct Timing {
+    Grant grant;
+    ReplyTiming reply;
+  };
+  const Timing timings[] = {{Grant::kAlways, {1, 1, false}}, {Grant::kHalf, {1, 56, true}},
+                            {Grant::kRandom, {20, 200, true}}, {Grant::kRandom, {56, 56, false}}};
+  std::vector<std::vector<unsigned>> orders;
+  std::vector<unsigned> current;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { current.push_back(q.handle); };
+  unsigned phase = 0;
+  for (const auto& timing : timings) {
+    unsigned bucket = phase++;
+    for (unsigned h : handles) env.send(env.book.insert_day(h, bucket, env.cycle()));
+    env.wait_events_sent();
+    env.set_grant(timing.grant, 0.35);
+    env.book.timing = timing.reply;
+    current.clear();
+    env.send(Event::close(bucket));
+    env.quiesce();
+    orders.push_back(current);
+    env.send(Event::roll(env.model.date() + 1, bucket));
+    env.set_grant(Grant::kAlways);
+  }
+  for (size_t i = 1; i < orders.size(); ++i)
+    if (orders[i] != orders[0]) throw Fail(format("CLOSE drain order differs under timing %zu", i));
+  if (orders[0] != handles) throw Fail("CLOSE drain order differs from insertion order");
+  env.final_checks();
+}
+
+void test_perf_event_rate(Env& env) {
+  start(env, 10000);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 20, true};
+  TrafficMix fill = order_mix();
+  fill.insert = 100;
+  fill.cancel = fill.fill = fill.amend = fill.close = fill.roll = fill.stale = 0;
+  fill.time = 80;
+  fill.day = 15;
+  fill.gtd = 5;
+  fill.ahead_max = 2000;
+  fill.resting_target = 6000;
+  env.mix = fill;
+  env.traffic(true);
+  env.run(12000);
+  for (unsigned share : {0u, 25u, 50u, 100u}) {
+    TrafficMix mix = fill;
+    mix.amend = share;
+    mix.insert = (100 - share) / 2;
+    mix.cancel = (100 - share) / 4;
+    mix.fill = (100 - share) - mix.insert - mix.cancel;
+    mix.close = share < 100 ? 1 : 0;
+    mix.roll = share < 100 ? 2 : 0;
+    mix.resting_target = 6000;
+    env.mix = mix;
+    uint64_t cur_before = env.read_cur_tick();
+    uint64_t events_before = env.model.events_seen();
+    uint64_t requests_before = env.requests_sent;
+    uint64_t cycle_before = env.cycle();
+    env.run(24000);
+    uint64_t cycles = env.cycle() - cycle_before;
+    uint64_t events = env.model.events_seen() - events_before;
+    uint64_t cur_after = env.read_cur_tick();
+    env.metric(format("event_cycles_amend%u", share), double(cycles) / double(events), 2.02);
+    env.info(format("amend %u%%: %" PRIu64 " events, %" PRIu64 " requests, %" PRIu64 " ticks processed", share, events,
+                    env.requests_sent - requests_before, cur_after - cur_before));
+    env.drain_errlog();
+  }
+  env.traffic(false);
+  env.final_checks();
+}
+
+void test_perf_first_request(Env& env) {
+  start(env, 2500);
+  std::map<uint64_t, uint64_t> first;
+  env.on_request = [&](uint64_t cycle, const mg::Request& q, uint32_t) {
+    if (q.cls == mg::kTime && !first.count(q.key)) first[q.key] = cycle;
+  };
+  auto measure = [&](const char* name, bool busy) {
+    uint64_t base = safe_tick(env) + 20;
+    std::vector<uint64_t> ticks;
+    for (uint64_t t = base; ticks.size() < 12; t += 3)
+      if (t % 256) ticks.push_back(t);
+    unsigned handle = busy ? 60000 : 50000;
+    for (uint64_t t : ticks) insert_time(env, handle++, t);
+    if (busy) {
+      TrafficMix mix = order_mix();
+      mix.amend = 0;
+      mix.close = mix.roll = 0;
+      mix.time = 100;
+      mix.day = mix.gtd = 0;
+      mix.ahead_min = 30;
+      mix.ahead_max = 3000;
+      mix.handle_count = 40000;
+      mix.resting_target = 4000;
+      env.mix = mix;
+      env.set_event_gap(2, 2);
+      env.traffic(true);
+    }
+    run_to_tick(env, ticks.back() + 2);
+    env.traffic(false);
+    uint64_t worst = 0;
+    for (uint64_t t : ticks) {
+      auto it = first.find(uint32_t(t));
+      if (it == first.end()) throw Fail(format("no request for tick %" PRIu64, t));
+      uint64_t edge = env.model.timeline().crossing(t);
+      worst = std::max(worst, it->second - edge);
+    }
+    env.metric(name, double(worst), 40);
+  };
+  measure("first_request_idle", false);
+  measure("first_request_traffic", true);
+  env.final_checks();
+}
+
+void test_perf_drain(Env& env) {
+  start(env, 0);
+  env.set_event_gap(2, 2);
+  for (unsigned h = 0; h < 65536; ++h) {
+    env.send(env.book.insert_day(h, 0, env.cycle()));
+    if (env.events_queued() > 64) env.run(64);
+  }
+  env.wait_events_sent(400000);
+  env.run(200);
+  env.set_grant(Grant::kHalf);
+  env.book.timing = {8, 56, false};
+  uint64_t close_at = 0, last = 0;
+  env.on_event = [&](uint64_t cycle, const mg::EventRecord& r) {
+    if (r.event.opcode() == mg::kClose) close_at = cycle;
+  };
+  env.on_request = [&](uint64_t cycle, const mg::Request&, uint32_t) { last = cycle; };
+  env.send(Event::close(0));
+  env.wait_events_sent();
+  env.wait_until([&] { return env.requests_sent == 65536; }, 400000, "65,536 requests of the CLOSE");
+  env.metric("close_drain_65536", double(last - close_at), 140000);
+  env.final_checks();
+}
+
+void test_rebuild(Env& env) {
+  start(env, 5000);
+  for (unsigned h = 0; h < 4096; ++h) insert_time(env, h, safe_tick(env) + 100 + h % 2000);
+  env.wait_events_sent();
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
+  env.run(100);
+  uint32_t status = env.read(MG_GTD_STATUS);
+  if (status & (MG_GTD_STATUS_CLEARING | MG_GTD_STATUS_REBUILD_READY))
+    throw Fail(format("REBUILD_REQ outside FAULT started a rebuild (STATUS=0x%x)", status));
+  throw Fail("no port-level way to put the block in FAULT, rebuild target not measured");
+}
+
+void test_disable(Env& env) {
+  start(env, 5000);
+  uint64_t base = safe_tick(env) + 5;
+  for (unsigned h = 0; h < 10; ++h) insert_time(env, h, base + 2 * h);
+  env.wait_events_sent();
+  env.enable(false);
+  env.send(env.book.insert_time(20, expiry_in(env, base + 3), env.cycle()));
+  env.send(Event::remove(mg::kCancel, 3, env.book.find(3)->gen));
+  env.wait_events_sent();
+  run_to_tick(env, base + 22);
+  env.enable(true);
+  env.send(Event::remove(mg::kCancel, 20, 1));
+  env.final_checks();
+  if (env.requests_sent != 10) throw Fail(format("%" PRIu64 " requests while disabled, expected 10", env.requests_sent));
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& test_registry() {
+  static const std::vector<TestEntry> tests = {
+      {"smoke", test_smoke, false, 400000},
+      {"registers", test_registers, false, 400000},
+      {"errors", test_errors, false, 600000},
+      {"framing", test_framing, false, 400000},
+      {"errlog_overflow", test_errlog_overflow, false, 400000},
+      {"protocol", test_protocol, false, 400000},
+      {"classes", test_classes, false, 600000},
+      {"mix_basic", test_mix_basic, false, 1500000},
+      {"mix_half", test_mix_half, false, 1500000},
+      {"mix_random", test_mix_random, false, 1500000},
+      {"mix_withhold", test_mix_withhold, false, 1500000},
+      {"mix_sessions", test_mix_sessions, false, 1500000},
+      {"mix_errors", test_mix_errors, false, 1500000},
+      {"reset_traffic", test_reset_traffic, false, 1500000},
+      {"race_cancel", test_race_cancel, false, 3000000},
+      {"amend_cascade", test_amend_cascade, false, 2000000},
+      {"step_l1", test_step_l1, false, 1000000},
+      {"step_l2", test_step_l2, false, 1000000},
+      {"horizon_empty", test_horizon_empty, false, 3000000},
+      {"horizon_sparse", test_horizon_sparse, false, 3000000},
+      {"backward", test_backward, false, 1000000},
+      {"close_roll", test_close_roll, false, 400000},
+      {"roll32", test_roll32, false, 800000},
+      {"gtd_offsets", test_gtd_offsets, false, 400000},
+      {"roll_pool", test_roll_pool, false, 800000},
+      {"near_cur", test_near_cur, false, 1000000},
+      {"close_vs_tick", test_close_vs_tick, false, 800000},
+      {"dual", test_dual, true, 1500000},
+      {"close_timing", test_close_timing, false, 1000000},
+      {"perf_event_rate", test_perf_event_rate, false, 1500000},
+      {"perf_first_request", test_perf_first_request, false, 1500000},
+      {"perf_drain", test_perf_drain, false, 800000},
+      {"rebuild", test_rebuild, false, 800000},
+      {"disable", test_disable, false, 600000},
+  };
+  return tests;
+}
+
+}  // namespace tb
