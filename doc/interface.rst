@@ -53,7 +53,7 @@ m_exp_tready          in     1      deletion-slot grant
 m_exp_tdata           out    64
 m_exp_tlast           out    1      always 1 (one beat per request)
 s_rsp_tvalid          in     1      book verdicts
-s_rsp_tready          out    1      always 1 after reset
+s_rsp_tready          out    1      1 from the first cycle after reset
 s_rsp_tdata           in     32
 apb_psel              in     1      APB3 slave, zero wait states
 apb_penable           in     1
@@ -63,7 +63,7 @@ apb_pwdata            in     32
 apb_prdata            out    32
 apb_pready            out    1      always 1
 apb_pslverr           out    1      1 for an unmapped address
-irq                   out    1      high while any enabled interrupt status bit is set
+irq                   out    1      IRQ_STATUS & IRQ_ENABLE is nonzero, one cycle later
 ====================  =====  =====  ==========================================
 
 All streams follow AXI4-Stream rules. A TVALID, once high, stays high with
@@ -93,7 +93,8 @@ reaches T. So an order with expiry 5,000,001 ns has T = 6 and is never
 requested before time_ns reaches 6,000,000.
 
 A TIME order is ELAPSED if T <= cur when the block places it and PAST_HORIZON
-if T - cur >= H. A forward step of time_ns makes the block process every tick
+if T - cur >= H. Both apply to INSERT and AMEND. A SNAP_ORDER is never ELAPSED
+(see Faults and rebuild). A forward step of time_ns makes the block process every tick
 between the old and the new position, in order. A backward step lowers
 now_tick and leaves cur unchanged, so nothing is expired again, and an order
 with T <= cur is still ELAPSED.
@@ -202,6 +203,8 @@ Bits       Field     Value
 63:32      key       TIME: T[31:0]. DAY: session in 34:32. GTD: date in 47:32
 =========  ========  =====================================================
 
+Key bits outside the session or date field are 0.
+
 Tags are bound at the handshake, in send order modulo 32. A request whose tag
 is still outstanding waits with TVALID low, so at most 32 requests are
 outstanding. The block never sends a request for an order that has already
@@ -224,7 +227,10 @@ The book may answer in any order. A reply whose tag is not outstanding, or
 whose handle or generation differ from the request, is a protocol error. It is
 counted in CNT_PROTOCOL, raises IRQ_STATUS.PROTOCOL and is dropped. An accept
 deletes the order. A stale-reject closes the request and leaves the block's
-view of the order as the events have left it.
+view of the order as the events have left it. A protocol error is counted in
+neither CNT_ACCEPTS nor CNT_STALE_REJECTS. Once an accept has been handed over,
+an INSERT of the same handle whose last beat comes later is never
+HANDLE_LIVE on its account.
 
 Contract with the book:
 
@@ -348,7 +354,9 @@ reset, and each framing error takes one index as well. Every index is
 counted in exactly one of CNT_EVENTS, CNT_REJECTED and CNT_STALE.
 
 The error log is a FIFO of 16 entries. A full log drops new entries and counts
-them in CNT_ERRLOG_LOST.
+them in CNT_ERRLOG_LOST. A FRAMING entry copies the fields of the first beat
+it drops. NOT_ENABLED and the other codes above HANDLE_LIVE in the table are
+decided when the event's last beat is taken.
 
 Registers
 ---------
@@ -367,9 +375,9 @@ Offset  Name                  Access  Reset        Content
 0x010   IRQ_STATUS            W1C     0            see below
 0x014   IRQ_ENABLE            RW      0            same bits as IRQ_STATUS
 0x018   CUR_TICK_LO           RO      0            cur, bits 31:0
-0x01C   CUR_TICK_HI           RO      0            cur, bits 43:32
+0x01C   CUR_TICK_HI           RO      0            cur, bits 44:32
 0x020   NOW_TICK_LO           RO      0            now_tick, bits 31:0
-0x024   NOW_TICK_HI           RO      0            now_tick, bits 43:32
+0x024   NOW_TICK_HI           RO      0            now_tick, bits 44:32
 0x028   DATE                  RW      0            current trading date D, writable until the first enable
 0x02C   BUCKETS               RO      0x000000FF   bit k is 1 while bucket k is open
 0x030   SCRUB_INTERVAL        RW      64           idle cycles between scrubber steps
@@ -385,7 +393,7 @@ Offset  Name                  Access  Reset        Content
 0x058   CNT_PROTOCOL          RO      0            replies matching no request
 0x05C   CNT_CORRECTED         RO      0            single-bit errors corrected
 0x060   CNT_UNCORRECTABLE     RO      0            double-bit errors found
-0x064   CNT_DROPPED           RO      0            waiting requests dropped by an event
+0x064   CNT_DROPPED           RO      0            waiting requests dropped by a CANCEL, FILL or AMEND
 0x068   CNT_SCRUB_LISTS       RO      0            lists checked by the scrubber
 0x06C   CNT_SCRUB_MISMATCH    RO      0            scrubber mismatches
 0x070   CNT_ERRLOG_LOST       RO      0            error log entries lost
@@ -398,7 +406,9 @@ Offset  Name                  Access  Reset        Content
 ======  ====================  ======  ===========  ===========================================
 
 POOL resets to 64 minus the 40 lists bound to buckets and dates (24 at full
-size).
+size). A closed bucket's list returns to the pool when the emitter has drained
+it, which can be before the next ROLL. CUR_TICK and NOW_TICK read 0 in reset
+and follow time_ns from then on.
 
 CTRL:
 

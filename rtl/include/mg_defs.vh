@@ -17,8 +17,8 @@ localparam RSP_W = 32;
 localparam TAG_W = 5;
 localparam ERR_W = 5;
 
-// Absolute tick registers (ns / 10^6 of a 64-bit time fits in 44 bits)
-localparam TICK_W = 44;
+// Absolute tick registers (a 64-bit time over 10^6 needs 45 bits)
+localparam TICK_W = 45;
 localparam NS_PER_TICK = 1000000;
 
 // Sizes derived from the parameters

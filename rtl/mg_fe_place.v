@@ -1,0 +1,195 @@
+// Validation and placement of one queued event against the current state.
+// The front end runs two copies each cycle, one for the event in its op
+// register and one for the event behind it. The result is the first error
+// code in specification order, or ERR_NONE with the list and key of the op.
+module mg_fe_place (
+    fe_framing,
+    fe_opcode_bad,
+    fe_handle_bad,
+    fe_class_bad,
+    fe_opcode,
+    fe_class,
+    fe_session,
+    fe_date,
+    fe_tick,
+    fe_far_pos,
+    fe_far_neg,
+    fe_enabled,
+    au_recovering,
+    au_rebuild_ready,
+    au_snapshot,
+    te_cur,
+    te_f0,
+    te_f1,
+    te_f2,
+    ss_open,
+    ss_bucket_list,
+    ss_ring_list,
+    ss_date,
+    ss_pool_free,
+    fe_place_code,
+    fe_place_list,
+    fe_place_key
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Each unit uses only part of the shared constants.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CLOSED_W = POOL_BITS + 1;
+  localparam [LIST_W-1:0] LEVEL0_BASE = LIST_L0_BASE;
+  localparam [LIST_W-1:0] LEVEL1_BASE = LIST_L1_BASE;
+  localparam [LIST_W-1:0] LEVEL2_BASE = LIST_L2_BASE;
+  localparam [LIST_W-1:0] LEVEL3_BASE = LIST_L3_BASE;
+  localparam [DATE_W-1:0] RING_DATES = DATES;
+  localparam [TICK_W-1:0] HORIZON = 1 << WHEEL_BITS;
+
+  // event
+  input fe_framing;
+  input fe_opcode_bad;
+  input fe_handle_bad;
+  input fe_class_bad;
+  input [OPC_W-1:0] fe_opcode;
+  input [CLASS_W-1:0] fe_class;
+  input [SESS_W-1:0] fe_session;
+  input [DATE_W-1:0] fe_date;
+  input [TICK_W-1:0] fe_tick;
+  input fe_far_pos;
+  input fe_far_neg;
+
+  // state
+  input fe_enabled;
+  input au_recovering;
+  input au_rebuild_ready;
+  input au_snapshot;
+  input [TICK_W-1:0] te_cur;
+  input [TICK_W-PAGE_SHIFT-1:0] te_f0;
+  input [TICK_W-SUPER_SHIFT-1:0] te_f1;
+  input [TICK_W-HYPER_SHIFT-1:0] te_f2;
+  input [SESSIONS-1:0] ss_open;
+  input [SESSIONS*LIST_W-1:0] ss_bucket_list;
+  input [DATES*LIST_W-1:0] ss_ring_list;
+  input [DATE_W-1:0] ss_date;
+  input [POOL_BITS:0] ss_pool_free;
+
+  // result
+  output reg [ERR_W-1:0] fe_place_code;
+  output reg [LIST_W-1:0] fe_place_list;
+  output reg [KEY_W-1:0] fe_place_key;
+
+  function [CLOSED_W-1:0] count_closed;
+    input [SESSIONS-1:0] open;
+    integer bucket;
+    begin
+      count_closed = {CLOSED_W{1'b0}};
+      for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin
+        count_closed = count_closed + {{(CLOSED_W - 1) {1'b0}}, ~open[bucket]};
+      end
+    end
+  endfunction
+
+  // opcode groups
+  wire fe_is_order = fe_opcode == OPC_INSERT || fe_opcode == OPC_AMEND ||
+    fe_opcode == OPC_SNAP_ORDER;
+  wire fe_uses_handle = fe_is_order || fe_opcode == OPC_CANCEL || fe_opcode == OPC_FILL;
+  wire fe_live_event = fe_uses_handle && fe_opcode != OPC_SNAP_ORDER ||
+    fe_opcode == OPC_CLOSE || fe_opcode == OPC_ROLL;
+  wire fe_snap_misplaced = fe_opcode == OPC_SNAP_BEGIN && !au_rebuild_ready ||
+    (fe_opcode == OPC_SNAP_ORDER || fe_opcode == OPC_SNAP_END) && !au_snapshot;
+
+  // wheel
+  wire [TICK_W-1:0] fe_ahead = fe_tick - te_cur;
+  wire fe_elapsed = fe_far_neg || !fe_far_pos && fe_tick <= te_cur;
+  wire fe_past_horizon = fe_far_pos || fe_ahead >= HORIZON;
+  wire fe_in_level0 = fe_tick[TICK_W-1:PAGE_SHIFT] <= te_f0;
+  wire fe_in_level1 = fe_tick[TICK_W-1:SUPER_SHIFT] <= te_f1;
+  wire fe_in_level2 = fe_tick[TICK_W-1:HYPER_SHIFT] <= te_f2;
+  wire [LIST_W-1:0] fe_level0_list = LEVEL0_BASE +
+    {{(LIST_W - L0_BITS) {1'b0}}, fe_tick[PAGE_SHIFT-1:0]};
+  wire [LIST_W-1:0] fe_level1_list = LEVEL1_BASE +
+    {{(LIST_W - L1_BITS) {1'b0}}, fe_tick[SUPER_SHIFT-1:PAGE_SHIFT]};
+  wire [LIST_W-1:0] fe_level2_list = LEVEL2_BASE +
+    {{(LIST_W - L2_BITS) {1'b0}}, fe_tick[HYPER_SHIFT-1:SUPER_SHIFT]};
+  wire [LIST_W-1:0] fe_level3_list = LEVEL3_BASE +
+    {{(LIST_W - L3_BITS) {1'b0}}, fe_tick[WHEEL_BITS-1:HYPER_SHIFT]};
+  wire [LIST_W-1:0] fe_wheel_list = fe_in_level0 ? fe_level0_list :
+    fe_in_level1 ? fe_level1_list : fe_in_level2 ? fe_level2_list : fe_level3_list;
+
+  // sessions and dates
+  wire [SESS_BITS-1:0] fe_bucket = fe_session[SESS_BITS-1:0];
+  wire [DATE_BITS-1:0] fe_ring_slot = fe_date[DATE_BITS-1:0];
+  wire [LIST_W-1:0] fe_bucket_list = ss_bucket_list[fe_bucket*LIST_W+:LIST_W];
+  wire [LIST_W-1:0] fe_ring_list = ss_ring_list[fe_ring_slot*LIST_W+:LIST_W];
+  wire fe_bucket_open = ss_open[fe_bucket];
+  wire [DATE_W-1:0] fe_date_ahead = fe_date - ss_date;
+  wire fe_date_in_ring = fe_date_ahead != 0 && fe_date_ahead <= RING_DATES;
+  wire [CLOSED_W-1:0] fe_closed = count_closed(ss_open);
+  wire fe_pool_short = ss_pool_free < fe_closed;
+
+  // first matching error
+  always @* begin
+    if (fe_framing) begin
+      fe_place_code = ERR_FRAMING;
+    end else if (!fe_enabled) begin
+      fe_place_code = ERR_NOT_ENABLED;
+    end else if (fe_opcode_bad) begin
+      fe_place_code = ERR_OPCODE;
+    end else if (au_recovering && fe_live_event) begin
+      fe_place_code = ERR_RECOVERING;
+    end else if (fe_snap_misplaced) begin
+      fe_place_code = ERR_SNAP_MISPLACED;
+    end else if (fe_handle_bad && fe_uses_handle) begin
+      fe_place_code = ERR_HANDLE_RANGE;
+    end else if (fe_class_bad && fe_is_order) begin
+      fe_place_code = ERR_CLASS;
+    end else if (fe_is_order && fe_class == CLASS_TIME && fe_elapsed) begin
+      fe_place_code = ERR_ELAPSED;
+    end else if (fe_is_order && fe_class == CLASS_TIME && fe_past_horizon) begin
+      fe_place_code = ERR_PAST_HORIZON;
+    end else if (fe_is_order && fe_class == CLASS_DAY && !fe_bucket_open) begin
+      fe_place_code = ERR_SESSION_CLOSED;
+    end else if (fe_is_order && fe_class == CLASS_GTD && !fe_date_in_ring) begin
+      fe_place_code = ERR_DATE_RANGE;
+    end else if (fe_opcode == OPC_CLOSE && !fe_bucket_open) begin
+      fe_place_code = ERR_CLOSE_CLOSED;
+    end else if (fe_opcode == OPC_ROLL && fe_date_ahead != 1) begin
+      fe_place_code = ERR_ROLL_DATE;
+    end else if (fe_opcode == OPC_ROLL && fe_bucket_open) begin
+      fe_place_code = ERR_ROLL_OPEN;
+    end else if (fe_opcode == OPC_ROLL && fe_pool_short) begin
+      fe_place_code = ERR_ROLL_POOL;
+    end else begin
+      fe_place_code = ERR_NONE;
+    end
+  end
+
+  // list and key of the op
+  always @* begin
+    fe_place_list = {LIST_W{1'b0}};
+    fe_place_key  = {KEY_W{1'b0}};
+    if (fe_is_order && fe_class == CLASS_TIME) begin
+      fe_place_list = fe_wheel_list;
+      fe_place_key[WHEEL_BITS-1:0] = fe_tick[WHEEL_BITS-1:0];
+    end else if (fe_is_order && fe_class != CLASS_DAY) begin
+      fe_place_list = fe_ring_list;
+      fe_place_key[DATE_W-1:0] = fe_date;
+    end else if (fe_is_order || fe_opcode == OPC_CLOSE) begin
+      fe_place_list = fe_bucket_list;
+      fe_place_key[SESS_W-1:0] = fe_session;
+    end else if (fe_opcode == OPC_ROLL) begin
+      fe_place_list[SESS_BITS-1:0] = fe_bucket;
+      fe_place_key[DATE_W-1:0] = fe_date;
+    end
+  end
+
+endmodule

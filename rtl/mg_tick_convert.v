@@ -1,0 +1,302 @@
+// Expiry to tick conversion for the front end.
+// We convert the expiry's offset from the tick engine's edge instead of the
+// full 64-bit time, which keeps the reciprocal multiply to nine 16x16 partial
+// products. The pipeline has a fixed latency of eight cycles and carries the
+// event fields alongside, so events leave it in arrival order.
+module mg_tick_convert (
+    clk,
+    rst_n,
+    fe_conv_valid_s0,
+    fe_conv_expiry_s0,
+    fe_conv_now_s0,
+    fe_conv_edge_s0,
+    fe_conv_payload_s0,
+    fe_conv_valid,
+    fe_conv_tick,
+    fe_conv_far_pos,
+    fe_conv_far_neg,
+    fe_conv_payload
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+  parameter PAYLOAD_W = 1;
+
+  // Each unit uses only part of the shared constants.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Magnitude a of the offset (rounded up for a positive offset) is exact
+  // below 2^MAG_BITS ns, about 78 hours. Beyond that only the sign is kept.
+  localparam MAG_BITS = 48;
+  localparam LOW_W = 32;
+  localparam HIGH_W = TIME_W - LOW_W;
+
+  // floor(a / 10^6) = floor((a >> 6) / 15625), and b = a >> 6 < 2^42.
+  // With RECIP = ceil(2^54 / 15625) = 0x10C_6F7A_0B5F, RECIP * 15625 - 2^54
+  // is 2391, and b * 2391 < 2^42 * 2^12 = 2^54 for every b < 2^42. So
+  // b * RECIP / 2^54 exceeds b / 15625 by less than 1/15625 and its floor is
+  // exactly floor(b / 15625). dv/unit/convert checks this at the boundaries.
+  localparam B_W = MAG_BITS - 6;
+  localparam RECIP_SHIFT = 54;
+  localparam [15:0] RECIP_0 = 16'h0B5F;
+  localparam [15:0] RECIP_1 = 16'h6F7A;
+  localparam [15:0] RECIP_2 = 16'h010C;
+  localparam PROD_W = 83;
+  localparam Q_W = PROD_W - RECIP_SHIFT;
+  localparam SEG0_W = 28;
+  localparam SEG1_LSB = SEG0_W;
+  localparam SEG1_W = RECIP_SHIFT - SEG0_W;
+  localparam TICK_LOW_W = Q_W;
+  localparam TICK_HIGH_W = TICK_W - TICK_LOW_W;
+  localparam [33:0] ROUND_UP = 34'd1000000;
+
+  input clk;
+  input rst_n;
+  input fe_conv_valid_s0;
+  input [TIME_W-1:0] fe_conv_expiry_s0;
+  input [TICK_W-1:0] fe_conv_now_s0;
+  input [TIME_W-1:0] fe_conv_edge_s0;
+  input [PAYLOAD_W-1:0] fe_conv_payload_s0;
+  output fe_conv_valid;
+  output [TICK_W-1:0] fe_conv_tick;
+  output fe_conv_far_pos;
+  output fe_conv_far_neg;
+  output [PAYLOAD_W-1:0] fe_conv_payload;
+
+  function [2*PROD_W-1:0] csa;
+    input [PROD_W-1:0] a;
+    input [PROD_W-1:0] b;
+    input [PROD_W-1:0] c;
+    begin
+      csa = {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+    end
+  endfunction
+
+  reg [7:0] fe_valid_q;
+  reg [PAYLOAD_W-1:0] fe_payload_s1;
+  reg [PAYLOAD_W-1:0] fe_payload_s2;
+  reg [PAYLOAD_W-1:0] fe_payload_s3;
+  reg [PAYLOAD_W-1:0] fe_payload_s4;
+  reg [PAYLOAD_W-1:0] fe_payload_s5;
+  reg [PAYLOAD_W-1:0] fe_payload_s6;
+  reg [PAYLOAD_W-1:0] fe_payload_s7;
+  reg [PAYLOAD_W-1:0] fe_payload_s8;
+  reg [TICK_W-1:0] fe_now_s1;
+  reg [TICK_W-1:0] fe_now_s2;
+  reg [TICK_W-1:0] fe_now_s3;
+  reg [TICK_W-1:0] fe_now_s4;
+  reg [TICK_W-1:0] fe_now_s5;
+  reg [TICK_W-1:0] fe_now_s6;
+  reg [TICK_W-1:0] fe_now_s7;
+  reg [6:0] fe_far_q;
+  reg [6:0] fe_neg_q;
+
+  // s1: low halves of p = e - edge + 999999 and n = edge - e
+  reg [LOW_W+1:6] fe_pos_low_s1;
+  reg [LOW_W:6] fe_neg_low_s1;
+  reg [HIGH_W-1:0] fe_expiry_high_s1;
+  reg [HIGH_W-1:0] fe_edge_high_s1;
+
+  // The low six bits only carry into the sum because a is divided by 64.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LOW_W+1:0] fe_pos_low = {2'b00, fe_conv_expiry_s0[LOW_W-1:0]} +
+    {2'b00, ~fe_conv_edge_s0[LOW_W-1:0]} + ROUND_UP;
+  wire [LOW_W:0] fe_neg_low = {1'b0, fe_conv_edge_s0[LOW_W-1:0]} +
+    {1'b0, ~fe_conv_expiry_s0[LOW_W-1:0]} + 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (fe_conv_valid_s0) begin
+      fe_pos_low_s1 <= fe_pos_low[LOW_W+1:6];
+      fe_neg_low_s1 <= fe_neg_low[LOW_W:6];
+      fe_expiry_high_s1 <= fe_conv_expiry_s0[TIME_W-1:LOW_W];
+      fe_edge_high_s1 <= fe_conv_edge_s0[TIME_W-1:LOW_W];
+      fe_now_s1 <= fe_conv_now_s0;
+      fe_payload_s1 <= fe_conv_payload_s0;
+    end
+  end
+
+  // s2: high halves, sign and magnitude
+  reg [B_W-1:0] fe_b_s2;
+
+  wire [HIGH_W:0] fe_pos_high = {1'b0, fe_expiry_high_s1} + {1'b1, ~fe_edge_high_s1} +
+    {{(HIGH_W - 1) {1'b0}}, fe_pos_low_s1[LOW_W+1:LOW_W]};
+  wire [HIGH_W:0] fe_neg_high = {1'b0, fe_edge_high_s1} + {1'b1, ~fe_expiry_high_s1} +
+    {{HIGH_W{1'b0}}, fe_neg_low_s1[LOW_W]};
+  wire fe_offset_neg = ~fe_neg_high[HIGH_W];
+  wire [TIME_W:6] fe_mag = fe_offset_neg ?
+    {fe_neg_high, fe_neg_low_s1[LOW_W-1:6]} :
+    {fe_pos_high, fe_pos_low_s1[LOW_W-1:6]};
+
+  always @(posedge clk) begin
+    if (fe_valid_q[0]) begin
+      fe_b_s2 <= fe_mag[MAG_BITS-1:6];
+      fe_far_q[0] <= |fe_mag[TIME_W:MAG_BITS];
+      fe_neg_q[0] <= fe_offset_neg;
+      fe_now_s2 <= fe_now_s1;
+      fe_payload_s2 <= fe_payload_s1;
+    end
+  end
+
+  // s3: partial products
+  reg  [31:0] fe_pp00_s3;
+  reg  [31:0] fe_pp01_s3;
+  reg  [31:0] fe_pp02_s3;
+  reg  [31:0] fe_pp10_s3;
+  reg  [31:0] fe_pp11_s3;
+  reg  [31:0] fe_pp12_s3;
+  reg  [31:0] fe_pp20_s3;
+  reg  [31:0] fe_pp21_s3;
+  reg  [18:0] fe_pp22_s3;
+
+  wire [15:0] fe_b0 = fe_b_s2[15:0];
+  wire [15:0] fe_b1 = fe_b_s2[31:16];
+  wire [15:0] fe_b2 = {{(48 - B_W) {1'b0}}, fe_b_s2[B_W-1:32]};
+
+  always @(posedge clk) begin
+    if (fe_valid_q[1]) begin
+      fe_pp00_s3 <= fe_b0 * RECIP_0;
+      fe_pp01_s3 <= fe_b0 * RECIP_1;
+      fe_pp02_s3 <= fe_b0 * RECIP_2;
+      fe_pp10_s3 <= fe_b1 * RECIP_0;
+      fe_pp11_s3 <= fe_b1 * RECIP_1;
+      fe_pp12_s3 <= fe_b1 * RECIP_2;
+      fe_pp20_s3 <= fe_b2 * RECIP_0;
+      fe_pp21_s3 <= fe_b2 * RECIP_1;
+      fe_pp22_s3 <= fe_b2 * RECIP_2;
+      fe_far_q[1] <= fe_far_q[0];
+      fe_neg_q[1] <= fe_neg_q[0];
+      fe_now_s3 <= fe_now_s2;
+      fe_payload_s3 <= fe_payload_s2;
+    end
+  end
+
+  // s4: carry-save reduction of the nine products to two
+  reg [PROD_W-1:0] fe_sum_s4;
+  reg [PROD_W-1:0] fe_carry_s4;
+
+  wire [PROD_W-1:0] fe_term0 = {51'd0, fe_pp00_s3};
+  wire [PROD_W-1:0] fe_term1 = {35'd0, fe_pp01_s3, 16'd0};
+  wire [PROD_W-1:0] fe_term2 = {35'd0, fe_pp10_s3, 16'd0};
+  wire [PROD_W-1:0] fe_term3 = {19'd0, fe_pp02_s3, 32'd0};
+  wire [PROD_W-1:0] fe_term4 = {19'd0, fe_pp11_s3, 32'd0};
+  wire [PROD_W-1:0] fe_term5 = {19'd0, fe_pp20_s3, 32'd0};
+  wire [PROD_W-1:0] fe_term6 = {3'd0, fe_pp12_s3, 48'd0};
+  wire [PROD_W-1:0] fe_term7 = {3'd0, fe_pp21_s3, 48'd0};
+  wire [PROD_W-1:0] fe_term8 = {fe_pp22_s3, 64'd0};
+  wire [2*PROD_W-1:0] fe_level1a = csa(fe_term0, fe_term1, fe_term2);
+  wire [2*PROD_W-1:0] fe_level1b = csa(fe_term3, fe_term4, fe_term5);
+  wire [2*PROD_W-1:0] fe_level1c = csa(fe_term6, fe_term7, fe_term8);
+  wire [2*PROD_W-1:0] fe_level2a = csa(
+      fe_level1a[PROD_W-1:0], fe_level1a[2*PROD_W-1:PROD_W], fe_level1b[PROD_W-1:0]
+  );
+  wire [2*PROD_W-1:0] fe_level2b = csa(
+      fe_level1b[2*PROD_W-1:PROD_W], fe_level1c[PROD_W-1:0], fe_level1c[2*PROD_W-1:PROD_W]
+  );
+  wire [2*PROD_W-1:0] fe_level3 = csa(
+      fe_level2a[PROD_W-1:0], fe_level2a[2*PROD_W-1:PROD_W], fe_level2b[PROD_W-1:0]
+  );
+  wire [2*PROD_W-1:0] fe_level4 = csa(
+      fe_level3[PROD_W-1:0], fe_level3[2*PROD_W-1:PROD_W], fe_level2b[2*PROD_W-1:PROD_W]
+  );
+
+  always @(posedge clk) begin
+    if (fe_valid_q[2]) begin
+      fe_sum_s4 <= fe_level4[PROD_W-1:0];
+      fe_carry_s4 <= fe_level4[2*PROD_W-1:PROD_W];
+      fe_far_q[2] <= fe_far_q[1];
+      fe_neg_q[2] <= fe_neg_q[1];
+      fe_now_s4 <= fe_now_s3;
+      fe_payload_s4 <= fe_payload_s3;
+    end
+  end
+
+  // s5 to s7: final add in three segments, keeping only the quotient bits
+  reg fe_seg0_carry_s5;
+  reg [PROD_W-SEG1_LSB-1:0] fe_sum_s5;
+  reg [PROD_W-SEG1_LSB-1:0] fe_carry_s5;
+  reg fe_seg1_carry_s6;
+  reg [Q_W-1:0] fe_sum_s6;
+  reg [Q_W-1:0] fe_carry_s6;
+  reg [Q_W-1:0] fe_quotient_s7;
+
+  wire [SEG0_W:0] fe_seg0 = {1'b0, fe_sum_s4[SEG0_W-1:0]} + {1'b0, fe_carry_s4[SEG0_W-1:0]};
+  wire [SEG1_W:0] fe_seg1 = {1'b0, fe_sum_s5[SEG1_W-1:0]} + {1'b0, fe_carry_s5[SEG1_W-1:0]} +
+    {{SEG1_W{1'b0}}, fe_seg0_carry_s5};
+  wire [Q_W-1:0] fe_quotient = fe_sum_s6 + fe_carry_s6 + {{(Q_W - 1) {1'b0}}, fe_seg1_carry_s6};
+
+  always @(posedge clk) begin
+    if (fe_valid_q[3]) begin
+      fe_seg0_carry_s5 <= fe_seg0[SEG0_W];
+      fe_sum_s5 <= fe_sum_s4[PROD_W-1:SEG1_LSB];
+      fe_carry_s5 <= fe_carry_s4[PROD_W-1:SEG1_LSB];
+      fe_far_q[3] <= fe_far_q[2];
+      fe_neg_q[3] <= fe_neg_q[2];
+      fe_now_s5 <= fe_now_s4;
+      fe_payload_s5 <= fe_payload_s4;
+    end
+    if (fe_valid_q[4]) begin
+      fe_seg1_carry_s6 <= fe_seg1[SEG1_W];
+      fe_sum_s6 <= fe_sum_s5[PROD_W-SEG1_LSB-1:SEG1_W];
+      fe_carry_s6 <= fe_carry_s5[PROD_W-SEG1_LSB-1:SEG1_W];
+      fe_far_q[4] <= fe_far_q[3];
+      fe_neg_q[4] <= fe_neg_q[3];
+      fe_now_s6 <= fe_now_s5;
+      fe_payload_s6 <= fe_payload_s5;
+    end
+    if (fe_valid_q[5]) begin
+      fe_quotient_s7 <= fe_quotient;
+      fe_far_q[5] <= fe_far_q[4];
+      fe_neg_q[5] <= fe_neg_q[4];
+      fe_now_s7 <= fe_now_s6;
+      fe_payload_s7 <= fe_payload_s6;
+    end
+  end
+
+  // s8: tick = now +- quotient, high part chosen from now_high and now_high +- 1
+  reg [TICK_W-1:0] fe_tick_s8;
+
+  wire fe_sub = fe_neg_q[5];
+  wire [TICK_LOW_W:0] fe_tick_low = {1'b0, fe_now_s7[TICK_LOW_W-1:0]} +
+    {1'b0, fe_quotient_s7 ^ {Q_W{fe_sub}}} + {{TICK_LOW_W{1'b0}}, fe_sub};
+  wire [TICK_HIGH_W-1:0] fe_now_high = fe_now_s7[TICK_W-1:TICK_LOW_W];
+  wire [TICK_HIGH_W-1:0] fe_now_high_inc = fe_now_high + 1'b1;
+  wire [TICK_HIGH_W-1:0] fe_now_high_dec = fe_now_high - 1'b1;
+  wire fe_low_carry = fe_tick_low[TICK_LOW_W];
+  wire [TICK_HIGH_W-1:0] fe_tick_high = fe_sub ?
+    (fe_low_carry ? fe_now_high : fe_now_high_dec) :
+    (fe_low_carry ? fe_now_high_inc : fe_now_high);
+
+  always @(posedge clk) begin
+    if (fe_valid_q[6]) begin
+      fe_tick_s8 <= {fe_tick_high, fe_tick_low[TICK_LOW_W-1:0]};
+      fe_far_q[6] <= fe_far_q[5];
+      fe_neg_q[6] <= fe_neg_q[5];
+      fe_payload_s8 <= fe_payload_s7;
+    end
+  end
+
+  // stage valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_q <= 8'd0;
+    end else begin
+      fe_valid_q <= {fe_valid_q[6:0], fe_conv_valid_s0};
+    end
+  end
+
+  assign fe_conv_valid = fe_valid_q[7];
+  assign fe_conv_tick = fe_tick_s8;
+  assign fe_conv_far_pos = fe_far_q[6] & ~fe_neg_q[6];
+  assign fe_conv_far_neg = fe_far_q[6] & fe_neg_q[6];
+  assign fe_conv_payload = fe_payload_s8;
+
+endmodule
