@@ -1,0 +1,269 @@
+// Expiry emitter assertions, bound into every mg_emitter
+module mg_emitter_checker (
+    clk,
+    rst_n,
+    m_exp_tvalid,
+    m_exp_tready,
+    m_exp_tdata,
+    m_exp_tlast,
+    s_rsp_tvalid,
+    s_rsp_tready,
+    s_rsp_tdata,
+    em_op_valid,
+    em_op_code,
+    em_op_node,
+    em_op_gen,
+    em_op_list,
+    em_op_chain,
+    em_op_first,
+    le_em_grant,
+    au_hold,
+    fe_snap_begin,
+    le_due_push,
+    em_due_pop,
+    em_due_front,
+    em_due_level,
+    em_pf_write,
+    em_pf_remove,
+    em_pf_used,
+    em_win_level
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PF_AW = mg_clog2(PREFETCH_DEPTH);
+  localparam TAGS = 1 << TAG_W;
+
+  input clk;
+  input rst_n;
+  input m_exp_tvalid;
+  input m_exp_tready;
+  input [REQ_W-1:0] m_exp_tdata;
+  input m_exp_tlast;
+  input s_rsp_tvalid;
+  input s_rsp_tready;
+  // The verdict does not change which tags are outstanding.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [RSP_W-1:0] s_rsp_tdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input em_op_valid;
+  input [LOP_W-1:0] em_op_code;
+  input [NODE_AW-1:0] em_op_node;
+  input [GEN_W-1:0] em_op_gen;
+  input [LIST_W-1:0] em_op_list;
+  input em_op_chain;
+  input em_op_first;
+  input le_em_grant;
+  input au_hold;
+  input fe_snap_begin;
+  input le_due_push;
+  input em_due_pop;
+  input em_due_front;
+  input [DUE_AW:0] em_due_level;
+  input em_pf_write;
+  input em_pf_remove;
+  input [PF_AW:0] em_pf_used;
+  input [WIN_BITS:0] em_win_level;
+
+  logic past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
+  // Request stream
+  wire handshake = m_exp_tvalid && m_exp_tready;
+  wire [TAG_W-1:0] req_tag = m_exp_tdata[REQ_TAG_LSB+:TAG_W];
+  wire [HANDLE_W-1:0] req_handle = m_exp_tdata[REQ_HANDLE_LSB+:HANDLE_W];
+  wire [GEN_W-1:0] req_gen = m_exp_tdata[REQ_GEN_LSB+:GEN_W];
+
+  exp_held :
+  assert property (@(posedge clk) disable iff (!past_valid) past_valid && $past(
+      m_exp_tvalid && !m_exp_tready
+  ) |-> m_exp_tvalid && $stable(
+      m_exp_tdata
+  ));
+
+  exp_one_beat :
+  assert property (@(posedge clk) disable iff (!past_valid) m_exp_tlast);
+
+  rsp_ready :
+  assert property (@(posedge clk) disable iff (!past_valid) past_valid |-> s_rsp_tready);
+
+  // Our own view of the outstanding tags, with the reply registered before
+  // it is applied exactly as in the emitter
+  logic [TAG_W-1:0] sent;
+  logic [TAGS-1:0] open;
+  logic [HANDLE_W-1:0] open_handle[TAGS];
+  logic [GEN_W-1:0] open_gen[TAGS];
+  logic rsp_valid;
+  logic [TAG_W-1:0] rsp_tag;
+  logic [HANDLE_W-1:0] rsp_handle;
+  logic [GEN_W-1:0] rsp_gen;
+  logic [TAG_W:0] open_count;
+  logic open_dup;
+
+  wire rsp_match = rsp_valid && open[rsp_tag] && (open_handle[rsp_tag] == rsp_handle) &&
+    (open_gen[rsp_tag] == rsp_gen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent <= '0;
+      open <= '0;
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+      if (rsp_match) begin
+        open[rsp_tag] <= 1'b0;
+      end
+      if (fe_snap_begin) begin
+        open <= '0;
+      end
+      if (handshake) begin
+        sent <= sent + 1'b1;
+        open[req_tag] <= 1'b1;
+        open_handle[req_tag] <= req_handle;
+        open_gen[req_tag] <= req_gen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_rsp_tvalid && s_rsp_tready) begin
+      rsp_tag <= s_rsp_tdata[RSP_TAG_LSB+:TAG_W];
+      rsp_handle <= s_rsp_tdata[RSP_HANDLE_LSB+:HANDLE_W];
+      rsp_gen <= s_rsp_tdata[RSP_GEN_LSB+:GEN_W];
+    end
+  end
+
+  always_comb begin
+    open_count = '0;
+    open_dup   = 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      open_count = open_count + (TAG_W + 1)'(open[t]);
+      open_dup = open_dup || (open[t] && (open_handle[t] == req_handle) && (open_gen[t] == req_gen));
+    end
+  end
+
+  tag_in_order :
+  assert property (@(posedge clk) disable iff (!past_valid) handshake |-> req_tag == sent);
+
+  tag_not_outstanding :
+  assert property (@(posedge clk) disable iff (!past_valid) m_exp_tvalid |-> !open[req_tag]);
+
+  order_not_outstanding :
+  assert property (@(posedge clk) disable iff (!past_valid) m_exp_tvalid |-> !open_dup);
+
+  // The emitter's in-flight count and ours must agree every cycle
+  in_flight_tied :
+  assert property (@(posedge clk) disable iff (!past_valid) (TAG_W + 1)'(em_win_level) == open_count);
+
+  window_bound :
+  assert property (@(posedge clk) disable iff (!past_valid) em_win_level <= WINDOW);
+
+  // Due queue
+  due_no_overflow :
+  assert property (@(posedge clk) disable iff (!past_valid)
+    !(em_due_level == DUE_DEPTH && (le_due_push || em_due_front) && !em_due_pop));
+
+  due_no_underflow :
+  assert property (@(posedge clk) disable iff (!past_valid)
+    !(em_due_pop && em_due_level == 0 && !le_due_push));
+
+  due_one_end :
+  assert property (@(posedge clk) disable iff (!past_valid) !(em_due_pop && em_due_front));
+
+  // Prefetch queue
+  prefetch_no_overflow :
+  assert property (@(posedge clk) disable iff (!past_valid)
+    !(em_pf_write && em_pf_used == PREFETCH_DEPTH && !em_pf_remove));
+
+  prefetch_no_underflow :
+  assert property (@(posedge clk) disable iff (!past_valid) !(em_pf_remove && em_pf_used == 0));
+
+  prefetch_bound :
+  assert property (@(posedge clk) disable iff (!past_valid) em_pf_used <= PREFETCH_DEPTH);
+
+  // List operations
+  wire op_granted = em_op_valid && le_em_grant;
+  wire pop_granted = op_granted && (em_op_code == LOP_POP);
+
+  op_held :
+  assert property (@(posedge clk) disable iff (!past_valid) past_valid && $past(
+      em_op_valid && !le_em_grant && !au_hold
+  ) |-> em_op_valid && $stable(
+      {em_op_code, em_op_node, em_op_gen, em_op_list, em_op_chain, em_op_first}
+  ));
+
+  pop_spacing :
+  assert property (@(posedge clk) disable iff (!past_valid) past_valid && $past(
+      pop_granted
+  ) |-> !pop_granted);
+
+  no_grant_in_hold :
+  assert property (@(posedge clk) disable iff (!past_valid) au_hold |-> !le_em_grant);
+
+  no_new_request_in_hold :
+  assert property (@(posedge clk) disable iff (!past_valid) past_valid && au_hold && $past(
+      au_hold
+  ) && m_exp_tvalid |-> $past(
+      m_exp_tvalid
+  ));
+
+endmodule
+
+bind mg_emitter mg_emitter_checker #(
+    .NODE_AW  (NODE_AW),
+    .L0_BITS  (L0_BITS),
+    .L1_BITS  (L1_BITS),
+    .L2_BITS  (L2_BITS),
+    .L3_BITS  (L3_BITS),
+    .POOL_BITS(POOL_BITS),
+    .SESS_BITS(SESS_BITS),
+    .DATE_BITS(DATE_BITS),
+    .WIN_BITS (WIN_BITS)
+) u_emitter_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_exp_tvalid (m_exp_tvalid),
+    .m_exp_tready (m_exp_tready),
+    .m_exp_tdata  (m_exp_tdata),
+    .m_exp_tlast  (m_exp_tlast),
+    .s_rsp_tvalid (s_rsp_tvalid),
+    .s_rsp_tready (s_rsp_tready),
+    .s_rsp_tdata  (s_rsp_tdata),
+    .em_op_valid  (em_op_valid),
+    .em_op_code   (em_op_code),
+    .em_op_node   (em_op_node),
+    .em_op_gen    (em_op_gen),
+    .em_op_list   (em_op_list),
+    .em_op_chain  (em_op_chain),
+    .em_op_first  (em_op_first),
+    .le_em_grant  (le_em_grant),
+    .au_hold      (au_hold),
+    .fe_snap_begin(fe_snap_begin),
+    .le_due_push  (le_due_push),
+    .em_due_pop   (em_due_pop),
+    .em_due_front (em_due_front),
+    .em_due_level (em_due_level),
+    .em_pf_write  (em_pf_write),
+    .em_pf_remove (em_pf_remove),
+    .em_pf_used   (em_pf_used),
+    .em_win_level (em_win_level)
+);

@@ -1,0 +1,98 @@
+// Due-list FIFO of the expiry emitter
+module mg_due_queue (
+    clk,
+    rst_n,
+    le_due_push,
+    le_due_list,
+    em_due_front,
+    em_due_front_list,
+    em_due_pop,
+    em_due_valid,
+    em_due_head,
+    em_due_count,
+    em_due_l0_count
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+
+  // back push at P5, front push of an abandoned list
+  input le_due_push;
+  input [LIST_W-1:0] le_due_list;
+  input em_due_front;
+  input [LIST_W-1:0] em_due_front_list;
+
+  // head
+  input em_due_pop;
+  output em_due_valid;
+  output [LIST_W-1:0] em_due_head;
+
+  // occupancy
+  output reg [DUE_AW:0] em_due_count;
+  output reg [DUE_AW:0] em_due_l0_count;
+
+  reg [LIST_W-1:0] em_due_mem[0:DUE_DEPTH-1];
+  reg [DUE_AW-1:0] em_due_rd;
+  reg [DUE_AW-1:0] em_due_wr;
+
+  wire em_due_empty = (em_due_count == {(DUE_AW + 1) {1'b0}});
+  wire [DUE_AW-1:0] em_due_before = em_due_rd - 1'b1;
+
+  // An empty queue passes a push straight to the head, so a list pushed at P5
+  // can be checked out in the same cycle.
+  assign em_due_valid = !em_due_empty || le_due_push;
+  assign em_due_head  = em_due_empty ? le_due_list : em_due_mem[em_due_rd];
+
+  // Level 0 lists
+  wire em_push_l0 = le_due_push && (le_due_list < LIST_L1_BASE);
+  wire em_front_l0 = em_due_front && (em_due_front_list < LIST_L1_BASE);
+  wire em_pop_l0 = em_due_pop && (em_due_head < LIST_L1_BASE);
+
+  // Storage
+  always @(posedge clk) begin
+    if (le_due_push) begin
+      em_due_mem[em_due_wr] <= le_due_list;
+    end
+    if (em_due_front) begin
+      em_due_mem[em_due_before] <= em_due_front_list;
+    end
+  end
+
+  // Pointers and counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_due_rd <= {DUE_AW{1'b0}};
+      em_due_wr <= {DUE_AW{1'b0}};
+      em_due_count <= {(DUE_AW + 1) {1'b0}};
+      em_due_l0_count <= {(DUE_AW + 1) {1'b0}};
+    end else begin
+      if (le_due_push) begin
+        em_due_wr <= em_due_wr + 1'b1;
+      end
+      if (em_due_front) begin
+        em_due_rd <= em_due_before;
+      end else if (em_due_pop) begin
+        em_due_rd <= em_due_rd + 1'b1;
+      end
+      em_due_count <= em_due_count + {{DUE_AW{1'b0}}, le_due_push} +
+        {{DUE_AW{1'b0}}, em_due_front} - {{DUE_AW{1'b0}}, em_due_pop};
+      em_due_l0_count <= em_due_l0_count + {{DUE_AW{1'b0}}, em_push_l0} +
+        {{DUE_AW{1'b0}}, em_front_l0} - {{DUE_AW{1'b0}}, em_pop_l0};
+    end
+  end
+
+endmodule

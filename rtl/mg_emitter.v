@@ -1,0 +1,718 @@
+// We check out each list from the due queue and POP its orders into a short
+// prefetch queue, chaining one POP every two cycles, and send them one per
+// grant with tags bound at the handshake. Replies close entries of the
+// request window, and a kill from the list engine drops a waiting request or
+// marks a committed or sent one.
+module mg_emitter (
+    clk,
+    rst_n,
+    m_exp_tvalid,
+    m_exp_tready,
+    m_exp_tdata,
+    m_exp_tlast,
+    s_rsp_tvalid,
+    s_rsp_tready,
+    s_rsp_tdata,
+    em_op_valid,
+    em_op_code,
+    em_op_node,
+    em_op_gen,
+    em_op_list,
+    em_op_chain,
+    em_op_first,
+    le_em_grant,
+    le_res_valid,
+    le_res_src,
+    le_res_code,
+    le_res_status,
+    le_res_node,
+    le_res_gen,
+    le_res_class,
+    le_res_key,
+    le_res_list,
+    le_res_head,
+    le_res_count,
+    le_due_push,
+    le_due_list,
+    le_q_valid,
+    le_q_node,
+    le_q_gen,
+    le_q_any_gen,
+    em_q_live,
+    le_kill_valid,
+    le_kill_node,
+    le_kill_gen,
+    le_kill_amend,
+    te_cur,
+    au_hold,
+    fe_snap_begin,
+    em_pool_ret_valid,
+    em_pool_ret_list,
+    em_l0_pending,
+    em_l0_room,
+    em_cnt_request,
+    em_cnt_accept,
+    em_cnt_stale_reject,
+    em_cnt_protocol,
+    em_cnt_dropped,
+    em_win_level,
+    em_due_level
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+
+  // expiry requests
+  output m_exp_tvalid;
+  input m_exp_tready;
+  output [REQ_W-1:0] m_exp_tdata;
+  output m_exp_tlast;
+
+  // book verdicts
+  input s_rsp_tvalid;
+  output s_rsp_tready;
+  input [RSP_W-1:0] s_rsp_tdata;
+
+  // list engine requests
+  output em_op_valid;
+  output [LOP_W-1:0] em_op_code;
+  output [NODE_AW-1:0] em_op_node;
+  output [GEN_W-1:0] em_op_gen;
+  output [LIST_W-1:0] em_op_list;
+  output em_op_chain;
+  output em_op_first;
+  input le_em_grant;
+
+  // list engine results
+  input le_res_valid;
+  input [SRC_W-1:0] le_res_src;
+  input [LOP_W-1:0] le_res_code;
+  input [RES_W-1:0] le_res_status;
+  input [NODE_AW-1:0] le_res_node;
+  input [GEN_W-1:0] le_res_gen;
+  input [CLASS_W-1:0] le_res_class;
+  input [KEY_W-1:0] le_res_key;
+  // The list of a result is known here from the operation it answers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [LIST_W-1:0] le_res_list;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [NODE_AW-1:0] le_res_head;
+  input [COUNT_W-1:0] le_res_count;
+
+  // due lists
+  input le_due_push;
+  input [LIST_W-1:0] le_due_list;
+
+  // liveness lookup and kill
+  input le_q_valid;
+  input [NODE_AW-1:0] le_q_node;
+  input [GEN_W-1:0] le_q_gen;
+  input le_q_any_gen;
+  output em_q_live;
+  input le_kill_valid;
+  input [NODE_AW-1:0] le_kill_node;
+  input [GEN_W-1:0] le_kill_gen;
+  input le_kill_amend;
+
+  // Requests carry the low 32 bits of a tick.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [TICK_W-1:0] te_cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input au_hold;
+  input fe_snap_begin;
+
+  // pool returns and level 0 occupancy
+  output em_pool_ret_valid;
+  output [LIST_W-1:0] em_pool_ret_list;
+  output em_l0_pending;
+  output em_l0_room;
+
+  // counters and levels
+  output em_cnt_request;
+  output em_cnt_accept;
+  output em_cnt_stale_reject;
+  output em_cnt_protocol;
+  output em_cnt_dropped;
+  output [WIN_BITS:0] em_win_level;
+  output [DUE_AW:0] em_due_level;
+
+  // Registered outputs
+  reg m_exp_tvalid;
+  reg [REQ_W-1:0] m_exp_tdata;
+  reg s_rsp_tready;
+  reg em_op_valid;
+  reg [LOP_W-1:0] em_op_code;
+  reg [NODE_AW-1:0] em_op_node;
+  reg [GEN_W-1:0] em_op_gen;
+  reg [LIST_W-1:0] em_op_list;
+  reg em_op_chain;
+  reg em_op_first;
+  reg em_pool_ret_valid;
+  reg [LIST_W-1:0] em_pool_ret_list;
+  reg em_cnt_request;
+  reg em_cnt_accept;
+  reg em_cnt_stale_reject;
+  reg em_cnt_protocol;
+  reg em_cnt_dropped;
+
+  localparam PF_AW = mg_clog2(PREFETCH_DEPTH);
+  localparam FLIGHT_W = 3;
+  localparam CREDIT_W = PF_AW + 2;
+
+  // The request register counts as one more prefetch credit. The queue cannot
+  // overflow because its head always moves while that register is empty.
+  localparam PF_CREDITS = PREFETCH_DEPTH + 1;
+
+  // Level 0 pushes that can land after em_l0_room was sampled: the TICK
+  // being decided and six more in the pipeline or in a registered copy.
+  localparam L0_MARGIN = 7;
+
+  // Drained-list sequencer states
+  localparam SEQ_W = 2;
+  localparam [SEQ_W-1:0] SEQ_IDLE = 2'd0;
+  localparam [SEQ_W-1:0] SEQ_OPEN = 2'd1;
+  localparam [SEQ_W-1:0] SEQ_DRAIN = 2'd2;
+  localparam [SEQ_W-1:0] SEQ_CLOSE = 2'd3;
+
+  localparam [LIST_W-1:0] L1_FIRST = LIST_L1_BASE;
+  localparam [LIST_W-1:0] POOL_FIRST = LIST_POOL_BASE;
+
+  // Reply register
+  reg em_rsp_valid;
+  reg [RSP_W-1:0] em_rsp_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_rsp_tready <= 1'b0;
+      em_rsp_valid <= 1'b0;
+    end else begin
+      s_rsp_tready <= 1'b1;
+      em_rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_rsp_tvalid && s_rsp_tready) begin
+      em_rsp_data <= s_rsp_tdata;
+    end
+  end
+
+  // Results for this unit
+  wire em_res = le_res_valid && (le_res_src == SRC_EM);
+  wire em_res_pop = em_res && (le_res_code == LOP_POP);
+  wire em_res_pop_ok = em_res_pop && (le_res_status == RES_OK);
+  wire em_res_pop_miss = em_res_pop && (le_res_status != RES_OK);
+  wire em_res_checkout = em_res && (le_res_code == LOP_CHECKOUT);
+  wire em_res_checkin = em_res && (le_res_code == LOP_CHECKIN);
+  wire em_res_fault = em_res && (le_res_status == RES_FAULT);
+
+  // Request key of a popped order
+  wire [REQ_KEY_W-1:0] em_time_key;
+  reg [REQ_KEY_W-1:0] em_res_req_key;
+
+  generate
+    if (WHEEL_BITS < REQ_KEY_W) begin : g_time_key
+      localparam HIGH_W = REQ_KEY_W - WHEEL_BITS;
+
+      // cur one cycle late is still at or past the tick of every due order
+      reg [WHEEL_BITS-1:0] em_cur_low;
+      reg [HIGH_W-1:0] em_cur_high;
+      reg [HIGH_W-1:0] em_cur_high_less;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          em_cur_low <= {WHEEL_BITS{1'b0}};
+          em_cur_high <= {HIGH_W{1'b0}};
+          em_cur_high_less <= {HIGH_W{1'b0}};
+        end else begin
+          em_cur_low <= te_cur[WHEEL_BITS-1:0];
+          em_cur_high <= te_cur[REQ_KEY_W-1:WHEEL_BITS];
+          em_cur_high_less <= te_cur[REQ_KEY_W-1:WHEEL_BITS] - 1'b1;
+        end
+      end
+
+      // The tick is the latest one at or before cur with the stored low bits
+      wire em_key_wrapped = le_res_key[WHEEL_BITS-1:0] > em_cur_low;
+      assign em_time_key = {
+        em_key_wrapped ? em_cur_high_less : em_cur_high, le_res_key[WHEEL_BITS-1:0]
+      };
+    end else begin : g_time_key_wide
+      assign em_time_key = le_res_key[REQ_KEY_W-1:0];
+    end
+  endgenerate
+
+  always @(*) begin
+    em_res_req_key = {REQ_KEY_W{1'b0}};
+    case (le_res_class)
+      CLASS_TIME: em_res_req_key = em_time_key;
+      CLASS_DAY: em_res_req_key[SESS_W-1:0] = le_res_key[SESS_W-1:0];
+      default: em_res_req_key[DATE_W-1:0] = le_res_key[DATE_W-1:0];
+    endcase
+  end
+
+  // Operation register and grants
+  reg [WIN_BITS-1:0] em_op_slot;
+  wire em_op_granted = em_op_valid && le_em_grant;
+  wire em_op_free = !em_op_valid || le_em_grant;
+  wire em_op_pop = em_op_valid && (em_op_code == LOP_POP);
+  wire em_grant_pop = em_op_granted && (em_op_code == LOP_POP);
+  wire em_grant_checkin = em_op_granted && (em_op_code == LOP_CHECKIN);
+  wire em_grant_unlink = em_op_granted && (em_op_code == LOP_UNLINK);
+
+  // POPs granted and not yet answered
+  reg [FLIGHT_W-1:0] em_pop_flight;
+  wire [FLIGHT_W-1:0] em_pop_open = em_pop_flight + {{(FLIGHT_W - 1) {1'b0}}, em_op_pop};
+  wire [FLIGHT_W-1:0] em_pop_after = em_pop_open - {{(FLIGHT_W - 1) {1'b0}}, em_res_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_pop_flight <= {FLIGHT_W{1'b0}};
+    end else begin
+      em_pop_flight <= em_pop_flight + {{(FLIGHT_W - 1) {1'b0}}, em_grant_pop} -
+        {{(FLIGHT_W - 1) {1'b0}}, em_res_pop};
+    end
+  end
+
+  // Submodule wires
+  wire em_due_valid;
+  wire [LIST_W-1:0] em_due_head;
+  wire [DUE_AW:0] em_due_l0_count;
+  wire em_due_pop;
+  wire em_due_front;
+  wire em_pf_ready;
+  wire [NODE_AW-1:0] em_pf_head_node;
+  wire [GEN_W-1:0] em_pf_head_gen;
+  wire [CLASS_W-1:0] em_pf_head_class;
+  wire [REQ_KEY_W-1:0] em_pf_head_key;
+  wire [PF_AW:0] em_pf_used;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire em_pf_remove;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire em_pf_live;
+  wire em_pf_killed;
+  wire em_pf_take;
+  wire em_pf_write;
+  wire em_win_live;
+  wire em_win_tag_busy;
+  wire em_win_collide;
+  wire em_unlink_valid;
+  wire [WIN_BITS-1:0] em_unlink_slot;
+  wire [NODE_AW-1:0] em_unlink_node;
+  wire [GEN_W-1:0] em_unlink_gen;
+  wire em_win_accept;
+  wire em_win_stale;
+  wire em_win_protocol;
+
+  // Output request register
+  reg em_out_full;
+  reg [NODE_AW-1:0] em_out_node;
+  reg [GEN_W-1:0] em_out_gen;
+  reg [CLASS_W-1:0] em_out_class;
+  reg [REQ_KEY_W-1:0] em_out_key;
+  reg em_out_killed;
+  reg em_out_amended;
+  reg [TAG_W-1:0] em_send_count;
+
+  // Prefetch credits
+  wire [CREDIT_W-1:0] em_reserved = {1'b0, em_pf_used} + {{(CREDIT_W - 1) {1'b0}}, em_out_full} +
+    {{(CREDIT_W - FLIGHT_W) {1'b0}}, em_pop_open};
+  wire em_credit = (em_reserved < PF_CREDITS);
+
+  // Drained-list sequencer
+  reg [SEQ_W-1:0] em_seq_state;
+  reg [LIST_W-1:0] em_seq_list;
+  reg [NODE_AW-1:0] em_seq_head;
+  reg [COUNT_W-1:0] em_seq_count;
+  reg [COUNT_W-1:0] em_seq_left;
+  reg em_seq_wait;
+  reg em_seq_first;
+  reg em_stall;
+  reg em_ret_valid;
+  reg [LIST_W-1:0] em_ret_list;
+
+  // The CHECKOUT result starts the drain in the cycle it arrives, and every
+  // POP result is seen in its own cycle, so the next operation loads at once.
+  wire em_checkout_done = (em_seq_state == SEQ_OPEN) && em_res_checkout && !em_res_fault;
+  wire em_draining = (em_seq_state == SEQ_DRAIN) || em_checkout_done;
+  wire em_res_list = em_res_pop || em_checkout_done;
+  wire [NODE_AW-1:0] em_now_head = em_res_list ? le_res_head : em_seq_head;
+  wire [COUNT_W-1:0] em_now_count = em_res_list ? le_res_count : em_seq_count;
+  wire [COUNT_W-1:0] em_now_left = em_checkout_done ? {COUNT_W{1'b0}} : em_seq_left;
+  wire em_now_wait = em_seq_wait || em_res_pop_miss || em_checkout_done;
+  wire em_now_first = em_seq_first || em_checkout_done;
+  wire em_now_idle = (em_seq_state == SEQ_IDLE) || ((em_seq_state == SEQ_CLOSE) && em_grant_checkin);
+
+  // Restart from the latest head once every POP is back, after the CHECKOUT,
+  // a mismatch, or when the expected count has been popped.
+  wire em_restart = em_draining && (em_now_wait || (em_now_left == {COUNT_W{1'b0}})) &&
+    (em_pop_after == {FLIGHT_W{1'b0}});
+
+  // Operation choice
+  wire em_may_load = em_op_free && !au_hold && !em_stall && !em_res_fault;
+  wire em_want_checkin = em_restart && (em_now_count == {COUNT_W{1'b0}});
+  wire em_want_restart_pop = em_restart && (em_now_count != {COUNT_W{1'b0}}) && em_credit;
+  wire em_want_chain_pop = em_draining && !em_now_wait && (em_now_left != {COUNT_W{1'b0}}) &&
+    !em_grant_pop && em_credit;
+  wire em_want_checkout = em_now_idle && em_due_valid && (em_pop_flight == {FLIGHT_W{1'b0}});
+  wire em_want_unlink = em_unlink_valid && !em_grant_unlink;
+
+  wire em_load_checkin = em_may_load && em_want_checkin;
+  wire em_load_restart_pop = em_may_load && em_want_restart_pop;
+  wire em_load_chain_pop = em_may_load && em_want_chain_pop;
+  wire em_load_checkout = em_may_load && em_want_checkout;
+  wire em_load_seq = em_load_checkin || em_load_restart_pop || em_load_chain_pop ||
+    em_load_checkout;
+  wire em_load_unlink = em_may_load && !em_load_seq && em_want_unlink;
+
+  assign em_due_pop   = em_load_checkout;
+
+  // A hold abandons the drained list, which goes back to the front of the queue
+  assign em_due_front = au_hold && (em_seq_state != SEQ_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_op_valid <= 1'b0;
+      em_op_code  <= LOP_NOP;
+      em_op_node  <= {NODE_AW{1'b0}};
+      em_op_gen   <= {GEN_W{1'b0}};
+      em_op_list  <= {LIST_W{1'b0}};
+      em_op_chain <= 1'b0;
+      em_op_first <= 1'b0;
+      em_op_slot  <= {WIN_BITS{1'b0}};
+    end else if (au_hold) begin
+      em_op_valid <= 1'b0;
+    end else if (em_op_free) begin
+      em_op_valid <= em_load_seq || em_load_unlink;
+      em_op_node  <= {NODE_AW{1'b0}};
+      em_op_gen   <= {GEN_W{1'b0}};
+      em_op_list  <= em_seq_list;
+      em_op_chain <= 1'b0;
+      em_op_first <= 1'b0;
+      if (em_load_checkin) begin
+        em_op_code <= LOP_CHECKIN;
+      end else if (em_load_restart_pop) begin
+        em_op_code  <= LOP_POP;
+        em_op_node  <= em_now_head;
+        em_op_first <= em_now_first;
+      end else if (em_load_chain_pop) begin
+        em_op_code  <= LOP_POP;
+        em_op_chain <= 1'b1;
+      end else if (em_load_checkout) begin
+        em_op_code  <= LOP_CHECKOUT;
+        em_op_list  <= em_due_head;
+        em_op_first <= 1'b1;
+      end else if (em_load_unlink) begin
+        em_op_code <= LOP_UNLINK;
+        em_op_node <= em_unlink_node;
+        em_op_gen  <= em_unlink_gen;
+        em_op_list <= {LIST_W{1'b0}};
+        em_op_slot <= em_unlink_slot;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_seq_state <= SEQ_IDLE;
+      em_seq_list <= {LIST_W{1'b0}};
+      em_seq_head <= {NODE_AW{1'b0}};
+      em_seq_count <= {COUNT_W{1'b0}};
+      em_seq_left <= {COUNT_W{1'b0}};
+      em_seq_wait <= 1'b0;
+      em_seq_first <= 1'b0;
+      em_stall <= 1'b0;
+    end else if (au_hold) begin
+      em_seq_state <= SEQ_IDLE;
+      em_seq_wait <= 1'b0;
+      em_seq_first <= 1'b0;
+      em_stall <= 1'b0;
+    end else begin
+      // A fault result stops issuing until the hold takes over
+      if (em_res_fault) begin
+        em_stall <= 1'b1;
+      end
+
+      if (em_res_list) begin
+        em_seq_head  <= le_res_head;
+        em_seq_count <= le_res_count;
+      end
+      if (em_checkout_done) begin
+        em_seq_state <= SEQ_DRAIN;
+        em_seq_left  <= {COUNT_W{1'b0}};
+        em_seq_wait  <= 1'b1;
+        em_seq_first <= 1'b1;
+      end
+      if (em_res_pop_miss) begin
+        em_seq_wait <= 1'b1;
+      end
+
+      if (em_load_restart_pop) begin
+        em_seq_left  <= em_now_count - 1'b1;
+        em_seq_wait  <= 1'b0;
+        em_seq_first <= 1'b0;
+      end
+      if (em_load_chain_pop) begin
+        em_seq_left <= em_seq_left - 1'b1;
+      end
+      if (em_load_checkin) begin
+        em_seq_state <= SEQ_CLOSE;
+      end
+      if (em_grant_checkin) begin
+        em_seq_state <= SEQ_IDLE;
+      end
+      if (em_load_checkout) begin
+        em_seq_state <= SEQ_OPEN;
+        em_seq_list  <= em_due_head;
+      end
+    end
+  end
+
+  // CHECKIN in flight, then the pool return
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_ret_valid <= 1'b0;
+      em_ret_list <= {LIST_W{1'b0}};
+      em_pool_ret_valid <= 1'b0;
+      em_pool_ret_list <= {LIST_W{1'b0}};
+    end else begin
+      em_pool_ret_valid <= em_res_checkin && em_ret_valid && (em_ret_list >= POOL_FIRST);
+      if (em_res_checkin) begin
+        em_ret_valid <= 1'b0;
+        em_pool_ret_list <= em_ret_list;
+      end
+      if (em_grant_checkin) begin
+        em_ret_valid <= 1'b1;
+        em_ret_list  <= em_seq_list;
+      end
+    end
+  end
+
+  // Level 0 lists on the queue or held here
+  wire em_seq_l0 = (em_seq_state != SEQ_IDLE) && (em_seq_list < L1_FIRST);
+  wire em_ret_l0 = em_ret_valid && (em_ret_list < L1_FIRST);
+  wire [DUE_AW:0] em_l0_held = em_due_l0_count + {{DUE_AW{1'b0}}, em_seq_l0};
+
+  assign em_l0_pending = (em_due_l0_count != {(DUE_AW + 1) {1'b0}}) || em_seq_l0 || em_ret_l0;
+  assign em_l0_room = (em_l0_held + L0_MARGIN <= DUE_L0_LIMIT);
+
+  // Prefetch writes. Popped orders are kept through a hold and dropped by the
+  // snapshot, like the rest of the queue.
+  assign em_pf_write = em_res_pop_ok && !fe_snap_begin;
+
+  // Request register moves
+  wire em_handshake = m_exp_tvalid && m_exp_tready;
+  wire em_out_kill = le_kill_valid && em_out_full && !em_out_killed && !em_out_amended &&
+    (em_out_node == le_kill_node) && (em_out_gen == le_kill_gen);
+  wire em_out_drop = em_out_kill && !m_exp_tvalid;
+  wire em_out_mark = em_out_kill && m_exp_tvalid;
+  wire em_out_abandon = fe_snap_begin && !m_exp_tvalid;
+  wire em_out_free = !em_out_full || em_handshake || em_out_drop || em_out_abandon;
+  wire em_out_next = em_pf_take || (em_out_full && !em_out_free);
+
+  assign em_pf_take = em_out_free && em_pf_ready && !fe_snap_begin;
+
+  // TVALID rises only with a free tag and no busy window entry for the order
+  wire [NODE_AW-1:0] em_next_node = em_pf_take ? em_pf_head_node : em_out_node;
+  wire [GEN_W-1:0] em_next_gen = em_pf_take ? em_pf_head_gen : em_out_gen;
+  wire [WIN_BITS-1:0] em_next_slot = em_send_count[WIN_BITS-1:0] +
+    {{(WIN_BITS - 1) {1'b0}}, em_handshake};
+  wire em_self_collide = em_handshake && em_pf_take && (em_pf_head_node == em_out_node) &&
+    (em_pf_head_gen == em_out_gen);
+  wire em_rise = em_out_next && !au_hold && !em_win_tag_busy && !em_win_collide && !em_self_collide;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_exp_tvalid <= 1'b0;
+      em_out_full <= 1'b0;
+      em_out_killed <= 1'b0;
+      em_out_amended <= 1'b0;
+      em_send_count <= {TAG_W{1'b0}};
+    end else begin
+      m_exp_tvalid <= (m_exp_tvalid && !em_handshake) || em_rise;
+      em_out_full  <= em_out_next;
+      if (em_pf_take) begin
+        em_out_killed  <= 1'b0;
+        em_out_amended <= 1'b0;
+      end else if (em_out_mark) begin
+        em_out_killed  <= !le_kill_amend;
+        em_out_amended <= le_kill_amend;
+      end
+      if (em_handshake) begin
+        em_send_count <= em_send_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (em_pf_take) begin
+      em_out_node  <= em_pf_head_node;
+      em_out_gen   <= em_pf_head_gen;
+      em_out_class <= em_pf_head_class;
+      em_out_key   <= em_pf_head_key;
+    end
+  end
+
+  // Request fields
+  always @(*) begin
+    m_exp_tdata = {REQ_W{1'b0}};
+    m_exp_tdata[REQ_TAG_LSB+:TAG_W] = em_send_count;
+    m_exp_tdata[REQ_CLASS_LSB+:CLASS_W] = em_out_class;
+    m_exp_tdata[REQ_HANDLE_LSB+:NODE_AW] = em_out_node;
+    m_exp_tdata[REQ_GEN_LSB+:GEN_W] = em_out_gen;
+    m_exp_tdata[REQ_KEY_LSB+:REQ_KEY_W] = em_out_key;
+  end
+
+  assign m_exp_tlast = 1'b1;
+
+  // Liveness lookup
+  wire em_out_live = em_out_full && !em_out_killed && !em_out_amended &&
+    (em_out_node == le_q_node) && (le_q_any_gen || (em_out_gen == le_q_gen));
+
+  assign em_q_live = le_q_valid && (em_pf_live || em_out_live || em_win_live);
+
+  // Counter pulses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_cnt_request <= 1'b0;
+      em_cnt_accept <= 1'b0;
+      em_cnt_stale_reject <= 1'b0;
+      em_cnt_protocol <= 1'b0;
+      em_cnt_dropped <= 1'b0;
+    end else begin
+      em_cnt_request <= em_handshake;
+      em_cnt_accept <= em_win_accept;
+      em_cnt_stale_reject <= em_win_stale;
+      em_cnt_protocol <= em_win_protocol;
+      em_cnt_dropped <= em_pf_killed || em_out_drop;
+    end
+  end
+
+  // Units
+  mg_due_queue #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_due_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .le_due_push      (le_due_push),
+      .le_due_list      (le_due_list),
+      .em_due_front     (em_due_front),
+      .em_due_front_list(em_seq_list),
+      .em_due_pop       (em_due_pop),
+      .em_due_valid     (em_due_valid),
+      .em_due_head      (em_due_head),
+      .em_due_count     (em_due_level),
+      .em_due_l0_count  (em_due_l0_count)
+  );
+
+  mg_prefetch #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_prefetch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .em_pf_write      (em_pf_write),
+      .em_pf_write_node (le_res_node),
+      .em_pf_write_gen  (le_res_gen),
+      .em_pf_write_class(le_res_class),
+      .em_pf_write_key  (em_res_req_key),
+      .em_pf_take       (em_pf_take),
+      .em_pf_abandon    (fe_snap_begin),
+      .em_pf_ready      (em_pf_ready),
+      .em_pf_head_node  (em_pf_head_node),
+      .em_pf_head_gen   (em_pf_head_gen),
+      .em_pf_head_class (em_pf_head_class),
+      .em_pf_head_key   (em_pf_head_key),
+      .em_pf_used       (em_pf_used),
+      .em_pf_remove     (em_pf_remove),
+      .le_q_node        (le_q_node),
+      .le_q_gen         (le_q_gen),
+      .le_q_any_gen     (le_q_any_gen),
+      .em_pf_live       (em_pf_live),
+      .le_kill_valid    (le_kill_valid),
+      .le_kill_node     (le_kill_node),
+      .le_kill_gen      (le_kill_gen),
+      .em_pf_killed     (em_pf_killed)
+  );
+
+  mg_window #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_window (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .em_win_bind        (em_handshake),
+      .em_win_bind_tag    (em_send_count),
+      .em_win_bind_node   (em_out_node),
+      .em_win_bind_gen    (em_out_gen),
+      .em_win_bind_killed (em_out_killed || (em_out_mark && !le_kill_amend)),
+      .em_win_bind_amended(em_out_amended || (em_out_mark && le_kill_amend)),
+      .em_rsp_valid       (em_rsp_valid),
+      .em_rsp_tag         (em_rsp_data[RSP_TAG_LSB+:TAG_W]),
+      .em_rsp_accept      (em_rsp_data[RSP_ACCEPT_BIT]),
+      .em_rsp_handle      (em_rsp_data[RSP_HANDLE_LSB+:HANDLE_W]),
+      .em_rsp_gen         (em_rsp_data[RSP_GEN_LSB+:GEN_W]),
+      .au_hold            (au_hold),
+      .em_win_abandon     (fe_snap_begin),
+      .le_q_node          (le_q_node),
+      .le_q_gen           (le_q_gen),
+      .le_q_any_gen       (le_q_any_gen),
+      .em_win_live        (em_win_live),
+      .le_kill_valid      (le_kill_valid),
+      .le_kill_node       (le_kill_node),
+      .le_kill_gen        (le_kill_gen),
+      .le_kill_amend      (le_kill_amend),
+      .em_win_check_slot  (em_next_slot),
+      .em_win_check_node  (em_next_node),
+      .em_win_check_gen   (em_next_gen),
+      .em_win_tag_busy    (em_win_tag_busy),
+      .em_win_collide     (em_win_collide),
+      .em_unlink_valid    (em_unlink_valid),
+      .em_unlink_slot     (em_unlink_slot),
+      .em_unlink_node     (em_unlink_node),
+      .em_unlink_gen      (em_unlink_gen),
+      .em_unlink_take     (em_grant_unlink),
+      .em_unlink_take_slot(em_op_slot),
+      .em_win_accept      (em_win_accept),
+      .em_win_stale       (em_win_stale),
+      .em_win_protocol    (em_win_protocol),
+      .em_win_level       (em_win_level)
+  );
+
+endmodule

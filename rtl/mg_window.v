@@ -1,0 +1,275 @@
+// Request window of the expiry emitter, one entry per tag.
+// An entry opens when its request is handed to the book and closes with the
+// matching reply. A kill marks the entry killed or amended, and an accept of
+// an amended entry keeps the tag busy until its UNLINK has been issued.
+module mg_window (
+    clk,
+    rst_n,
+    em_win_bind,
+    em_win_bind_tag,
+    em_win_bind_node,
+    em_win_bind_gen,
+    em_win_bind_killed,
+    em_win_bind_amended,
+    em_rsp_valid,
+    em_rsp_tag,
+    em_rsp_accept,
+    em_rsp_handle,
+    em_rsp_gen,
+    au_hold,
+    em_win_abandon,
+    le_q_node,
+    le_q_gen,
+    le_q_any_gen,
+    em_win_live,
+    le_kill_valid,
+    le_kill_node,
+    le_kill_gen,
+    le_kill_amend,
+    em_win_check_slot,
+    em_win_check_node,
+    em_win_check_gen,
+    em_win_tag_busy,
+    em_win_collide,
+    em_unlink_valid,
+    em_unlink_slot,
+    em_unlink_node,
+    em_unlink_gen,
+    em_unlink_take,
+    em_unlink_take_slot,
+    em_win_accept,
+    em_win_stale,
+    em_win_protocol,
+    em_win_level
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+
+  // request handshake
+  input em_win_bind;
+  input [TAG_W-1:0] em_win_bind_tag;
+  input [NODE_AW-1:0] em_win_bind_node;
+  input [GEN_W-1:0] em_win_bind_gen;
+  input em_win_bind_killed;
+  input em_win_bind_amended;
+
+  // registered reply
+  input em_rsp_valid;
+  input [TAG_W-1:0] em_rsp_tag;
+  input em_rsp_accept;
+  input [HANDLE_W-1:0] em_rsp_handle;
+  input [GEN_W-1:0] em_rsp_gen;
+
+  input au_hold;
+  input em_win_abandon;
+
+  // liveness lookup and kill
+  input [NODE_AW-1:0] le_q_node;
+  input [GEN_W-1:0] le_q_gen;
+  input le_q_any_gen;
+  output em_win_live;
+  input le_kill_valid;
+  input [NODE_AW-1:0] le_kill_node;
+  input [GEN_W-1:0] le_kill_gen;
+  input le_kill_amend;
+
+  // tag and order check for the next request
+  input [WIN_BITS-1:0] em_win_check_slot;
+  input [NODE_AW-1:0] em_win_check_node;
+  input [GEN_W-1:0] em_win_check_gen;
+  output em_win_tag_busy;
+  output em_win_collide;
+
+  // UNLINK after an accept of an amended entry
+  output em_unlink_valid;
+  output reg [WIN_BITS-1:0] em_unlink_slot;
+  output [NODE_AW-1:0] em_unlink_node;
+  output [GEN_W-1:0] em_unlink_gen;
+  input em_unlink_take;
+  input [WIN_BITS-1:0] em_unlink_take_slot;
+
+  // reply outcome and occupancy
+  output em_win_accept;
+  output em_win_stale;
+  output em_win_protocol;
+  output reg [WIN_BITS:0] em_win_level;
+
+  reg [WINDOW-1:0] em_win_open;
+  reg [WINDOW-1:0] em_win_unlink;
+  reg [WINDOW-1:0] em_win_killed;
+  reg [WINDOW-1:0] em_win_amended;
+  reg [WINDOW-1:0] em_win_abandoned;
+  reg [NODE_AW-1:0] em_win_node[0:WINDOW-1];
+  reg [GEN_W-1:0] em_win_gen[0:WINDOW-1];
+
+  integer i;
+  integer j;
+  integer k;
+
+  // Reply match
+  wire [WIN_BITS-1:0] em_rsp_slot = em_rsp_tag[WIN_BITS-1:0];
+  wire em_rsp_same_tag;
+  wire em_rsp_handle_fits;
+  wire [WIN_BITS-1:0] em_bind_slot = em_win_bind_tag[WIN_BITS-1:0];
+
+  // Tag bits above the window index, kept when the window is smaller than 32
+  generate
+    if (WIN_BITS < TAG_W) begin : g_tag_high
+      reg [TAG_W-WIN_BITS-1:0] em_win_tag_high[0:WINDOW-1];
+
+      always @(posedge clk) begin
+        if (em_win_bind) begin
+          em_win_tag_high[em_bind_slot] <= em_win_bind_tag[TAG_W-1:WIN_BITS];
+        end
+      end
+
+      assign em_rsp_same_tag = (em_win_tag_high[em_rsp_slot] == em_rsp_tag[TAG_W-1:WIN_BITS]);
+    end else begin : g_tag_full
+      assign em_rsp_same_tag = 1'b1;
+    end
+
+    if (NODE_AW < HANDLE_W) begin : g_handle_high
+      assign em_rsp_handle_fits = (em_rsp_handle[HANDLE_W-1:NODE_AW] == {(HANDLE_W - NODE_AW) {1'b0}});
+    end else begin : g_handle_full
+      assign em_rsp_handle_fits = 1'b1;
+    end
+  endgenerate
+
+  wire em_rsp_same_order = em_rsp_handle_fits &&
+    (em_win_node[em_rsp_slot] == em_rsp_handle[NODE_AW-1:0]) &&
+    (em_win_gen[em_rsp_slot] == em_rsp_gen);
+  wire em_rsp_hit = em_rsp_valid && em_win_open[em_rsp_slot] && em_rsp_same_tag &&
+    em_rsp_same_order;
+  wire em_rsp_abandoned = em_rsp_valid && !em_win_open[em_rsp_slot] &&
+    em_win_abandoned[em_rsp_slot] && em_rsp_same_tag;
+  wire em_rsp_to_unlink = em_rsp_hit && em_rsp_accept && em_win_amended[em_rsp_slot] && !au_hold;
+
+  assign em_win_accept = em_rsp_hit && em_rsp_accept;
+  assign em_win_stale = em_rsp_hit && !em_rsp_accept;
+  assign em_win_protocol = em_rsp_valid && !em_rsp_hit && !em_rsp_abandoned;
+
+  // Per-entry compares
+  reg [WINDOW-1:0] em_win_close;
+  reg [WINDOW-1:0] em_win_q_hit;
+  reg [WINDOW-1:0] em_win_kill_hit;
+  reg [WINDOW-1:0] em_win_busy_next;
+  reg [WINDOW-1:0] em_win_check_hit;
+
+  always @(*) begin
+    for (i = 0; i < WINDOW; i = i + 1) begin
+      em_win_close[i] = em_rsp_hit && (em_rsp_slot == i[WIN_BITS-1:0]);
+      em_win_q_hit[i] = em_win_open[i] && !em_win_killed[i] && !em_win_amended[i] &&
+        !em_win_close[i] && (em_win_node[i] == le_q_node) &&
+        (le_q_any_gen || (em_win_gen[i] == le_q_gen));
+      em_win_kill_hit[i] = le_kill_valid && em_win_open[i] && !em_win_killed[i] &&
+        !em_win_amended[i] && !em_win_close[i] && (em_win_node[i] == le_kill_node) &&
+        (em_win_gen[i] == le_kill_gen);
+      em_win_busy_next[i] = !em_win_abandon && ((em_win_open[i] && !em_win_close[i]) ||
+        (em_win_close[i] && em_rsp_to_unlink) || (em_win_unlink[i] && !au_hold &&
+        !(em_unlink_take && (em_unlink_take_slot == i[WIN_BITS-1:0]))));
+      em_win_check_hit[i] = em_win_busy_next[i] && (em_win_node[i] == em_win_check_node) &&
+        (em_win_gen[i] == em_win_check_gen);
+    end
+  end
+
+  assign em_win_live = |em_win_q_hit;
+  assign em_win_tag_busy = em_win_busy_next[em_win_check_slot];
+  assign em_win_collide = |em_win_check_hit;
+
+  // Lowest entry waiting for its UNLINK
+  always @(*) begin
+    em_unlink_slot = {WIN_BITS{1'b0}};
+    for (j = WINDOW - 1; j >= 0; j = j - 1) begin
+      if (em_win_unlink[j]) begin
+        em_unlink_slot = j[WIN_BITS-1:0];
+      end
+    end
+  end
+
+  assign em_unlink_valid = |em_win_unlink && !au_hold;
+  assign em_unlink_node  = em_win_node[em_unlink_slot];
+  assign em_unlink_gen   = em_win_gen[em_unlink_slot];
+
+  // Entry data
+  always @(posedge clk) begin
+    if (em_win_bind) begin
+      em_win_node[em_bind_slot] <= em_win_bind_node;
+      em_win_gen[em_bind_slot]  <= em_win_bind_gen;
+    end
+  end
+
+  // Entry flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_win_open <= {WINDOW{1'b0}};
+      em_win_unlink <= {WINDOW{1'b0}};
+      em_win_killed <= {WINDOW{1'b0}};
+      em_win_amended <= {WINDOW{1'b0}};
+      em_win_abandoned <= {WINDOW{1'b0}};
+    end else begin
+      for (k = 0; k < WINDOW; k = k + 1) begin
+        if (em_win_close[k]) begin
+          em_win_open[k]   <= 1'b0;
+          em_win_unlink[k] <= em_rsp_to_unlink;
+        end
+        if (em_win_kill_hit[k]) begin
+          em_win_killed[k]  <= !le_kill_amend;
+          em_win_amended[k] <= le_kill_amend;
+        end
+        if (em_unlink_take && (em_unlink_take_slot == k[WIN_BITS-1:0])) begin
+          em_win_unlink[k] <= 1'b0;
+        end
+        if (em_rsp_abandoned && (em_rsp_slot == k[WIN_BITS-1:0])) begin
+          em_win_abandoned[k] <= 1'b0;
+        end
+      end
+
+      // Accepts during the hold issue no UNLINK, the snapshot relinks the truth
+      if (au_hold) begin
+        em_win_unlink <= {WINDOW{1'b0}};
+      end
+
+      if (em_win_abandon) begin
+        em_win_abandoned <= em_win_abandoned | (em_win_open & ~em_win_close);
+        em_win_open <= {WINDOW{1'b0}};
+        em_win_unlink <= {WINDOW{1'b0}};
+      end
+
+      if (em_win_bind) begin
+        em_win_open[em_bind_slot] <= 1'b1;
+        em_win_unlink[em_bind_slot] <= 1'b0;
+        em_win_killed[em_bind_slot] <= em_win_bind_killed;
+        em_win_amended[em_bind_slot] <= em_win_bind_amended;
+        em_win_abandoned[em_bind_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Outstanding requests
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_win_level <= {(WIN_BITS + 1) {1'b0}};
+    end else if (em_win_abandon) begin
+      em_win_level <= {{WIN_BITS{1'b0}}, em_win_bind};
+    end else begin
+      em_win_level <= em_win_level + {{WIN_BITS{1'b0}}, em_win_bind} -
+        {{WIN_BITS{1'b0}}, em_rsp_hit};
+    end
+  end
+
+endmodule
