@@ -1,0 +1,192 @@
+// Tick and cascade engine assertions
+module mg_tick_checker (
+    clk,
+    rst_n,
+    te_started,
+    te_now_tick,
+    te_cur,
+    te_f0,
+    te_f1,
+    te_f2,
+    te_op_valid,
+    te_op_code,
+    te_op_node,
+    te_op_list,
+    te_op_chain,
+    te_op_first,
+    te_op_chk,
+    te_op_chk_lo,
+    te_op_chk_hi,
+    le_te_grant,
+    te_withdraw,
+    te_abandon,
+    te_tick_target
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PAGE_W = TICK_W - PAGE_SHIFT;
+  localparam SUPER_W = TICK_W - SUPER_SHIFT;
+  localparam HYPER_W = TICK_W - HYPER_SHIFT;
+
+  input clk;
+  input rst_n;
+  input te_started;
+  input [TICK_W-1:0] te_now_tick;
+  input [TICK_W-1:0] te_cur;
+  input [PAGE_W-1:0] te_f0;
+  input [SUPER_W-1:0] te_f1;
+  input [HYPER_W-1:0] te_f2;
+  input te_op_valid;
+  input [LOP_W-1:0] te_op_code;
+  input [NODE_AW-1:0] te_op_node;
+  input [LIST_W-1:0] te_op_list;
+  input te_op_chain;
+  input te_op_first;
+  input te_op_chk;
+  input [LIST_W-1:0] te_op_chk_lo;
+  input [LIST_W-1:0] te_op_chk_hi;
+  input le_te_grant;
+  input te_withdraw;
+  input te_abandon;
+  input [TICK_W-1:0] te_tick_target;
+
+  reg past_valid;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
+  wire tick_grant = le_te_grant & te_op_valid & (te_op_code == LOP_TICK);
+  wire [PAGE_W:0] cur_page_next = {1'b0, te_cur[TICK_W-1:PAGE_SHIFT]} + 1'b1;
+  wire [SUPER_W:0] f0_super_next = {1'b0, te_f0[PAGE_W-1:L1_BITS]} + 1'b1;
+  wire [HYPER_W:0] f1_hyper_next = {1'b0, te_f1[SUPER_W-1:L2_BITS]} + 1'b1;
+  localparam BUNDLE_W = LOP_W + NODE_AW + 3 * LIST_W + 3;
+  wire [BUNDLE_W-1:0] bundle = {
+    te_op_code,
+    te_op_node,
+    te_op_list,
+    te_op_chain,
+    te_op_first,
+    te_op_chk,
+    te_op_chk_lo,
+    te_op_chk_hi
+  };
+
+  // The properties sample rst_n through disable iff, which is the usual
+  // use of an asynchronous reset in a checker.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Wheel position
+  cur_within_now :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_started
+  ) && (te_cur != $past(
+      te_cur
+  )) |-> te_cur <= $past(
+      te_now_tick
+  ));
+
+  cur_moves_on_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_started
+  ) && (te_cur != $past(
+      te_cur
+  )) |-> $past(
+      tick_grant
+  ));
+
+  tick_within_now :
+  assert property (@(posedge clk) disable iff (!rst_n) tick_grant |-> te_tick_target <= te_now_tick);
+
+  cur_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_started
+  ) |-> te_cur >= $past(
+      te_cur
+  ));
+
+  // Frontiers
+  f0_no_alias :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, te_f0} <= cur_page_next);
+
+  f0_covers_cur :
+  assert property (@(posedge clk) disable iff (!rst_n) te_f0 >= te_cur[TICK_W-1:PAGE_SHIFT]);
+
+  f1_no_alias :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, te_f1} <= f0_super_next);
+
+  f2_no_alias :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, te_f2} <= f1_hyper_next);
+
+  frontiers_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_started
+  ) |-> (te_f0 >= $past(
+      te_f0
+  )) && (te_f1 >= $past(
+      te_f1
+  )) && (te_f2 >= $past(
+      te_f2
+  )));
+
+  // Operation handshake
+  op_held :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_op_valid && !le_te_grant && !te_withdraw && !te_abandon
+  ) |-> te_op_valid && (bundle == $past(
+      bundle
+  )));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind mg_tick_engine mg_tick_checker #(
+    .NODE_AW  (NODE_AW),
+    .L0_BITS  (L0_BITS),
+    .L1_BITS  (L1_BITS),
+    .L2_BITS  (L2_BITS),
+    .L3_BITS  (L3_BITS),
+    .POOL_BITS(POOL_BITS),
+    .SESS_BITS(SESS_BITS),
+    .DATE_BITS(DATE_BITS),
+    .WIN_BITS (WIN_BITS)
+) u_tick_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .te_started    (te_started),
+    .te_now_tick   (te_now_tick),
+    .te_cur        (te_cur),
+    .te_f0         (te_f0),
+    .te_f1         (te_f1),
+    .te_f2         (te_f2),
+    .te_op_valid   (te_op_valid),
+    .te_op_code    (te_op_code),
+    .te_op_node    (te_op_node),
+    .te_op_list    (te_op_list),
+    .te_op_chain   (te_op_chain),
+    .te_op_first   (te_op_first),
+    .te_op_chk     (te_op_chk),
+    .te_op_chk_lo  (te_op_chk_lo),
+    .te_op_chk_hi  (te_op_chk_hi),
+    .le_te_grant   (le_te_grant),
+    .te_withdraw   (te_withdraw),
+    .te_abandon    (te_abandon),
+    .te_tick_target(te_tick_target)
+);

@@ -1,0 +1,591 @@
+// Tick and cascade engine.
+// We track now_tick from time_ns, advance cur toward it with TICKs that skip
+// runs of empty level 0 slots, and keep the wheel frontiers ahead of cur with
+// cascades. Frontiers and cur change only in the cycle a TICK, ADVANCE or
+// CHECKIN is granted, and the decision flags behind every launch are
+// registered, with the exact next value forced in at each grant.
+module mg_tick_engine (
+    clk,
+    rst_n,
+    time_ns,
+    rg_enable,
+    au_init_done,
+    au_hold,
+    te_now_tick,
+    te_edge_ns,
+    te_cur,
+    te_f0,
+    te_f1,
+    te_f2,
+    te_catching_up,
+    te_op_valid,
+    te_op_code,
+    te_op_node,
+    te_op_list,
+    te_op_chain,
+    te_op_first,
+    te_op_chk,
+    te_op_chk_lo,
+    te_op_chk_hi,
+    le_te_grant,
+    le_res_valid,
+    le_res_src,
+    le_res_code,
+    le_res_status,
+    le_res_head,
+    le_res_count,
+    te_st_fns_req,
+    te_st_fns_level,
+    te_st_fns_start,
+    st_fns_valid,
+    st_fns_found,
+    st_fns_index,
+    st_co_entry,
+    em_l0_pending,
+    em_l0_room
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  input [TIME_W-1:0] time_ns;
+  input rg_enable;
+  input au_init_done;
+  input au_hold;
+
+  // time and wheel state
+  output [TICK_W-1:0] te_now_tick;
+  output [TIME_W-1:0] te_edge_ns;
+  output [TICK_W-1:0] te_cur;
+  output [TICK_W-PAGE_SHIFT-1:0] te_f0;
+  output [TICK_W-SUPER_SHIFT-1:0] te_f1;
+  output [TICK_W-HYPER_SHIFT-1:0] te_f2;
+  output te_catching_up;
+
+  // list engine
+  output te_op_valid;
+  output [LOP_W-1:0] te_op_code;
+  output [NODE_AW-1:0] te_op_node;
+  output [LIST_W-1:0] te_op_list;
+  output te_op_chain;
+  output te_op_first;
+  output te_op_chk;
+  output [LIST_W-1:0] te_op_chk_lo;
+  output [LIST_W-1:0] te_op_chk_hi;
+  input le_te_grant;
+  input le_res_valid;
+  input [SRC_W-1:0] le_res_src;
+  input [LOP_W-1:0] le_res_code;
+  input [RES_W-1:0] le_res_status;
+  input [NODE_AW-1:0] le_res_head;
+  input [COUNT_W-1:0] le_res_count;
+
+  // find-next-set
+  output te_st_fns_req;
+  output [1:0] te_st_fns_level;
+  output [L0_BITS-1:0] te_st_fns_start;
+  input st_fns_valid;
+  input st_fns_found;
+  input [L0_BITS-1:0] st_fns_index;
+
+  // checked-out list registers
+  // Only the head and count of the cascade register are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [CO_COUNT*ENTRY_W-1:0] st_co_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // emitter level 0 occupancy
+  input em_l0_pending;
+  input em_l0_room;
+
+  localparam PAGE_W = TICK_W - PAGE_SHIFT;
+  localparam SUPER_W = TICK_W - SUPER_SHIFT;
+  localparam HYPER_W = TICK_W - HYPER_SHIFT;
+
+  localparam [LIST_W-1:0] L0_BASE = LIST_L0_BASE;
+  localparam [LIST_W-1:0] L1_BASE = LIST_L1_BASE;
+  localparam [LIST_W-1:0] L2_BASE = LIST_L2_BASE;
+  localparam [LIST_W-1:0] L3_BASE = LIST_L3_BASE;
+  localparam [L0_BITS-1:0] SLOT_LAST = {L0_BITS{1'b1}};
+  localparam [L0_BITS-1:0] SLOT_ONE = 1;
+  localparam [TICK_W-1:0] TICK_ONE = 1;
+
+  // TICK sequencer states
+  localparam TK_W = 2;
+  localparam [TK_W-1:0] TK_IDLE = 2'd0;
+  localparam [TK_W-1:0] TK_WAIT = 2'd1;
+  localparam [TK_W-1:0] TK_PEND = 2'd2;
+
+  // The slot bitmaps lag a LINK by 7 issue cycles and the scoreboard covers
+  // 16, so a TICK that skips slots must issue within 8 cycles of its
+  // find-next-set request.
+  localparam FNS_FRESH = 8;
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_FRESH = FNS_FRESH;
+
+  // A TICK pushes its slot at P5 and the emitter shows it on em_l0_pending a
+  // cycle later, so a level 1 cascade waits this long after a TICK that can
+  // push.
+  localparam SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] TICK_SETTLE = 3'd7;
+
+  // Results of abandoned operations drain out of the pipeline before a
+  // cascade starts again.
+  localparam DRAIN_W = 4;
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 4'd8;
+
+  // Time
+  wire te_now_lower;
+
+  mg_time_track #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_time_track (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .time_ns     (time_ns),
+      .te_now_tick (te_now_tick),
+      .te_edge_ns  (te_edge_ns),
+      .te_now_lower(te_now_lower)
+  );
+
+  // Wheel position
+  reg te_started;
+  reg te_live;
+  reg [TICK_W-1:0] te_cur_q;
+  reg [TICK_W-1:0] te_cur_next;
+  reg [PAGE_W-1:0] te_f0_q;
+  reg [SUPER_W-1:0] te_f1_q;
+  reg [HYPER_W-1:0] te_f2_q;
+
+  // Launch flags
+  reg te_lt_q;
+  reg te_same_page_q;
+  reg [L0_BITS-1:0] te_now_slot_q;
+  reg te_need0_q;
+  reg te_need1_q;
+  reg te_need2_q;
+  reg te_lower_q;
+  reg [SETTLE_W-1:0] te_settle;
+
+  // Hold and fault
+  reg te_hold_q;
+  reg te_fault_seen;
+  reg [DRAIN_W-1:0] te_drain;
+
+  // Operation bundle
+  reg te_op_valid_q;
+  reg [LOP_W-1:0] te_op_code_q;
+  reg [NODE_AW-1:0] te_op_node_q;
+  reg [LIST_W-1:0] te_op_list_q;
+  reg te_op_chain_q;
+  reg te_op_first_q;
+  reg te_op_chk_q;
+  reg [LIST_W-1:0] te_op_chk_lo_q;
+  reg [LIST_W-1:0] te_op_chk_hi_q;
+  reg te_op_tick;
+
+  // TICK in the bundle
+  reg [TK_W-1:0] te_tick_state;
+  reg [AGE_W-1:0] te_tick_age;
+  reg [TICK_W-1:0] te_tick_target;
+  reg [TICK_W-1:0] te_tick_target_next;
+  reg te_tick_end;
+  reg te_tick_lt_after;
+  reg te_tick_push;
+
+  // Find-next-set request and owner tags
+  reg te_fns_req_q;
+  reg [1:0] te_fns_level_q;
+  reg [L0_BITS-1:0] te_fns_start_q;
+  reg te_fns_tick;
+  reg [FNS_LAT-1:0] te_fns_tick_tag;
+  reg [FNS_LAT-1:0] te_fns_casc_tag;
+
+  // Cascade sequencer
+  wire te_casc_idle;
+  wire te_casc_reserve;
+  wire te_casc_load;
+  wire [LOP_W-1:0] te_casc_code;
+  wire [NODE_AW-1:0] te_casc_node;
+  wire te_casc_chain;
+  wire te_casc_chk;
+  wire [LIST_W-1:0] te_casc_src;
+  wire te_casc_withdraw;
+  wire te_casc_done;
+  wire [1:0] te_casc_level;
+
+  // Results and abandon
+  wire te_res_valid = le_res_valid & (le_res_src == SRC_TE);
+  wire te_res_fault = te_res_valid & (le_res_status == RES_FAULT);
+  wire te_abandon = au_hold | te_res_fault;
+  wire te_blocked = ~te_live | au_hold | te_fault_seen | (te_drain != {DRAIN_W{1'b0}});
+
+  // Grants
+  wire te_grant = le_te_grant & te_op_valid_q;
+  wire te_grant_tick = te_grant & te_op_tick;
+  wire te_grant_casc = te_grant & ~te_op_tick;
+  wire te_done0 = te_casc_done & (te_casc_level == 2'd0);
+  wire te_done1 = te_casc_done & (te_casc_level == 2'd1);
+  wire te_done2 = te_casc_done & (te_casc_level == 2'd2);
+
+  // Flags as they stand after this edge
+  wire te_lt_eff = te_grant_tick ? te_tick_lt_after : te_lt_q;
+  wire te_need0_eff = te_grant_tick ? te_tick_end : (te_need0_q & ~te_done0);
+  wire te_settled = (te_settle == {SETTLE_W{1'b0}}) & ~(te_grant_tick & te_tick_push);
+
+  // TICK launch
+  wire te_tick_cancel = te_now_lower | te_abandon;
+  wire te_tick_idle = (te_tick_state == TK_IDLE);
+  wire te_tick_pend = (te_tick_state == TK_PEND);
+  wire te_tick_stale = te_tick_pend & ~te_grant_tick & te_op_chk_q & (te_tick_age >= AGE_FRESH);
+  wire te_tick_withdraw = te_tick_pend & ~te_grant_tick & (te_tick_stale | te_tick_cancel);
+  wire te_withdraw = te_tick_withdraw | te_casc_withdraw;
+  wire te_port_free = ~te_op_valid_q | te_grant | te_withdraw;
+  wire te_tick_ready = ~te_blocked & ~te_tick_cancel & ~te_lower_q & em_l0_room;
+  wire te_tick_want = te_tick_idle & te_tick_ready & te_lt_q & ~te_need0_q;
+  wire te_tick_launch = (te_tick_idle | te_grant_tick) & te_tick_ready & te_lt_eff &
+    ~te_need0_eff & te_port_free & ~te_casc_reserve;
+  wire te_tick_busy = (~te_tick_idle & ~te_grant_tick & ~te_tick_withdraw) | te_tick_launch;
+  wire [L0_BITS-1:0] te_tick_start = te_grant_tick ? te_tick_target_next[L0_BITS-1:0] :
+    te_cur_next[L0_BITS-1:0];
+
+  // TICK from the find-next-set result
+  wire te_tick_result = (te_tick_state == TK_WAIT) & te_fns_tick_tag[FNS_LAT-1];
+  wire te_tick_load = te_tick_result & st_fns_valid & ~te_tick_cancel;
+  wire [L0_BITS-1:0] te_start_slot = te_cur_next[L0_BITS-1:0];
+  wire [PAGE_W-1:0] te_next_page = te_cur_next[TICK_W-1:PAGE_SHIFT];
+  wire te_hit = st_fns_found & (~te_same_page_q | (st_fns_index <= te_now_slot_q));
+  wire [L0_BITS-1:0] te_final = te_hit ? st_fns_index :
+    (te_same_page_q ? te_now_slot_q : SLOT_LAST);
+
+  // A TICK that lands on a slot the find-next-set saw empty checks that slot
+  // too. It then pushes nothing, so the next page can cascade at once.
+  wire te_skips = ~te_hit | (te_final != te_start_slot);
+  wire [L0_BITS-1:0] te_skip_last = te_hit ? (te_final - SLOT_ONE) : te_final;
+
+  // Cascade launch, lowest level first
+  wire te_pick0 = te_need0_eff & ~te_need1_q & ~em_l0_pending & te_settled;
+  wire te_pick1 = te_need1_q & ~te_need2_q;
+  wire te_pick2 = te_need2_q;
+  wire te_casc_launch = te_casc_idle & ~te_blocked & ~te_abandon & ~te_tick_busy &
+    te_port_free & (te_pick0 | te_pick1 | te_pick2);
+  wire [L1_BITS-1:0] te_src1_slot = te_f0_q[L1_BITS-1:0] + 1'b1;
+  wire [L2_BITS-1:0] te_src2_slot = te_f1_q[L2_BITS-1:0] + 1'b1;
+  wire [L3_BITS-1:0] te_src3_slot = te_f2_q[L3_BITS-1:0] + 1'b1;
+
+  reg [1:0] te_casc_pick_level;
+  reg [LIST_W-1:0] te_casc_pick_src;
+  reg [L0_BITS-1:0] te_casc_pick_slot;
+  reg [1:0] te_casc_pick_fns;
+  always @(*) begin
+    if (te_pick0) begin
+      te_casc_pick_level = 2'd0;
+      te_casc_pick_src   = L1_BASE + {{(LIST_W - L1_BITS) {1'b0}}, te_src1_slot};
+      te_casc_pick_slot  = {{(L0_BITS - L1_BITS) {1'b0}}, te_src1_slot};
+      te_casc_pick_fns   = FNS_LEVEL1;
+    end else if (te_pick1) begin
+      te_casc_pick_level = 2'd1;
+      te_casc_pick_src   = L2_BASE + {{(LIST_W - L2_BITS) {1'b0}}, te_src2_slot};
+      te_casc_pick_slot  = {{(L0_BITS - L2_BITS) {1'b0}}, te_src2_slot};
+      te_casc_pick_fns   = FNS_LEVEL2;
+    end else begin
+      te_casc_pick_level = 2'd2;
+      te_casc_pick_src   = L3_BASE + {{(LIST_W - L3_BITS) {1'b0}}, te_src3_slot};
+      te_casc_pick_slot  = {{(L0_BITS - L3_BITS) {1'b0}}, te_src3_slot};
+      te_casc_pick_fns   = FNS_LEVEL3;
+    end
+  end
+
+  wire [NODE_AW-1:0] te_co_head = st_co_entry[CO_CASC*ENTRY_W+ENTRY_HEAD_LSB+:NODE_AW];
+  wire [COUNT_W-1:0] te_co_count = st_co_entry[CO_CASC*ENTRY_W+ENTRY_COUNT_LSB+:COUNT_W];
+
+  mg_cascade #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_cascade (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .te_abandon         (te_abandon),
+      .te_casc_start      (te_casc_launch),
+      .te_casc_start_level(te_casc_pick_level),
+      .te_casc_start_src  (te_casc_pick_src),
+      .te_casc_start_slot (te_casc_pick_slot),
+      .te_casc_fns_valid  (te_fns_casc_tag[FNS_LAT-1] & st_fns_valid),
+      .st_fns_found       (st_fns_found),
+      .st_fns_index       (st_fns_index),
+      .te_tick_busy       (te_tick_busy),
+      .te_tick_want       (te_tick_want),
+      .te_casc_grant      (te_grant_casc),
+      .te_res_valid       (te_res_valid),
+      .le_res_code        (le_res_code),
+      .le_res_status      (le_res_status),
+      .le_res_head        (le_res_head),
+      .le_res_count       (le_res_count),
+      .te_co_head         (te_co_head),
+      .te_co_count        (te_co_count),
+      .te_casc_idle       (te_casc_idle),
+      .te_casc_reserve    (te_casc_reserve),
+      .te_casc_load       (te_casc_load),
+      .te_casc_code       (te_casc_code),
+      .te_casc_node       (te_casc_node),
+      .te_casc_chain      (te_casc_chain),
+      .te_casc_chk        (te_casc_chk),
+      .te_casc_src        (te_casc_src),
+      .te_casc_withdraw   (te_casc_withdraw),
+      .te_casc_done       (te_casc_done),
+      .te_casc_level      (te_casc_level)
+  );
+
+  // Start, hold and fault
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_started <= 1'b0;
+      te_live <= 1'b0;
+      te_hold_q <= 1'b0;
+      te_fault_seen <= 1'b0;
+      te_drain <= {DRAIN_W{1'b0}};
+    end else begin
+      te_started <= te_started | (rg_enable & au_init_done);
+      te_live <= te_started;
+      te_hold_q <= au_hold;
+      if (te_res_fault) begin
+        te_fault_seen <= 1'b1;
+      end else if (te_hold_q & ~au_hold) begin
+        te_fault_seen <= 1'b0;
+      end
+      if (te_abandon) begin
+        te_drain <= DRAIN_CYCLES;
+      end else if (te_drain != {DRAIN_W{1'b0}}) begin
+        te_drain <= te_drain - 1'b1;
+      end
+    end
+  end
+
+  // Position
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_cur_q <= {TICK_W{1'b0}};
+      te_cur_next <= TICK_ONE;
+      te_f0_q <= {PAGE_W{1'b0}};
+      te_f1_q <= {SUPER_W{1'b0}};
+      te_f2_q <= {HYPER_W{1'b0}};
+    end else if (!te_started) begin
+      te_cur_q <= te_now_tick;
+      te_cur_next <= te_now_tick + TICK_ONE;
+      te_f0_q <= te_now_tick[TICK_W-1:PAGE_SHIFT];
+      te_f1_q <= te_now_tick[TICK_W-1:SUPER_SHIFT];
+      te_f2_q <= te_now_tick[TICK_W-1:HYPER_SHIFT];
+    end else begin
+      if (te_grant_tick) begin
+        te_cur_q <= te_tick_target;
+        te_cur_next <= te_tick_target_next;
+      end
+      if (te_done0) begin
+        te_f0_q <= te_f0_q + 1'b1;
+      end
+      if (te_done1) begin
+        te_f1_q <= te_f1_q + 1'b1;
+      end
+      if (te_done2) begin
+        te_f2_q <= te_f2_q + 1'b1;
+      end
+    end
+  end
+
+  // Launch flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_lt_q <= 1'b0;
+      te_same_page_q <= 1'b0;
+      te_now_slot_q <= {L0_BITS{1'b0}};
+      te_need0_q <= 1'b0;
+      te_need1_q <= 1'b0;
+      te_need2_q <= 1'b0;
+      te_lower_q <= 1'b0;
+      te_settle <= {SETTLE_W{1'b0}};
+    end else begin
+      te_lt_q <= te_grant_tick ? te_tick_lt_after : (te_cur_q < te_now_tick);
+      te_same_page_q <= te_now_tick[TICK_W-1:PAGE_SHIFT] == te_cur_next[TICK_W-1:PAGE_SHIFT];
+      te_now_slot_q <= te_now_tick[L0_BITS-1:0];
+      te_lower_q <= te_now_lower;
+
+      if (te_grant_tick) begin
+        te_need0_q <= te_tick_end;
+      end else if (te_done0) begin
+        te_need0_q <= 1'b0;
+      end else begin
+        te_need0_q <= te_cur_next[TICK_W-1:PAGE_SHIFT] != te_f0_q;
+      end
+
+      if (te_done1) begin
+        te_need1_q <= 1'b0;
+      end else begin
+        te_need1_q <= (te_f1_q == te_f0_q[PAGE_W-1:L1_BITS]) & (&te_f0_q[L1_BITS-1:0]);
+      end
+
+      if (te_done2) begin
+        te_need2_q <= 1'b0;
+      end else begin
+        te_need2_q <= (te_f2_q == te_f1_q[SUPER_W-1:L2_BITS]) & (&te_f1_q[L2_BITS-1:0]);
+      end
+
+      if (te_grant_tick & te_tick_push) begin
+        te_settle <= TICK_SETTLE;
+      end else if (te_settle != {SETTLE_W{1'b0}}) begin
+        te_settle <= te_settle - 1'b1;
+      end
+    end
+  end
+
+  // TICK sequencer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_tick_state <= TK_IDLE;
+      te_tick_age <= {AGE_W{1'b0}};
+      te_tick_target <= {TICK_W{1'b0}};
+      te_tick_target_next <= {TICK_W{1'b0}};
+      te_tick_end <= 1'b0;
+      te_tick_lt_after <= 1'b0;
+      te_tick_push <= 1'b0;
+    end else begin
+      if (te_tick_age != {AGE_W{1'b1}}) begin
+        te_tick_age <= te_tick_age + 1'b1;
+      end
+
+      if (te_tick_launch) begin
+        te_tick_state <= TK_WAIT;
+        te_tick_age   <= {AGE_W{1'b0}};
+      end else if (te_grant_tick | te_tick_withdraw) begin
+        te_tick_state <= TK_IDLE;
+      end else if (te_tick_load) begin
+        te_tick_state <= TK_PEND;
+      end else if ((te_tick_state == TK_WAIT) & (te_tick_result | te_tick_cancel)) begin
+        te_tick_state <= TK_IDLE;
+      end
+
+      if (te_tick_load) begin
+        te_tick_target <= {te_next_page, te_final};
+        te_tick_target_next <= (te_final == SLOT_LAST) ? {te_next_page + 1'b1, {L0_BITS{1'b0}}} :
+          {te_next_page, te_final + SLOT_ONE};
+        te_tick_end <= (te_final == SLOT_LAST);
+        te_tick_lt_after <= ~te_same_page_q | (te_final < te_now_slot_q);
+        te_tick_push <= te_hit;
+      end
+    end
+  end
+
+  // Operation bundle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_op_valid_q <= 1'b0;
+      te_op_code_q <= LOP_NOP;
+      te_op_node_q <= {NODE_AW{1'b0}};
+      te_op_list_q <= {LIST_W{1'b0}};
+      te_op_chain_q <= 1'b0;
+      te_op_first_q <= 1'b0;
+      te_op_chk_q <= 1'b0;
+      te_op_chk_lo_q <= {LIST_W{1'b0}};
+      te_op_chk_hi_q <= {LIST_W{1'b0}};
+      te_op_tick <= 1'b0;
+    end else if (te_tick_load) begin
+      te_op_valid_q <= 1'b1;
+      te_op_code_q <= LOP_TICK;
+      te_op_node_q <= {NODE_AW{1'b0}};
+      te_op_list_q <= L0_BASE + {{(LIST_W - L0_BITS) {1'b0}}, te_final};
+      te_op_chain_q <= 1'b0;
+      te_op_first_q <= 1'b1;
+      te_op_chk_q <= te_skips;
+      te_op_chk_lo_q <= L0_BASE + {{(LIST_W - L0_BITS) {1'b0}}, te_start_slot};
+      te_op_chk_hi_q <= L0_BASE + {{(LIST_W - L0_BITS) {1'b0}}, te_skip_last};
+      te_op_tick <= 1'b1;
+    end else if (te_casc_load) begin
+      te_op_valid_q <= 1'b1;
+      te_op_code_q <= te_casc_code;
+      te_op_node_q <= te_casc_node;
+      te_op_list_q <= te_casc_src;
+      te_op_chain_q <= te_casc_chain;
+      te_op_first_q <= 1'b0;
+      te_op_chk_q <= te_casc_chk;
+      te_op_chk_lo_q <= te_casc_src;
+      te_op_chk_hi_q <= te_casc_src;
+      te_op_tick <= 1'b0;
+    end else if (te_grant | te_withdraw | te_abandon) begin
+      te_op_valid_q <= 1'b0;
+    end
+  end
+
+  // Find-next-set requests
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_fns_req_q <= 1'b0;
+      te_fns_level_q <= FNS_LEVEL0;
+      te_fns_start_q <= {L0_BITS{1'b0}};
+      te_fns_tick <= 1'b0;
+      te_fns_tick_tag <= {FNS_LAT{1'b0}};
+      te_fns_casc_tag <= {FNS_LAT{1'b0}};
+    end else begin
+      te_fns_req_q <= te_tick_launch | te_casc_launch;
+      te_fns_tick  <= te_tick_launch;
+      if (te_tick_launch) begin
+        te_fns_level_q <= FNS_LEVEL0;
+        te_fns_start_q <= te_tick_start;
+      end else if (te_casc_launch) begin
+        te_fns_level_q <= te_casc_pick_fns;
+        te_fns_start_q <= te_casc_pick_slot;
+      end
+
+      te_fns_tick_tag <= {te_fns_tick_tag[FNS_LAT-2:0], te_fns_req_q & te_fns_tick} &
+        {FNS_LAT{~te_tick_cancel}};
+      te_fns_casc_tag <= {te_fns_casc_tag[FNS_LAT-2:0], te_fns_req_q & ~te_fns_tick} &
+        {FNS_LAT{~te_abandon}};
+    end
+  end
+
+  assign te_cur = te_cur_q;
+  assign te_f0 = te_f0_q;
+  assign te_f1 = te_f1_q;
+  assign te_f2 = te_f2_q;
+  assign te_catching_up = te_lt_q;
+
+  assign te_op_valid = te_op_valid_q;
+  assign te_op_code = te_op_code_q;
+  assign te_op_node = te_op_node_q;
+  assign te_op_list = te_op_list_q;
+  assign te_op_chain = te_op_chain_q;
+  assign te_op_first = te_op_first_q;
+  assign te_op_chk = te_op_chk_q;
+  assign te_op_chk_lo = te_op_chk_lo_q;
+  assign te_op_chk_hi = te_op_chk_hi_q;
+
+  assign te_st_fns_req = te_fns_req_q;
+  assign te_st_fns_level = te_fns_level_q;
+  assign te_st_fns_start = te_fns_start_q;
+endmodule

@@ -1,0 +1,262 @@
+// Time to tick tracker.
+// We follow floor(time_ns / 10^6) without a divider by stepping the tick and its
+// edge in nanoseconds by constant multiples of 10^6. Each pass takes the
+// difference to the sampled time and adds the largest step of the form
+// m * 4^j ticks that fits, so a step of n ticks settles in about log4(n)
+// passes of four cycles. A single tick forward is taken two stages early,
+// which shows a normal edge three cycles after time_ns crosses it.
+module mg_time_track (
+    clk,
+    rst_n,
+    time_ns,
+    te_now_tick,
+    te_edge_ns,
+    te_now_lower
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Step table
+  localparam DIGIT_BITS = 2;
+  localparam DIGIT_MAX = (1 << DIGIT_BITS) - 1;
+  localparam DIGITS = (TICK_W + DIGIT_BITS - 1) / DIGIT_BITS;
+  localparam STEPS = DIGITS * DIGIT_MAX;
+  localparam WIDE_W = TIME_W + 16;
+  localparam HALF_W = TIME_W / 2;
+  localparam TICK_HALF_W = TICK_W / 2;
+
+  // Times past the last tick that TICK_W holds are clamped, so now_tick
+  // saturates instead of wrapping. With TICK_W of 45 every 64-bit time fits.
+  localparam [WIDE_W-1:0] TICK_LIMIT_NS = ({{(WIDE_W - 1) {1'b0}}, 1'b1} << TICK_W) *
+    NS_PER_TICK - 1;
+  localparam [WIDE_W-1:0] TIME_MAX_NS = {{(WIDE_W - TIME_W) {1'b0}}, {TIME_W{1'b1}}};
+  localparam CLAMP = (TICK_LIMIT_NS < TIME_MAX_NS);
+  localparam [WIDE_W-1:0] TIME_LIMIT_WIDE = CLAMP ? TICK_LIMIT_NS : TIME_MAX_NS;
+  localparam [TIME_W-1:0] TIME_LIMIT = TIME_LIMIT_WIDE[TIME_W-1:0];
+  localparam [TIME_W-1:0] TICK_NS = NS_PER_TICK;
+  localparam [TICK_W-1:0] TICK_ONE = 1;
+
+  input clk;
+  input rst_n;
+  input [TIME_W-1:0] time_ns;
+  output [TICK_W-1:0] te_now_tick;
+  output [TIME_W-1:0] te_edge_ns;
+  output te_now_lower;
+
+  // Add split into halves with a carry-select upper half
+  function [TIME_W-1:0] time_add;
+    input [TIME_W-1:0] a;
+    input [TIME_W-1:0] b;
+    input carry_in;
+    reg [  HALF_W:0] low;
+    reg [HALF_W-1:0] high_plain;
+    reg [HALF_W-1:0] high_carry;
+    begin
+      low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]} + {{HALF_W{1'b0}}, carry_in};
+      high_plain = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W];
+      high_carry = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W] + 1'b1;
+      time_add = {low[HALF_W] ? high_carry : high_plain, low[HALF_W-1:0]};
+    end
+  endfunction
+
+  function [TICK_W-1:0] tick_add;
+    input [TICK_W-1:0] a;
+    input [TICK_W-1:0] b;
+    input carry_in;
+    reg [TICK_HALF_W:0] low;
+    reg [TICK_W-TICK_HALF_W-1:0] high_plain;
+    reg [TICK_W-TICK_HALF_W-1:0] high_carry;
+    begin
+      low = {1'b0, a[TICK_HALF_W-1:0]} + {1'b0, b[TICK_HALF_W-1:0]} +
+        {{TICK_HALF_W{1'b0}}, carry_in};
+      high_plain = a[TICK_W-1:TICK_HALF_W] + b[TICK_W-1:TICK_HALF_W];
+      high_carry = a[TICK_W-1:TICK_HALF_W] + b[TICK_W-1:TICK_HALF_W] + 1'b1;
+      tick_add = {low[TICK_HALF_W] ? high_carry : high_plain, low[TICK_HALF_W-1:0]};
+    end
+  endfunction
+
+  reg [TIME_W-1:0] time_s0;
+  reg [TIME_W-1:0] edge_ns;
+  reg [TICK_W-1:0] now_tick;
+
+  reg valid_s1;
+  reg down_s1;
+  reg [TIME_W-1:0] mag_s1;
+  reg [TIME_W-1:0] edge_up_s1;
+  reg [TICK_W-1:0] tick_up_s1;
+
+  reg valid_s2;
+  reg down_s2;
+  reg [STEPS-1:0] high_gt_s2;
+  reg [STEPS-1:0] high_eq_s2;
+  reg [STEPS-1:0] low_ge_s2;
+
+  reg valid_s3;
+  reg down_s3;
+  reg [TIME_W-1:0] step_ns_s3;
+  reg [TICK_W-1:0] step_tick_s3;
+
+  // Sampled time
+  wire [TIME_W-1:0] time_clamped;
+
+  generate
+    if (CLAMP) begin : g_clamp
+      assign time_clamped = (time_ns > TIME_LIMIT) ? TIME_LIMIT : time_ns;
+    end else begin : g_no_clamp
+      assign time_clamped = time_ns;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_s0 <= {TIME_W{1'b0}};
+    end else begin
+      time_s0 <= time_clamped;
+    end
+  end
+
+  // Difference to the edge, as a magnitude
+  wire [HALF_W:0] diff_low = {1'b0, time_s0[HALF_W-1:0]} - {1'b0, edge_ns[HALF_W-1:0]};
+  wire [HALF_W:0] diff_high_plain = {1'b0, time_s0[TIME_W-1:HALF_W]} -
+    {1'b0, edge_ns[TIME_W-1:HALF_W]};
+  wire [HALF_W:0] diff_high_borrow = {1'b0, time_s0[TIME_W-1:HALF_W]} -
+    {1'b0, edge_ns[TIME_W-1:HALF_W]} - 1'b1;
+  wire [HALF_W:0] diff_high = diff_low[HALF_W] ? diff_high_borrow : diff_high_plain;
+  wire diff_down = diff_high[HALF_W];
+  wire [TIME_W-1:0] diff = {diff_high[HALF_W-1:0], diff_low[HALF_W-1:0]};
+
+  // Below the edge we step on edge - 1 - time, which is the complement of the
+  // difference. Its last step is always a single tick down.
+  wire [TIME_W-1:0] diff_mag = diff_down ? ~diff : diff;
+
+  // Step constants and their compare halves
+  wire [STEPS*TIME_W-1:0] step_ns;
+  wire [STEPS*TICK_W-1:0] step_tick;
+  wire [STEPS-1:0] high_gt;
+  wire [STEPS-1:0] high_eq;
+  wire [STEPS-1:0] low_ge;
+
+  genvar digit;
+  genvar multiple;
+  generate
+    for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
+      for (multiple = 1; multiple <= DIGIT_MAX; multiple = multiple + 1) begin : g_multiple
+        localparam INDEX = digit * DIGIT_MAX + multiple - 1;
+        localparam [WIDE_W-1:0] MULTIPLE_WIDE = multiple;
+        localparam [WIDE_W-1:0] TICKS = MULTIPLE_WIDE << (DIGIT_BITS * digit);
+        localparam [WIDE_W-1:0] NS_WIDE = TICKS * NS_PER_TICK;
+        localparam [TIME_W-1:0] NS = NS_WIDE[TIME_W-1:0];
+        localparam REACHABLE = (NS_WIDE <= TIME_LIMIT_WIDE);
+
+        assign step_ns[INDEX*TIME_W+:TIME_W]   = NS;
+        assign step_tick[INDEX*TICK_W+:TICK_W] = TICKS[TICK_W-1:0];
+        if (REACHABLE) begin : g_reachable
+          assign high_gt[INDEX] = mag_s1[TIME_W-1:HALF_W] > NS[TIME_W-1:HALF_W];
+          assign high_eq[INDEX] = mag_s1[TIME_W-1:HALF_W] == NS[TIME_W-1:HALF_W];
+          if (NS[HALF_W-1:0] == {HALF_W{1'b0}}) begin : g_low_zero
+            assign low_ge[INDEX] = 1'b1;
+          end else begin : g_low
+            assign low_ge[INDEX] = mag_s1[HALF_W-1:0] >= NS[HALF_W-1:0];
+          end
+        end else begin : g_unreachable
+          assign high_gt[INDEX] = 1'b0;
+          assign high_eq[INDEX] = 1'b0;
+          assign low_ge[INDEX]  = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // Single tick up, decided one pass stage early
+  wire one_up = high_gt[0] | (high_eq[0] & low_ge[0]);
+  wire two_up = high_gt[1] | (high_eq[1] & low_ge[1]);
+  wire fast_up = valid_s1 & ~down_s1 & one_up & ~two_up;
+  wire general_s1 = valid_s1 & (down_s1 | two_up);
+
+  // Largest step that fits
+  wire [STEPS-1:0] fits = high_gt_s2 | (high_eq_s2 & low_ge_s2);
+  wire [STEPS-1:0] largest = fits & ~{1'b0, fits[STEPS-1:1]};
+  wire [STEPS-1:0] pick = (down_s2 & ~fits[0]) ? {{(STEPS - 1) {1'b0}}, 1'b1} : largest;
+
+  reg [TIME_W-1:0] pick_ns;
+  reg [TICK_W-1:0] pick_tick;
+  integer step;
+  always @(*) begin
+    pick_ns   = {TIME_W{1'b0}};
+    pick_tick = {TICK_W{1'b0}};
+    for (step = 0; step < STEPS; step = step + 1) begin
+      if (pick[step]) begin
+        pick_ns   = pick_ns | step_ns[step*TIME_W+:TIME_W];
+        pick_tick = pick_tick | step_tick[step*TICK_W+:TICK_W];
+      end
+    end
+  end
+
+  // Pass pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      down_s1 <= 1'b0;
+      mag_s1 <= {TIME_W{1'b0}};
+      edge_up_s1 <= {TIME_W{1'b0}};
+      tick_up_s1 <= {TICK_W{1'b0}};
+      valid_s2 <= 1'b0;
+      down_s2 <= 1'b0;
+      high_gt_s2 <= {STEPS{1'b0}};
+      high_eq_s2 <= {STEPS{1'b0}};
+      low_ge_s2 <= {STEPS{1'b0}};
+      valid_s3 <= 1'b0;
+      down_s3 <= 1'b0;
+      step_ns_s3 <= {TIME_W{1'b0}};
+      step_tick_s3 <= {TICK_W{1'b0}};
+    end else begin
+      valid_s1 <= ~(fast_up | general_s1 | valid_s2 | valid_s3);
+      down_s1 <= diff_down;
+      mag_s1 <= diff_mag;
+      edge_up_s1 <= time_add(edge_ns, TICK_NS, 1'b0);
+      tick_up_s1 <= tick_add(now_tick, TICK_ONE, 1'b0);
+
+      valid_s2 <= general_s1;
+      down_s2 <= down_s1;
+      high_gt_s2 <= high_gt;
+      high_eq_s2 <= high_eq;
+      low_ge_s2 <= low_ge;
+
+      valid_s3 <= valid_s2;
+      down_s3 <= down_s2;
+      step_ns_s3 <= down_s2 ? ~pick_ns : pick_ns;
+      step_tick_s3 <= down_s2 ? ~pick_tick : pick_tick;
+    end
+  end
+
+  // Tick and edge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_ns  <= {TIME_W{1'b0}};
+      now_tick <= {TICK_W{1'b0}};
+    end else if (valid_s3) begin
+      edge_ns  <= time_add(edge_ns, step_ns_s3, down_s3);
+      now_tick <= tick_add(now_tick, step_tick_s3, down_s3);
+    end else if (fast_up) begin
+      edge_ns  <= edge_up_s1;
+      now_tick <= tick_up_s1;
+    end
+  end
+
+  assign te_now_tick  = now_tick;
+  assign te_edge_ns   = edge_ns;
+  assign te_now_lower = valid_s3 & down_s3;
+
+endmodule
