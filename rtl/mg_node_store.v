@@ -1,0 +1,167 @@
+// Next, prev and info words of every node, each array in its own 1R1W RAM
+// with SECDED. Writes are encoded at P6 on three independent ports. A read
+// issued at P1 gives corrected words and error flags in P2, plus the raw next
+// bits so that a chained POP can take its address without a decoder.
+module mg_node_store (
+    clk,
+    rst_n,
+    le_ns_rd_en,
+    le_ns_rd_node,
+    ns_raw_next,
+    ns_next,
+    ns_prev,
+    ns_info,
+    ns_sbe,
+    ns_dbe,
+    le_ns_next_we,
+    le_ns_next_addr,
+    le_ns_next_data,
+    le_ns_prev_we,
+    le_ns_prev_addr,
+    le_ns_prev_data,
+    le_ns_info_we,
+    le_ns_info_addr,
+    le_ns_info_data
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  // The datapath has no state to reset.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // read, address at P1, words at P2
+  input le_ns_rd_en;
+  input [NODE_AW-1:0] le_ns_rd_node;
+  output [NODE_AW-1:0] ns_raw_next;
+  output [NODE_AW-1:0] ns_next;
+  output [NODE_AW-1:0] ns_prev;
+  output [INFO_W-1:0] ns_info;
+  output [2:0] ns_sbe;
+  output [2:0] ns_dbe;
+
+  // writes at P6
+  input le_ns_next_we;
+  input [NODE_AW-1:0] le_ns_next_addr;
+  input [NODE_AW-1:0] le_ns_next_data;
+  input le_ns_prev_we;
+  input [NODE_AW-1:0] le_ns_prev_addr;
+  input [NODE_AW-1:0] le_ns_prev_data;
+  input le_ns_info_we;
+  input [NODE_AW-1:0] le_ns_info_addr;
+  input [INFO_W-1:0] le_ns_info_data;
+
+  wire [ PTR_CODE_W-1:0] next_wr_code;
+  wire [ PTR_CODE_W-1:0] prev_wr_code;
+  wire [INFO_CODE_W-1:0] info_wr_code;
+  wire [ PTR_CODE_W-1:0] next_rd_code;
+  wire [ PTR_CODE_W-1:0] prev_rd_code;
+  wire [INFO_CODE_W-1:0] info_rd_code;
+
+  // next array
+  mg_secded_enc #(
+      .DATA_W(NODE_AW)
+  ) u_next_enc (
+      .data(le_ns_next_data),
+      .code(next_wr_code)
+  );
+
+  mg_ram_1r1w #(
+      .ADDR_W(NODE_AW),
+      .DATA_W(PTR_CODE_W)
+  ) u_next_ram (
+      .clk(clk),
+      .rd_en(le_ns_rd_en),
+      .rd_addr(le_ns_rd_node),
+      .rd_data(next_rd_code),
+      .wr_en(le_ns_next_we),
+      .wr_addr(le_ns_next_addr),
+      .wr_data(next_wr_code)
+  );
+
+  mg_secded_dec #(
+      .DATA_W(NODE_AW)
+  ) u_next_dec (
+      .code(next_rd_code),
+      .data(ns_next),
+      .single_err(ns_sbe[NS_NEXT]),
+      .double_err(ns_dbe[NS_NEXT])
+  );
+
+  assign ns_raw_next = next_rd_code[NODE_AW-1:0];
+
+  // prev array
+  mg_secded_enc #(
+      .DATA_W(NODE_AW)
+  ) u_prev_enc (
+      .data(le_ns_prev_data),
+      .code(prev_wr_code)
+  );
+
+  mg_ram_1r1w #(
+      .ADDR_W(NODE_AW),
+      .DATA_W(PTR_CODE_W)
+  ) u_prev_ram (
+      .clk(clk),
+      .rd_en(le_ns_rd_en),
+      .rd_addr(le_ns_rd_node),
+      .rd_data(prev_rd_code),
+      .wr_en(le_ns_prev_we),
+      .wr_addr(le_ns_prev_addr),
+      .wr_data(prev_wr_code)
+  );
+
+  mg_secded_dec #(
+      .DATA_W(NODE_AW)
+  ) u_prev_dec (
+      .code(prev_rd_code),
+      .data(ns_prev),
+      .single_err(ns_sbe[NS_PREV]),
+      .double_err(ns_dbe[NS_PREV])
+  );
+
+  // info array
+  mg_secded_enc #(
+      .DATA_W(INFO_W)
+  ) u_info_enc (
+      .data(le_ns_info_data),
+      .code(info_wr_code)
+  );
+
+  mg_ram_1r1w #(
+      .ADDR_W(NODE_AW),
+      .DATA_W(INFO_CODE_W)
+  ) u_info_ram (
+      .clk(clk),
+      .rd_en(le_ns_rd_en),
+      .rd_addr(le_ns_rd_node),
+      .rd_data(info_rd_code),
+      .wr_en(le_ns_info_we),
+      .wr_addr(le_ns_info_addr),
+      .wr_data(info_wr_code)
+  );
+
+  mg_secded_dec #(
+      .DATA_W(INFO_W)
+  ) u_info_dec (
+      .code(info_rd_code),
+      .data(ns_info),
+      .single_err(ns_sbe[NS_INFO]),
+      .double_err(ns_dbe[NS_INFO])
+  );
+
+endmodule
