@@ -1,0 +1,92 @@
+# Mineola-GTD build targets
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
+RUMUR ?= rumur
+CC ?= cc
+
+INCLUDE := -Irtl/include
+SIM_F := rtl/mg_sim.f
+SYN_F := rtl/mg_syn.f
+MACRO_F := rtl/ram/asap7/models.f
+CHECK_F := dv/checkers/checkers.f
+
+# Formal and small-layout configurations of the same RTL
+SMALL_PARAMS := -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3 -GSESS_BITS=1 -GDATE_BITS=2 -GWIN_BITS=2
+LAYOUT_PARAMS := -GNODE_AW=10
+
+VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000
+
+# Waveforms only on request, because the trace code doubles the build time
+TRACE ?= 0
+ifeq ($(TRACE),1)
+TB_TRACE := --trace-fst
+endif
+TB_SRC := $(wildcard dv/tb/*.cpp) dv/model/mg_model.cpp
+TB_BIN := $(BUILD)/tb/Vmg_sweeper
+
+.PHONY: all lint test elab model model-selftest synth pnr clean unit tb
+
+all: lint test elab
+
+# Lint: Verilator -Wall and slang on each shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SIM_F) --top-module mg_sweeper
+	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SIM_F) --top-module mg_sweeper $(SMALL_PARAMS)
+	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top-module mg_sweeper
+	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SIM_F) -f $(CHECK_F) --top-module mg_sweeper
+	$(SLANG) -q $(INCLUDE) -f $(SIM_F) --top mg_sweeper
+	$(SLANG) -q $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top mg_sweeper
+	$(SLANG) -q $(INCLUDE) -f $(SIM_F) -f $(CHECK_F) --top mg_sweeper
+	@echo "lint: clean"
+
+# Unit testbenches, then the top-level tests against the reference model
+ABS_BUILD := $(abspath $(BUILD))
+
+unit: model-selftest
+	$(MAKE) -C dv/unit/convert BUILD=$(ABS_BUILD)/unit/convert test
+	$(MAKE) -C dv/unit/regs BUILD=$(ABS_BUILD)/unit/regs test
+	$(MAKE) -C dv/unit/storage BUILD=$(ABS_BUILD)/unit/storage run
+	$(MAKE) -C dv/unit/list BUILD=$(ABS_BUILD)/unit/list run
+	$(MAKE) -C dv/unit/tick BUILD=$(ABS_BUILD)/unit/tick run
+	$(MAKE) -C dv/unit/emitter BUILD=$(ABS_BUILD)/unit/emitter run
+	$(MAKE) -C dv/unit/session BUILD=$(ABS_BUILD)/unit/session run
+
+model-selftest:
+	@mkdir -p $(BUILD)/model
+	$(CXX) -std=c++17 -O2 -Idv/model dv/model/mg_model.cpp dv/model/mg_model_selftest.cpp -o $(BUILD)/model/mg_model_selftest
+	$(BUILD)/model/mg_model_selftest
+
+tb: $(TB_BIN)
+
+$(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SRC) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
+	@mkdir -p $(BUILD)/tb
+	$(VERILATOR) --cc --exe --build $(VFLAGS) $(TB_TRACE) $(INCLUDE) --top-module mg_sweeper \
+	  --Mdir $(BUILD)/tb -o Vmg_sweeper \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -f $(SIM_F) -f $(CHECK_F) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
+
+test: unit $(TB_BIN)
+	dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests
+
+# Protocol models (outside CI)
+model:
+	@mkdir -p $(BUILD)/model
+	for m in request_protocol list_pipeline; do \
+	  $(RUMUR) --output=$(BUILD)/model/$$m.c model/$$m.m || exit 1; \
+	  $(CC) -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$m || exit 1; \
+	done
+
+# Elaboration: no latch, combinational loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	ELAB_CONFIG=full ELAB_FILES=$(SYN_F) ELAB_LIBS=$(MACRO_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
+	ELAB_CONFIG=small ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
+	ELAB_CONFIG=layout ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,8 @@
+dv/checkers/mg_audit_checker.sv
+dv/checkers/mg_emitter_checker.sv
+dv/checkers/mg_frontend_checker.sv
+dv/checkers/mg_list_checker.sv
+dv/checkers/mg_regs_checker.sv
+dv/checkers/mg_session_checker.sv
+dv/checkers/mg_storage_checker.sv
+dv/checkers/mg_tick_checker.sv
