@@ -21,6 +21,7 @@ module mg_list_arbiter (
     au_op_valid,
     au_hold,
     le_sb_hit,
+    casc_empty,
     le_fe_grant,
     le_te_grant,
     le_em_grant,
@@ -58,6 +59,7 @@ module mg_list_arbiter (
   input au_op_valid;
   input au_hold;
   input le_sb_hit;
+  input casc_empty;
   output reg le_fe_grant;
   output reg le_te_grant;
   output reg le_em_grant;
@@ -69,7 +71,8 @@ module mg_list_arbiter (
 
   // Eligible requestors
   wire fe_ready = fe_op_valid & ~bubble;
-  wire te_ready = te_op_valid & ~(te_op_chk & le_sb_hit);
+  wire te_ready = te_op_valid & ~(te_op_chk & le_sb_hit) &
+    ~((te_op_code == LOP_CHECKIN) & ~casc_empty);
   wire em_ready = em_op_valid;
   wire au_ready = au_op_valid;
   wire first_ready = (te_ready & te_op_first) | (em_ready & em_op_first);

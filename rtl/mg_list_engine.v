@@ -247,6 +247,12 @@ module mg_list_engine (
   output le_idle;
 
   wire le_sb_hit;
+
+  // A cascade CHECKIN waits until its register is empty. A link that landed
+  // after the last MOVE result shows here, and the scoreboard covers the
+  // links still in flight.
+  wire casc_empty = ~st_co_valid[CO_CASC] |
+    (st_co_entry[CO_CASC*ENTRY_W+ENTRY_COUNT_LSB+:COUNT_W] == {COUNT_W{1'b0}});
   wire le_move_valid_p2;
   wire [LIST_W-1:0] le_move_list_p2;
 
@@ -278,6 +284,7 @@ module mg_list_engine (
       .au_op_valid(au_op_valid),
       .au_hold(au_hold),
       .le_sb_hit(le_sb_hit),
+      .casc_empty(casc_empty),
       .le_fe_grant(le_fe_grant),
       .le_te_grant(le_te_grant),
       .le_em_grant(le_em_grant),

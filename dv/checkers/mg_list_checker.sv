@@ -27,6 +27,7 @@ module mg_list_checker #(
     te_op_chk,
     te_op_chk_lo,
     te_op_chk_hi,
+    casc_empty,
     em_op_valid,
     em_op_chain,
     au_op_valid,
@@ -106,6 +107,7 @@ module mg_list_checker #(
   input logic te_op_chk;
   input logic [LIST_W-1:0] te_op_chk_lo;
   input logic [LIST_W-1:0] te_op_chk_hi;
+  input logic casc_empty;
   input logic em_op_valid;
   input logic em_op_chain;
   input logic au_op_valid;
@@ -272,7 +274,8 @@ module mg_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) le_te_grant && te_op_chk |-> !range_busy);
 
   // Some eligible requestor is always granted
-  wire any_ready = fe_op_valid || (te_op_valid && !(te_op_chk && range_busy)) || em_op_valid || au_op_valid;
+  wire te_eligible = te_op_valid && !(te_op_chk && range_busy) && !(te_op_code == LOP_CHECKIN && !casc_empty);
+  wire any_ready = fe_op_valid || te_eligible || em_op_valid || au_op_valid;
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && !au_hold && !lock && !$past(
       moves_placement
@@ -488,6 +491,7 @@ bind mg_list_engine mg_list_checker #(
     .te_op_chk(te_op_chk),
     .te_op_chk_lo(te_op_chk_lo),
     .te_op_chk_hi(te_op_chk_hi),
+    .casc_empty(casc_empty),
     .em_op_valid(em_op_valid),
     .em_op_chain(em_op_chain),
     .au_op_valid(au_op_valid),
