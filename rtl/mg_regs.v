@@ -190,8 +190,6 @@ module mg_regs (
   reg rg_enabled_once;
   reg [15:0] rg_scrub_interval_q;
   reg rg_rebuild_req_q;
-  reg rg_date_we_q;
-  reg [DATE_W-1:0] rg_date_wdata_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,8 +198,6 @@ module mg_regs (
       rg_enabled_once <= 1'b0;
       rg_scrub_interval_q <= SCRUB_INTERVAL_RESET;
       rg_rebuild_req_q <= 1'b0;
-      rg_date_we_q <= 1'b0;
-      rg_date_wdata_q <= {DATE_W{1'b0}};
     end else begin
       if (rg_write_ctrl) begin
         rg_enable_q   <= apb_pwdata[CTRL_ENABLE_BIT];
@@ -212,10 +208,6 @@ module mg_regs (
         rg_scrub_interval_q <= apb_pwdata[15:0];
       end
       rg_rebuild_req_q <= rg_write_ctrl & apb_pwdata[CTRL_REBUILD_REQ_BIT] & au_fault;
-      rg_date_we_q <= rg_write_date & ~rg_enabled_once & ~rg_enable_q;
-      if (rg_write_date) begin
-        rg_date_wdata_q <= apb_pwdata[DATE_W-1:0];
-      end
     end
   end
 
@@ -423,7 +415,10 @@ module mg_regs (
   assign rg_scrub_en = rg_scrub_en_q;
   assign rg_scrub_interval = rg_scrub_interval_q;
   assign rg_rebuild_req = rg_rebuild_req_q;
-  assign rg_date_we = rg_date_we_q;
-  assign rg_date_wdata = rg_date_wdata_q;
+  // The date goes straight to the session manager in the access phase, so a
+  // read right behind the write, whose data is taken in its setup phase,
+  // already sees it.
+  assign rg_date_we = rg_write_date & ~rg_enabled_once & ~rg_enable_q;
+  assign rg_date_wdata = apb_pwdata[DATE_W-1:0];
 
 endmodule
