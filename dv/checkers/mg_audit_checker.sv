@@ -123,51 +123,51 @@ module mg_audit_checker (
 
   // Request interface
   assert_op_stable : assert property (@(posedge clk)
-    !past_valid || !$past(au_op_valid && !le_au_grant) ||
+    !rst_n || !past_valid || !$past(au_op_valid && !le_au_grant) ||
       (au_op_valid && (au_op_code == $past(au_op_code)) && (au_op_node == $past(au_op_node)) &&
         (au_op_list == $past(au_op_list))));
   assert_op_clear_only : assert property (@(posedge clk)
-    !past_valid || !au_op_valid || (au_op_code == LOP_CLEAR));
+    !rst_n || !past_valid || !au_op_valid || (au_op_code == LOP_CLEAR));
   assert_no_op_after_init : assert property (@(posedge clk)
-    !past_valid || !au_op_valid || !au_init_done);
+    !rst_n || !past_valid || !au_op_valid || !au_init_done);
 
   // Clear pass coverage
   assert_clear_sequence : assert property (@(posedge clk)
-    !past_valid || !clear_issue || ((au_op_node == expect_node) && (au_op_list == expect_list)));
+    !rst_n || !past_valid || !clear_issue || ((au_op_node == expect_node) && (au_op_list == expect_list)));
   assert_clear_once : assert property (@(posedge clk)
-    !past_valid || !clear_issue || !repeat_clear);
+    !rst_n || !past_valid || !clear_issue || !repeat_clear);
   assert_clear_bounded : assert property (@(posedge clk)
-    !past_valid || (int'(clear_count) <= CLEAR_COUNT));
+    !rst_n || !past_valid || (int'(clear_count) <= CLEAR_COUNT));
   assert_init_complete : assert property (@(posedge clk)
-    !past_valid || !init_rise || (pass_complete && $past(le_idle)));
+    !rst_n || !past_valid || !init_rise || (pass_complete && $past(le_idle)));
 
   // Hold and init done
   assert_hold_before_init : assert property (@(posedge clk)
-    !past_valid || au_init_done || au_hold);
+    !rst_n || !past_valid || au_init_done || au_hold);
   assert_init_sticky : assert property (@(posedge clk)
-    !past_valid || !$past(au_init_done) || au_init_done);
+    !rst_n || !past_valid || !$past(au_init_done) || au_init_done);
   assert_hold_released : assert property (@(posedge clk)
-    !past_valid || !init_rise || !au_hold);
+    !rst_n || !past_valid || !init_rise || !au_hold);
   assert_hold_cause : assert property (@(posedge clk)
-    !past_valid || !au_hold || !au_init_done || au_fault);
+    !rst_n || !past_valid || !au_hold || !au_init_done || au_fault);
 
   // Fault entry
   assert_fault_entry : assert property (@(posedge clk)
-    !past_valid || !$past(au_init_done && fault_result) || (au_fault && au_hold && au_recovering));
+    !rst_n || !past_valid || !$past(au_init_done && fault_result) || (au_fault && au_hold && au_recovering));
   assert_fault_cause : assert property (@(posedge clk)
-    !past_valid || $past(au_fault) || !au_fault || $past(au_init_done && fault_result));
+    !rst_n || !past_valid || $past(au_fault) || !au_fault || $past(au_init_done && fault_result));
   assert_fault_source : assert property (@(posedge clk)
-    !past_valid || $past(au_fault) || !au_fault ||
+    !rst_n || !past_valid || $past(au_fault) || !au_fault ||
       (au_fault_info[FAULT_SRC_LSB+:SRC_W] == $past(le_res_src)));
   assert_fault_sticky : assert property (@(posedge clk)
-    !past_valid || !$past(au_fault) ||
+    !rst_n || !past_valid || !$past(au_fault) ||
       (au_fault && au_hold && au_recovering && (au_fault_info == $past(au_fault_info))));
   assert_no_fault_before_init : assert property (@(posedge clk)
-    !past_valid || au_init_done || (!au_fault && !au_recovering));
+    !rst_n || !past_valid || au_init_done || (!au_fault && !au_recovering));
 
   // Rebuild and scrubber outputs
   assert_rebuild_quiet : assert property (@(posedge clk)
-    !past_valid || rebuild_quiet);
+    !rst_n || !past_valid || rebuild_quiet);
 
   // verilog_format: on
 

@@ -1,4 +1,7 @@
 // Expiry emitter assertions, bound into every mg_emitter
+// Assertions are disabled through rst_n, which the design uses as an
+// asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
 module mg_emitter_checker (
     clk,
     rst_n,
@@ -94,17 +97,17 @@ module mg_emitter_checker (
   wire [GEN_W-1:0] req_gen = m_exp_tdata[REQ_GEN_LSB+:GEN_W];
 
   exp_held :
-  assert property (@(posedge clk) disable iff (!past_valid) past_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid && $past(
       m_exp_tvalid && !m_exp_tready
   ) |-> m_exp_tvalid && $stable(
       m_exp_tdata
   ));
 
   exp_one_beat :
-  assert property (@(posedge clk) disable iff (!past_valid) m_exp_tlast);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) m_exp_tlast);
 
   rsp_ready :
-  assert property (@(posedge clk) disable iff (!past_valid) past_valid |-> s_rsp_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid |-> s_rsp_tready);
 
   // Our own view of the outstanding tags, with the reply registered before
   // it is applied exactly as in the emitter
@@ -162,65 +165,65 @@ module mg_emitter_checker (
   end
 
   tag_in_order :
-  assert property (@(posedge clk) disable iff (!past_valid) handshake |-> req_tag == sent);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) handshake |-> req_tag == sent);
 
   tag_not_outstanding :
-  assert property (@(posedge clk) disable iff (!past_valid) m_exp_tvalid |-> !open[req_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) m_exp_tvalid |-> !open[req_tag]);
 
   order_not_outstanding :
-  assert property (@(posedge clk) disable iff (!past_valid) m_exp_tvalid |-> !open_dup);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) m_exp_tvalid |-> !open_dup);
 
   // The emitter's in-flight count and ours must agree every cycle
   in_flight_tied :
-  assert property (@(posedge clk) disable iff (!past_valid) (TAG_W + 1)'(em_win_level) == open_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (TAG_W + 1)'(em_win_level) == open_count);
 
   window_bound :
-  assert property (@(posedge clk) disable iff (!past_valid) em_win_level <= WINDOW);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) em_win_level <= WINDOW);
 
   // Due queue
   due_no_overflow :
-  assert property (@(posedge clk) disable iff (!past_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     !(em_due_level == DUE_DEPTH && (le_due_push || em_due_front) && !em_due_pop));
 
   due_no_underflow :
-  assert property (@(posedge clk) disable iff (!past_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     !(em_due_pop && em_due_level == 0 && !le_due_push));
 
   due_one_end :
-  assert property (@(posedge clk) disable iff (!past_valid) !(em_due_pop && em_due_front));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !(em_due_pop && em_due_front));
 
   // Prefetch queue
   prefetch_no_overflow :
-  assert property (@(posedge clk) disable iff (!past_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     !(em_pf_write && em_pf_used == PREFETCH_DEPTH && !em_pf_remove));
 
   prefetch_no_underflow :
-  assert property (@(posedge clk) disable iff (!past_valid) !(em_pf_remove && em_pf_used == 0));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !(em_pf_remove && em_pf_used == 0));
 
   prefetch_bound :
-  assert property (@(posedge clk) disable iff (!past_valid) em_pf_used <= PREFETCH_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) em_pf_used <= PREFETCH_DEPTH);
 
   // List operations
   wire op_granted = em_op_valid && le_em_grant;
   wire pop_granted = op_granted && (em_op_code == LOP_POP);
 
   op_held :
-  assert property (@(posedge clk) disable iff (!past_valid) past_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid && $past(
       em_op_valid && !le_em_grant && !au_hold
   ) |-> em_op_valid && $stable(
       {em_op_code, em_op_node, em_op_gen, em_op_list, em_op_chain, em_op_first}
   ));
 
   pop_spacing :
-  assert property (@(posedge clk) disable iff (!past_valid) past_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid && $past(
       pop_granted
   ) |-> !pop_granted);
 
   no_grant_in_hold :
-  assert property (@(posedge clk) disable iff (!past_valid) au_hold |-> !le_em_grant);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) au_hold |-> !le_em_grant);
 
   no_new_request_in_hold :
-  assert property (@(posedge clk) disable iff (!past_valid) past_valid && au_hold && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid && au_hold && $past(
       au_hold
   ) && m_exp_tvalid |-> $past(
       m_exp_tvalid

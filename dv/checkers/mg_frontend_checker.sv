@@ -1,4 +1,7 @@
 // Assertions on the front end, bound into mg_frontend
+// Assertions are disabled through rst_n, which the design uses as an
+// asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
 module mg_frontend_checker (
     clk,
     rst_n,
@@ -69,11 +72,11 @@ module mg_frontend_checker (
 
   // event stream
   tready_holds :
-  assert property (@(posedge clk) disable iff (!past_valid) s_evt_tready |=> s_evt_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) s_evt_tready |=> s_evt_tready);
   tready_rises :
-  assert property (@(posedge clk) disable iff (!past_valid) au_init_done |=> s_evt_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) au_init_done |=> s_evt_tready);
   tready_after_init :
-  assert property (@(posedge clk) disable iff (!past_valid) s_evt_tready && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) s_evt_tready && !$past(
       s_evt_tready
   ) |-> $past(
       au_init_done
@@ -81,36 +84,36 @@ module mg_frontend_checker (
 
   // queue occupancy
   skid_never_overflows :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_skid_write |-> !fe_skid_full);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_skid_write |-> !fe_skid_full);
   skid_pop_has_head :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_skid_pop |-> fe_skid_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_skid_pop |-> fe_skid_head_valid);
   queue_bounded :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_queue_level <= QUEUE_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_queue_level <= QUEUE_LIMIT);
   held_bounded :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_held <= HELD_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_held <= HELD_LIMIT);
   inflight_bounded :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_pend_count <= INFLIGHT_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_pend_count <= INFLIGHT_LIMIT);
   log_buffer_bounded :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_log_count <= LOG_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_log_count <= LOG_LIMIT);
   marker_count_bounded :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_marker_count != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_marker_count != 2'd3);
 
   // list engine handshake
   amend_link_follows :
-  assert property (@(posedge clk) disable iff (!past_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     fe_op_valid && fe_op_pair && le_fe_grant |=> fe_op_valid && fe_op_amend && le_fe_grant);
   result_has_op :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_res_mine |-> fe_pend_count != 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_res_mine |-> fe_pend_count != 4'd0);
   skip_only_for_amend :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_res_mine && fe_res_skip |-> fe_res_second);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_res_mine && fe_res_skip |-> fe_res_second);
 
   // markers and log
   marker_not_with_op :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_snap_begin || fe_snap_end |-> !fe_op_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_snap_begin || fe_snap_end |-> !fe_op_valid);
   marker_one_cycle :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_snap_begin || fe_snap_end |=> !fe_snap_begin && !fe_snap_end);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_snap_begin || fe_snap_end |=> !fe_snap_begin && !fe_snap_end);
   reject_counts_log :
-  assert property (@(posedge clk) disable iff (!past_valid) fe_cnt_reject == fe_log_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_cnt_reject == fe_log_valid);
 
 endmodule
 

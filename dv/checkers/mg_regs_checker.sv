@@ -1,4 +1,7 @@
 // Assertions on the APB slave and the register side effects, bound into mg_regs
+// Assertions are disabled through rst_n, which the design uses as an
+// asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
 module mg_regs_checker (
     clk,
     rst_n,
@@ -50,18 +53,18 @@ module mg_regs_checker (
 
   // APB protocol
   apb_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!past_valid) apb_penable |-> apb_psel);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_penable |-> apb_psel);
   apb_setup_then_access :
-  assert property (@(posedge clk) disable iff (!past_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     apb_psel && !apb_penable |=> apb_psel && apb_penable);
   apb_access_after_setup :
-  assert property (@(posedge clk) disable iff (!past_valid) apb_psel && apb_penable |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_psel && apb_penable |-> $past(
       apb_psel
   ) && !$past(
       apb_penable
   ));
   apb_stable_in_access :
-  assert property (@(posedge clk) disable iff (!past_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     apb_psel && apb_penable |->
       apb_paddr == $past(
       apb_paddr
@@ -71,21 +74,21 @@ module mg_regs_checker (
       apb_pwdata
   )));
   apb_no_wait :
-  assert property (@(posedge clk) disable iff (!past_valid) apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_pready);
   apb_error_in_access :
-  assert property (@(posedge clk) disable iff (!past_valid) apb_pslverr |-> apb_psel && apb_penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_pslverr |-> apb_psel && apb_penable);
 
   // side effects
   irq_follows_status :
-  assert property (@(posedge clk) disable iff (!past_valid) irq == $past(rg_irq_pending));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) irq == $past(rg_irq_pending));
   rebuild_pulse :
-  assert property (@(posedge clk) disable iff (!past_valid) rg_rebuild_req |=> !rg_rebuild_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rg_rebuild_req |=> !rg_rebuild_req);
   date_pulse :
-  assert property (@(posedge clk) disable iff (!past_valid) rg_date_we |=> !rg_date_we);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rg_date_we |=> !rg_date_we);
   errlog_bounded :
-  assert property (@(posedge clk) disable iff (!past_valid) rg_log_level <= LOG_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rg_log_level <= LOG_LIMIT);
   errlog_lost_raises_irq :
-  assert property (@(posedge clk) disable iff (!past_valid) rg_log_lost |=> rg_errlog_lost_bit);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rg_log_lost |=> rg_errlog_lost_bit);
 
 endmodule
 

@@ -166,52 +166,52 @@ module mg_session_checker (
 
   // Front end and emitter contract
   assume_roll_date : assume property (@(posedge clk)
-    !past_valid || !roll || (le_iss_key == ss_date + 1'b1));
+    !rst_n || !past_valid || !roll || (le_iss_key == ss_date + 1'b1));
   assume_roll_closed : assume property (@(posedge clk)
-    !past_valid || !roll || !ss_open[roll_bucket]);
+    !rst_n || !past_valid || !roll || !ss_open[roll_bucket]);
   assume_roll_pool : assume property (@(posedge clk)
-    !past_valid || (pop_count <= ss_pool_free));
+    !rst_n || !past_valid || (pop_count <= ss_pool_free));
   assume_close_open : assume property (@(posedge clk)
-    !past_valid || !close || ss_open[close_bucket]);
+    !rst_n || !past_valid || !close || ss_open[close_bucket]);
   assume_return_released : assume property (@(posedge clk)
-    !past_valid || !em_pool_ret_valid || returned_released);
+    !rst_n || !past_valid || !em_pool_ret_valid || returned_released);
 
   // Pool accounting
   assert_every_list_once : assert property (@(posedge clk)
-    !past_valid || every_list_once);
+    !rst_n || !past_valid || every_list_once);
   assert_place_total : assert property (@(posedge clk)
-    !past_valid || (place_total == (POOL_BITS + 2)'(POOL_SIZE)));
+    !rst_n || !past_valid || (place_total == (POOL_BITS + 2)'(POOL_SIZE)));
   assert_no_list_bound_twice : assert property (@(posedge clk)
-    !past_valid || no_list_bound_twice);
+    !rst_n || !past_valid || no_list_bound_twice);
   assert_bound_in_pool : assert property (@(posedge clk)
-    !past_valid || (!bound_outside && !free_outside));
+    !rst_n || !past_valid || (!bound_outside && !free_outside));
 
   // Free FIFO level
   assert_free_no_overflow : assert property (@(posedge clk)
-    !past_valid || (ss_pool_free <= (POOL_BITS + 1)'(POOL_SIZE - DATES)));
+    !rst_n || !past_valid || (ss_pool_free <= (POOL_BITS + 1)'(POOL_SIZE - DATES)));
   assert_free_no_underflow : assert property (@(posedge clk)
-    !past_valid || (pop_count <= ss_pool_free));
+    !rst_n || !past_valid || (pop_count <= ss_pool_free));
   assert_free_level : assert property (@(posedge clk)
-    !past_valid || (ss_pool_free ==
+    !rst_n || !past_valid || (ss_pool_free ==
       $past(ss_pool_free) + (POOL_BITS + 1)'($past(em_pool_ret_valid)) - $past(pop_count)));
 
   // Command effects
   assert_close_effect : assert property (@(posedge clk)
-    !past_valid || !$past(close) || !ss_open[$past(close_bucket)]);
+    !rst_n || !past_valid || !$past(close) || !ss_open[$past(close_bucket)]);
   assert_roll_open : assert property (@(posedge clk)
-    !past_valid || !$past(roll) || (&ss_open));
+    !rst_n || !past_valid || !$past(roll) || (&ss_open));
   assert_roll_date : assert property (@(posedge clk)
-    !past_valid || !$past(roll) || (ss_date == $past(le_iss_key)));
+    !rst_n || !past_valid || !$past(roll) || (ss_date == $past(le_iss_key)));
   assert_roll_splice : assert property (@(posedge clk)
-    !past_valid || !$past(roll) ||
+    !rst_n || !past_valid || !$past(roll) ||
       (ss_bucket_list[$past(roll_bucket)*LIST_W+:LIST_W] == $past(roll_ring_list)));
   assert_quiet_open : assert property (@(posedge clk)
-    !past_valid || $past(roll) || $past(close) || (ss_open == $past(ss_open)));
+    !rst_n || !past_valid || $past(roll) || $past(close) || (ss_open == $past(ss_open)));
   assert_quiet_bindings : assert property (@(posedge clk)
-    !past_valid || $past(roll) ||
+    !rst_n || !past_valid || $past(roll) ||
       ((ss_bucket_list == $past(ss_bucket_list)) && (ss_ring_list == $past(ss_ring_list))));
   assert_quiet_date : assert property (@(posedge clk)
-    !past_valid || $past(roll) || $past(rg_date_we) || (ss_date == $past(ss_date)));
+    !rst_n || !past_valid || $past(roll) || $past(rg_date_we) || (ss_date == $past(ss_date)));
 
   // verilog_format: on
 

@@ -6,7 +6,13 @@
 
 #include "Vmg_sweeper.h"
 #include "verilated.h"
+#include <cstdlib>
+
+#if VM_TRACE
 #include "verilated_fst_c.h"
+#else
+class VerilatedFstC {};
+#endif
 
 using mg::Event;
 using mg::EventRecord;
@@ -87,16 +93,30 @@ Env::Env(const Options& opts) : options(opts), rng(opts.seed), book(model, rng) 
   if (opts.trace) context_->traceEverOn(true);
   dut_ = std::make_unique<Vmg_sweeper>(context_.get(), "dut");
   if (opts.twin) twin_ = std::make_unique<Vmg_sweeper>(context_.get(), "twin");
+  // Waveforms need a build with TRACE=1
   if (opts.trace) {
+#if VM_TRACE
+    const char* dir = std::getenv("MG_TRACE_DIR");
     trace_ = std::make_unique<VerilatedFstC>();
     dut_->trace(trace_.get(), 99);
-    std::string path = format("/work/build/dv/%s_%" PRIu64 ".fst", opts.test.c_str(), opts.seed);
+    std::string path = format("%s/%s_%" PRIu64 ".fst", dir ? dir : ".", opts.test.c_str(), opts.seed);
     trace_->open(path.c_str());
+#else
+    throw Fail("this build has no waveform support, rebuild with TRACE=1");
+#endif
   }
   // Start time well clear of tick 0 and off a page boundary
   time_next_ns_ = (1000000 + (rng() % 4000000)) * mg::kNsPerTick + 123456;
   commit_time();
   model.reset(0);
+  // Power-up: the reset input falls before the first clock edge, so every
+  // asynchronously reset flop, the checkers' included, starts from reset.
+  for (Vmg_sweeper* d : {dut_.get(), twin_.get()}) {
+    if (!d) continue;
+    d->clk = 0;
+    d->rst_n = 1;
+    d->eval();
+  }
   apply_inputs();
   dut_->clk = 0;
   dut_->eval();
@@ -104,7 +124,9 @@ Env::Env(const Options& opts) : options(opts), rng(opts.seed), book(model, rng) 
 }
 
 Env::~Env() {
+#if VM_TRACE
   if (trace_) trace_->close();
+#endif
   dut_->final();
   if (twin_) twin_->final();
 }
@@ -171,15 +193,20 @@ void Env::step() {
     twin_->clk = 0;
     twin_->eval();
   }
+#if VM_TRACE
   if (trace_) trace_->dump(2 * cycle_);
+#endif
   sample();
+  context_->time(2 * cycle_ + 1);
   dut_->clk = 1;
   dut_->eval();
   if (twin_) {
     twin_->clk = 1;
     twin_->eval();
   }
+#if VM_TRACE
   if (trace_) trace_->dump(2 * cycle_ + 1);
+#endif
   ++cycle_;
   if (options.max_cycles && cycle_ >= options.max_cycles)
     throw Fail(format("watchdog: %" PRIu64 " cycles", cycle_));
