@@ -239,6 +239,9 @@ Contract with the book:
 - Every cancel, fill and amend reaches the block as an event, in the order the
   book executed them.
 - The book answers every request it has received before it takes a snapshot.
+- The book sends an accept no later than the last beat of any later event that
+  reuses the handle, and it never reuses a (handle, generation) pair that a
+  request, reply or event still in flight carries.
 
 The drain target assumes that the book answers within 56 cycles of the
 request handshake.
@@ -259,7 +262,7 @@ Case                                          Outcome
 ============================================  ==============================================
 CANCEL or FILL of an order that is not yet    The order is removed and never requested.
 due
-CANCEL or FILL of a due order whose request   The request is never sent. CNT_DROPPED counts it.
+CANCEL or FILL of a due order whose request   The request is never sent.
 is waiting in the block and not committed
 CANCEL or FILL of an order whose request is   The order is removed from the block. The reply
 committed or sent and not yet answered        only closes the request.
@@ -289,6 +292,18 @@ same order in the same cycle                  closed, the order counts as gone a
 Snapshot records against live events          Live events during a snapshot are rejected with
                                               RECOVERING.
 ============================================  ==============================================
+
+An AMEND of a committed or sent request can move the order to a tick that is
+already due. The order is then requested again, and that request waits until
+the first one is answered. If the first answer is an accept, the book has
+deleted the order and answers the second request with stale-reject. This is
+the only way a request can leave for an order with no CANCEL, FILL or AMEND
+on its way to the block.
+
+CNT_DROPPED counts the waiting requests that an event removed. Which due
+orders have already been taken off their list for sending depends on timing,
+so CNT_DROPPED is at most the number of CANCEL, FILL and AMEND events that
+removed a due order before its request was committed.
 
 Note that whether an order cancelled while its expiry is pending is still
 requested depends on grant and reply timing. Two replicas with different

@@ -1,0 +1,327 @@
+Mineola-GTD design
+==================
+
+Mineola-GTD keeps every resting order of one engine shard on a doubly linked
+list and moves whole lists through time. TIME orders sit in the 448 slots of a
+four-level timing wheel, DAY and GTD orders in lists of a session pool, and a
+list whose time has come is drained in place by the expiry emitter. Every list
+change goes through one in-order pipeline that executes one list operation per
+cycle. Ordering, exclusive ownership and forwarding are therefore solved once,
+in one place, and every other unit is a sequencer that asks the pipeline for
+operations.
+
+This document is for a designer joining the block. What the block does at its
+ports is in the interface specification. Here we explain how it does it.
+
+Units
+-----
+
+.. code-block:: text
+
+   s_evt --> [ mg_frontend ] --ops--+                      +--> [ mg_node_store ]
+                                    |                      |     next, prev, info
+   time_ns -> [ mg_tick_engine ] ---+--> [ mg_list_engine ]+
+                                    |    arbiter, P0..P6   +--> [ mg_slot_table ]
+   [ mg_audit ] --------------------+                      |     entries, bitmaps
+                                    |                      |
+   m_exp <-- [ mg_emitter ] <--ops--+-- results, due lists-+
+   s_rsp -->
+   APB <---> [ mg_regs ]          [ mg_session ] bucket and date bindings
+
+==================  ======================================================
+Module              Holds
+==================  ======================================================
+mg_frontend         framing, tick conversion, 16-event skid queue,
+                    validation, placement, error reporting
+mg_regs             APB registers, counters, error log, interrupt
+mg_list_engine      arbiter, in-flight link scoreboard, seven-stage list
+                    pipeline with forwarding
+mg_node_store       next, prev and info arrays with SECDED
+mg_slot_table       head, tail and count of every list with SECDED, the two
+                    checked-out list registers, occupancy bitmaps,
+                    find-next-set
+mg_tick_engine      now_tick tracking, TICK issue, cascades, wheel frontiers
+mg_session          bucket states, bucket and date bindings, free pool
+mg_emitter          due queue, drained list, prefetch queue, request
+                    window, request and reply streams
+mg_audit            initialization pass, fault state, rebuild sequencing
+==================  ======================================================
+
+Shared widths, opcodes, error codes, node states and the list-id map are
+localparams in rtl/include/mg_defs.vh, which every unit includes after its
+parameter list. Register offsets are in rtl/include/mg_regs.vh and, for
+software, in sw/mg_gtd_regs.h. The top parameters are NODE_AW, the four level
+widths, POOL_BITS, SESS_BITS, DATE_BITS and WIN_BITS, so the same RTL builds at
+full size, at 16 nodes with four-slot levels for proofs and at a reduced node
+count for layout.
+
+Lists and nodes
+---------------
+
+Every handle owns one word in each of three node arrays.
+
+=====  ===============================================  =======================
+Array  Data                                             Width at full size
+=====  ===============================================  =======================
+next   handle of the next node                          16 + 6 check bits
+prev   handle of the previous node                      16 + 6 check bits
+info   state, list id, generation, class, order key     47 + 7 check bits
+=====  ===============================================  =======================
+
+The key is the low 26 bits of the tick for a TIME order, the session for a DAY
+order and the date for a GTD order. A node is FREE, LINKED or POPPED. A POPPED
+node belongs to the emitter, which finds it by handle among its prefetch and
+window entries, and it is live only while one of them holds its handle and
+generation. A reply therefore frees a node without any list operation.
+
+A list is an entry of head, tail and count (16 + 16 + 17 bits and 7 check
+bits) in the slot table. The head's prev and the tail's next are not
+meaningful, so a link at the tail writes one word of each pointer array. There
+are 512 lists.
+
+==========  ======  ===============================
+List ids    Count   Use
+==========  ======  ===============================
+0-255       256     wheel level 0, one tick each
+256-319     64      wheel level 1, 256 ticks each
+320-383     64      wheel level 2, 16,384 ticks each
+384-447     64      wheel level 3, 2^20 ticks each
+448-511     64      session pool
+==========  ======  ===============================
+
+A node's info always names the physical list that holds it, and no operation
+moves a group of nodes without rewriting each of them, so a cancel always
+finds its list.
+
+List pipeline
+-------------
+
+The list engine issues at most one operation per cycle and never stalls. Each
+RAM read and each SECDED correction has a stage of its own.
+
+=====  ================  ======================================================
+Stage  Name              Work
+=====  ================  ======================================================
+P0     issue             arbitration, range check against the scoreboard
+P1     node read         next, prev and info of the operation's node
+P2     node correct      SECDED, forwarding, MOVE destination from the key
+P3     slot read         the operation's list entry
+P4     slot correct      SECDED, forwarding, checked-out register of the source
+P5     execute           neighbour and entry updates, expected-head check,
+                         due-queue push, emitter lookup, result
+P6     write             node words and list entry written
+=====  ================  ======================================================
+
+==========  ================================  =================================  ======================
+Operation   Requested by                      Node words written                 Entry written
+==========  ================================  =================================  ======================
+LINK        insert, amend, snapshot record    old tail's next, node's prev,      target list
+                                              node's info
+UNLINK      cancel, fill, amend, accept of    prev neighbour's next, next        node's list
+            an amended request                neighbour's prev, node's info
+POP         emitter                           head's info (POPPED)               drained register
+MOVE        cascade                           destination tail's next, node's    destination and source
+                                              prev and info                      register
+TICK        tick engine                       none                               none, pushes the slot
+CLOSE       front end                         none                               none, pushes the list
+ROLL        front end                         none                               none
+ADVANCE     tick engine                       none                               none
+CHECKOUT    emitter, cascade                  none                               register loaded
+CHECKIN     emitter, cascade                  none                               RAM from register
+CLEAR       audit                             all three words of the node        list emptied
+==========  ================================  =================================  ======================
+
+Each operation reads its own node's three words and one list entry, and
+writes at most one word of each node array and one RAM entry. That is what the
+1R1W RAMs allow. An amend needs two writes to each pointer array, so the front
+end issues it as an UNLINK and a LINK in consecutive cycles, and the order
+takes a new insertion sequence.
+
+State that decides what younger operations do changes at issue. The tick
+engine moves cur and the frontiers when its TICK, ADVANCE or CHECKIN is
+granted, and the session manager rebinds buckets when a CLOSE or ROLL is
+granted. The front end recomputes its placement every cycle from that state,
+and the arbiter never grants the front end in the cycle right after such an
+operation, so the placement it issues is always current. List contents
+change at P6.
+
+Forwarding
+~~~~~~~~~~
+
+Every read of a node word or list entry is corrected with the writes of all
+older operations still in flight, including a write that lands at the same
+clock edge as the read, because the RAMs return the old word on a collision.
+We forward from two places only: the write at P6 and a one-entry record of the
+write that left P6 in the previous cycle.
+
+=================  =============================================
+Stage              Writes applied
+=================  =============================================
+P2 (node words)    retired record, then P6
+P3, P4, P5 (node)  P6
+P4 (entry)         retired record, then P6
+P5 (entry)         P6
+=================  =============================================
+
+An operation issued at distance d behind an older one sees that one's write at
+stage 7-d, so every distance from 1 to 5 is covered and distance 6 or more is
+already in the RAM. Node words are final only at P5, which is why a LINK's old
+tail and an UNLINK's neighbours are chosen in execute. For example, INSERT n
+at the tail t of a list followed one cycle later by CANCEL t: the cancel reads
+t with no next, and at its P5 it sees the LINK's write t.next = n at P6, so it
+links n behind t's previous node instead of losing it.
+
+When a forwarded info word moves an operation's node to another list (a MOVE
+or LINK of that node just ahead of an UNLINK), the operation's list becomes
+the new one, and its entry is taken from the older operation's entry write,
+which always wrote that list.
+
+Expected heads
+~~~~~~~~~~~~~~
+
+Two POPs or two MOVEs on one list issue two cycles apart. The second one takes
+its node from the first one's raw next pointer at P2, straight from the RAM
+output with no decoder in front of the next RAM address. Every POP and MOVE
+carries the head it expects, and at P5 compares it with the list's forwarded
+head. On a mismatch (a cancel or amend of the head in between, or a corrected
+bit in the pointer) it writes nothing and reports the real head, and its
+sequencer waits for its operations in flight and continues from that head.
+
+A few rules decide the corner cases, and the unit testbench checks them:
+
+- A MOVE whose node had its info written by an operation issued one to three
+  cycles earlier returns a mismatch, because its destination was decoded at P2
+  from the older key. The cascade simply reissues it.
+- A POP or MOVE checks its expected head before anything else. A mismatching
+  one uses no other word, so it reports a mismatch even where the destination
+  entry is uncorrectable, and the reissued operation then finds the fault.
+- An UNLINK from the emitter (after the accept of an amended request) only
+  unlinks a LINKED node with the right generation, because the amend has
+  already relinked it. It never kills an emitter entry.
+- A LINK uses only its node's info word, and a POP or MOVE only its node's
+  next and info words, so an error in an unused word is neither counted nor a
+  fault.
+- An empty list is stored as an all-zero entry.
+
+Checked-out lists
+~~~~~~~~~~~~~~~~~
+
+A list that the emitter drains, or that a cascade empties, is checked out
+into one of two registers in the slot table. Reads of such a list return the
+register, writes go to it, and POPs and MOVEs update it through a second
+write port while the MOVE's destination is written to the RAM in the same
+cycle. CHECKIN writes the register back. A CLEAR of a checked-out list is
+written like a CHECKIN, so it also frees the register.
+
+A cascade's CHECKIN is granted only while its register shows an empty list
+and the scoreboard holds no link to it. An insert that reached the source
+after the last MOVE result therefore keeps the cascade going, and the tick
+engine continues from the register's head.
+
+Arbitration
+~~~~~~~~~~~
+
+The arbiter grants in this order:
+
+1. During initialization, FAULT and clearing only the audit unit.
+2. The LINK half of an amend, in the cycle after its UNLINK.
+3. Not the front end in the cycle after a state-changing grant.
+4. Not an operation whose range check fails.
+5. The first-expiry path (TICK, the emitter's CHECKOUT and first POP) ahead of
+   the front end, unless the skid queue is nearly full (above 12).
+6. The front end whenever its queue is above 8.
+7. Otherwise the front end and background work alternate. Background order is
+   emitter, tick engine, audit.
+
+Below the threshold an amend stream gets two slots in three, because the
+background wins the contest after each LINK half. At the full event rate the
+queue then rises past 8, and from there the front end has every slot it asks
+for.
+
+With an amend share a, events take (1+a)/2 of the slots and background work
+keeps the rest. A sustained stream of nothing but amends at full rate takes
+every slot, so ticks and drains wait until it eases, and no event is lost.
+
+In-flight link scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decision that a list is empty is taken from the occupancy bitmaps, which
+see a LINK only after its P6. The scoreboard keeps the target of every LINK
+and MOVE issued in the 15 cycles before the current one (a MOVE's destination
+is a wildcard for its level for two cycles, until P2 finds it). A TICK that skips empty level 0 slots, an
+ADVANCE that moves a frontier over an empty slot and a cascade CHECKIN carry a
+range of lists, and the arbiter refuses them while the scoreboard holds a
+target in that range. The find-next-set result that a TICK relies on must be
+no older than eight cycles when the TICK issues, so the scoreboard covers
+every link that the bitmap could have missed.
+
+Front end
+---------
+
+Beats are framed into events and numbered. A TIME expiry becomes its tick at
+ingress: T = now_tick + ceil((expiry_ns - edge_ns) / 10^6), where edge_ns =
+now_tick * 10^6 comes from the tick engine, with a pipelined multiply by a
+constant reciprocal over the bounded offset. Events then wait in the 16-event
+skid queue. The event at its head is placed into an operation register every
+cycle from the current cur, frontiers and bindings, and errors that depend on
+that state are found there. A rejected event is dropped without a list slot.
+
+Tick T goes to level 0 slot T[7:0] if T>>8 <= F0, else to level 1 slot
+T[13:8] if T>>14 <= F1, else to level 2 slot T[19:14] if T>>20 <= F2, else to
+level 3 slot T[25:20]. F0, F1 and F2 are the highest page (256 ticks),
+superpage (2^14 ticks) and hyperpage (2^20 ticks) already cascaded into levels
+0, 1 and 2.
+
+Tick and cascade engine
+-----------------------
+
+The engine tracks now_tick = floor(time_ns / 10^6) and its edge without a
+divider, stepping both by constant multiples of 10^6 ns. cur moves toward
+now_tick only through TICK operations. A TICK advances cur by one tick, or
+over a run of empty level 0 slots found with the find-next-set, never past
+now_tick or the end of the page. The list engine pushes the final slot onto
+the due queue when it holds orders. A forward time step therefore expires
+every skipped tick in order, and a backward step leaves cur alone.
+
+Cascades are scheduled from the frontiers, never from an edge. Tick cur+1
+needs F0 = (cur+1)>>8, F0 needs F1 = (F0+1)>>6 and F1 needs F2 = (F1+1)>>6,
+and the engine works on the lowest frontier that is behind. To advance F0 to
+page Q it checks out level 1 slot (Q mod 64), MOVEs each node to its level 0
+slot, checks the empty entry back in and sets F0 = Q. It first waits until no
+level 0 list of page Q-1 is on the due queue or checked out by the emitter, so
+the level 0 slots of page Q are empty. An insert for page Q during the cascade
+lands at the tail of the checked-out source, so the cascade carries it down
+in sequence order. The upper cascades work the same way with 256 and 2^14
+ticks of slack. An empty source slot costs an ADVANCE and no checkout. Every
+list therefore holds its nodes in insertion order, and a level 0 slot holds
+its cascaded orders ahead of direct inserts, which is (tick, sequence) order.
+
+Session and date manager
+------------------------
+
+Each bucket is OPEN or CLOSED and is bound to a pool list, and each of the 32
+ring positions is bound to the pool list of one future date. A CLOSE closes
+its bucket and the list engine pushes the bucket's list onto the due queue. A
+ROLL makes the ring head's list the list of the bucket it names, binds every
+other closed bucket and the freed ring position to fresh lists, and opens
+every bucket, all in the cycle it is granted. This is the constant-time
+splice. A drained pool list comes back to the free FIFO.
+
+Expiry emitter
+--------------
+
+The due queue is a FIFO of list ids in the order they became due, with room
+for every pool list so that a CLOSE never waits. The emitter checks out the
+list at its head, POPs its nodes two cycles apart into a four-entry prefetch
+queue and sends a request whenever the grant is high and the next tag is free.
+A sent request holds one of 32 window entries until its reply. The list
+engine asks the emitter whether a POPPED node is live when an event reaches
+it, and tells it when an event kills a prefetched, committed or sent request.
+
+Audit and recovery
+------------------
+
+After reset the audit unit issues one CLEAR per cycle for every node and list
+while the arbiter grants nothing else, then reports INIT_DONE. An operation
+that meets an uncorrectable word writes nothing and returns a fault result,
+and the audit unit puts the block in FAULT.
