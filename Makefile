@@ -46,7 +46,10 @@ lint:
 # Unit testbenches, then the top-level tests against the reference model
 ABS_BUILD := $(abspath $(BUILD))
 
+UNITS := convert regs storage list tick emitter session
+
 unit: model-selftest
+	@mkdir -p $(addprefix $(ABS_BUILD)/unit/,$(UNITS))
 	$(MAKE) -C dv/unit/convert BUILD=$(ABS_BUILD)/unit/convert test
 	$(MAKE) -C dv/unit/regs BUILD=$(ABS_BUILD)/unit/regs test
 	$(MAKE) -C dv/unit/storage BUILD=$(ABS_BUILD)/unit/storage run

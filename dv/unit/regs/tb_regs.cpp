@@ -184,14 +184,14 @@ int main(int argc, char **argv) {
     tick();
     top->apb_penable = 1;
     top->eval();
-    tick();
-    top->apb_psel = 0;
-    top->apb_penable = 0;
-    top->eval();
     if (top->rg_date_we) {
       date_writes++;
       expect_eq("DATE write data", top->rg_date_wdata, 0x1234);
     }
+    tick();
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    top->eval();
     tick();
     if (pass == 0) {
       wr(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE);

@@ -1,0 +1,126 @@
+Mineola-GTD design review
+=========================
+
+The architecture was reviewed before any RTL was written. Each reviewer worked
+concrete cases through the plan (operations meeting on one node or list, full
+queues, errors and resets in mid-operation) and recomputed its budgets. Every
+fault below was shown with a failing case, and the plan was changed as the
+table says. The last column names the test or run that covers the case, and
+its state in the current tree is given in the README's known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or the reason for none
+     - Test or run
+   * - 1
+     - INSERT n at the tail t of a list, then CANCEL t one cycle later. With
+       node words corrected only at P2, the cancel treats t as a middle node,
+       writes through its stale next, and n is lost.
+     - high
+     - Node words are corrected again at P4 and P5 from every older write,
+       and neighbours are chosen at P5.
+     - dv/unit/list (every pair of operations at issue distances 1 to 7, and
+       the model-check cases), ``make model`` (list pipeline)
+   * - 2
+     - A list drains H, N, M. POP H issues, CANCEL N next, then POP N with the
+       head that POP H read. A request goes out for the cancelled N and the
+       count ends one short.
+     - high
+     - Every POP and MOVE carries its expected head and checks it at P5
+       against the forwarded head. On a mismatch it writes nothing and its
+       sequencer continues from the real head.
+     - dv/unit/list (pairs and random interleavings), top-level
+       ``race_cancel`` and ``amend_cascade``
+   * - 3
+     - Tick Q*256-1 pushes level 0 slot 255 and the drain runs slowly. The
+       cascade of page Q starts and moves an order for Q*256+255 into the list
+       being drained, where it is requested 255 ms early.
+     - high
+     - The cascade into level 0 waits until no level 0 list is on the due
+       queue or checked out by the emitter.
+     - top-level ``page_end_drain``, dv/unit/tick
+   * - 4
+     - Two replicas with different reply latencies. A cancel catches an order
+       before it is popped in one and after it is sent in the other, so the
+       request streams differ.
+     - medium
+     - None, because the race is inherent. The interface specification states
+       the determinism contract and the exact race window.
+     - top-level ``dual`` and ``close_timing``
+   * - 5
+     - After a forward step only a far level 0 slot is marked. An INSERT for a
+       tick in between is in flight when a TICK skips over it using the
+       bitmap, and the order waits a whole page.
+     - high
+     - Every emptiness decision is checked at issue against the in-flight link
+       scoreboard, and a find-next-set result is used within eight cycles.
+     - top-level ``skip_insert``, dv/unit/list (range check)
+   * - 6
+     - Grants withheld for 3 ms with ticks and a CLOSE due, then a fault and a
+       rebuild. All snapshot records go onto one overdue list and leave in
+       snapshot order rather than (tick, sequence) order.
+     - high
+     - The rebuild keeps the due queue and the session state and links each
+       due record into the list it was due on. Only lost orders use the
+       overdue list.
+     - top-level ``rebuild`` (the rebuild is not built yet)
+   * - 7
+     - CLOSE 3 twice pushes its pool list twice, it returns to the pool twice,
+       and at the next ROLL a bucket and a date share it.
+     - high
+     - A CLOSE of a closed bucket is rejected and pushes nothing.
+     - top-level ``close_roll``, dv/unit/session
+   * - 8
+     - A double-bit error in the current cascade head. The cascade can neither
+       continue nor restart, so after the rebuild the deferred tick waits
+       forever.
+     - high
+     - An operation that meets an uncorrectable word writes nothing, FAULT
+       abandons cascades and checkouts, and cascades are scheduled from the
+       frontiers, not from an edge.
+     - top-level ``ecc_double`` (fault entry only, the rebuild is not built
+       yet)
+   * - 9
+     - A stream of nothing but amends at the full rate needs every list slot,
+       so no TICK, POP or MOVE issues while it lasts.
+     - high
+     - None is possible with 1R1W pointer arrays on one clock. The slot budget
+       is stated: events take (1+a)/2 of the slots and background work waits
+       under a sustained all-amend stream.
+     - top-level ``perf_event_rate`` (0, 25, 50 and 100 % amends)
+   * - 10
+     - With the front end at its threshold, a serializing CHECKOUT stalls the
+       pipeline and the first POP of a tick waits about 63 cycles.
+     - high
+     - CHECKOUT and CHECKIN are ordinary pipelined operations, and the
+       first-expiry operations outrank the front end unless its queue is
+       nearly full.
+     - top-level ``perf_first_request``
+   * - 11
+     - Window entries held while requests wait for a grant stretch the tag
+       period, and a 65,536-order drain at one grant in two takes 147,456
+       cycles.
+     - high
+     - Popped orders wait in a four-entry prefetch queue outside the window,
+       and tags are bound when a request is sent.
+     - top-level ``perf_drain``, dv/unit/emitter
+   * - 12
+     - The execute stage held a SECDED decode, forwarding and the count update,
+       and the chained POP address ran through a decoder.
+     - high
+     - Seven stages with separate correction and execute stages, and a
+       chained head taken from the raw pointer with a check at P5.
+     - ``make synth`` at 600 MHz
+   * - 13
+     - Catch-up walked page by page with a checkout and checkin even for empty
+       slots, about 4.7 million cycles over the whole horizon.
+     - medium
+     - now_tick is stepped by constant multiples of 10^6 ns, and an empty slot
+       costs one ADVANCE and no checkout.
+     - top-level ``horizon_empty``, ``horizon_sparse``, ``step_l1`` and
+       ``step_l2``
