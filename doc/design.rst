@@ -193,8 +193,10 @@ A few rules decide the corner cases, and the unit testbench checks them:
   cycles earlier returns a mismatch, because its destination was decoded at P2
   from the older key. The cascade simply reissues it.
 - A POP or MOVE checks its expected head before anything else. A mismatching
-  one uses no other word, so it reports a mismatch even where the destination
-  entry is uncorrectable, and the reissued operation then finds the fault.
+  one uses only its node's info word, which tells whether the node is still
+  linked there, so it reports a mismatch even where its next word or
+  destination entry is uncorrectable, and the reissued operation then finds
+  the fault.
 - An UNLINK from the emitter (after the accept of an amended request) only
   unlinks a LINKED node with the right generation, because the amend has
   already relinked it. It never kills an emitter entry.

@@ -1,0 +1,60 @@
+# List engine unit test, full and small size, built out of tree
+
+HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ROOT := $(abspath $(HERE)/../../..)
+BUILD ?= /work/build/lunit
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+
+RTL_DIRS := -y $(ROOT)/rtl -y $(ROOT)/rtl/ram/sim
+RTL_DEPS := $(wildcard $(ROOT)/rtl/*.v) $(ROOT)/rtl/ram/sim/mg_ram_1r1w.v $(wildcard $(ROOT)/rtl/include/*.vh)
+TOP := $(HERE)/tb_list_top.sv
+HARNESS := $(HERE)/tb_list.cpp $(HERE)/list_model.cpp
+HEADERS := $(HERE)/list_model.h
+
+FULL := NODE_AW=16 L0_BITS=8 L1_BITS=6 L2_BITS=6 L3_BITS=6 POOL_BITS=6
+SMALL := NODE_AW=4 L0_BITS=2 L1_BITS=2 L2_BITS=2 L3_BITS=2 POOL_BITS=3
+
+VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	-O2 -j $(JOBS) -I$(ROOT)/rtl/include $(RTL_DIRS) --top-module tb_list_top \
+	-CFLAGS "-O2 -std=c++17 -I$(HERE)"
+
+.PHONY: all run full small clean
+
+all: run
+
+define build
+$(BUILD)/$(1)/Vtb_list_top: $(TOP) $(HARNESS) $(HEADERS) $(RTL_DEPS)
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/$(1) $(foreach p,$(2),-G$(p)) \
+	  -CFLAGS "$(foreach p,$(2),-DTB_$(p))" $(TOP) $(HARNESS) >$(BUILD)/$(1)/build.log 2>&1 || \
+	  (tail -n 30 $(BUILD)/$(1)/build.log; exit 1)
+endef
+
+$(eval $(call build,full,$(FULL)))
+$(eval $(call build,small,$(SMALL)))
+
+full: $(BUILD)/full/Vtb_list_top
+	$(BUILD)/full/Vtb_list_top +verilator+rand+reset+2
+
+small: $(BUILD)/small/Vtb_list_top
+	$(BUILD)/small/Vtb_list_top +verilator+rand+reset+2
+
+# A size that dies before its own tally counts as one failed test.
+run: $(BUILD)/small/Vtb_list_top $(BUILD)/full/Vtb_list_top
+	@status=0; passed=0; failed=0; \
+	for size in small full; do \
+	  $(BUILD)/$$size/Vtb_list_top +verilator+rand+reset+2 >$(BUILD)/$$size/run.log 2>&1 || status=1; \
+	  cat $(BUILD)/$$size/run.log; \
+	  tally=$$(sed -n 's/^\([0-9][0-9]*\) passed, \([0-9][0-9]*\) failed$$/\1 \2/p' $(BUILD)/$$size/run.log | tail -n 1); \
+	  if [ -n "$$tally" ]; then \
+	    set -- $$tally; passed=$$((passed + $$1)); failed=$$((failed + $$2)); \
+	  else \
+	    failed=$$((failed + 1)); status=1; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$status -eq 0 ] && [ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)/full $(BUILD)/small
