@@ -28,7 +28,7 @@ endif
 TB_SRC := $(wildcard dv/tb/*.cpp) dv/model/mg_model.cpp
 TB_BIN := $(BUILD)/tb/Vmg_sweeper
 
-.PHONY: all lint test elab model model-selftest synth pnr clean unit tb
+.PHONY: all lint test elab model model-selftest synth pnr clean unit tb $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -48,15 +48,11 @@ ABS_BUILD := $(abspath $(BUILD))
 
 UNITS := convert regs storage list tick emitter session
 
-unit: model-selftest
-	@mkdir -p $(addprefix $(ABS_BUILD)/unit/,$(UNITS))
-	$(MAKE) -C dv/unit/convert BUILD=$(ABS_BUILD)/unit/convert test
-	$(MAKE) -C dv/unit/regs BUILD=$(ABS_BUILD)/unit/regs test
-	$(MAKE) -C dv/unit/storage BUILD=$(ABS_BUILD)/unit/storage run
-	$(MAKE) -C dv/unit/list BUILD=$(ABS_BUILD)/unit/list run
-	$(MAKE) -C dv/unit/tick BUILD=$(ABS_BUILD)/unit/tick run
-	$(MAKE) -C dv/unit/emitter BUILD=$(ABS_BUILD)/unit/emitter run
-	$(MAKE) -C dv/unit/session BUILD=$(ABS_BUILD)/unit/session run
+unit: $(addprefix unit-,$(UNITS))
+
+unit-%:
+	@mkdir -p $(ABS_BUILD)/unit/$*
+	$(MAKE) -C dv/unit/$* BUILD=$(ABS_BUILD)/unit/$* run
 
 model-selftest:
 	@mkdir -p $(BUILD)/model
@@ -72,8 +68,13 @@ $(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SR
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
-test: unit $(TB_BIN)
-	dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests
+# Units and the testbench build side by side, and every failure is reported
+# before the run fails.
+test: model-selftest
+	@status=0; \
+	$(MAKE) -k -j 4 -O $(addprefix unit-,$(UNITS)) $(TB_BIN) || status=1; \
+	if [ -x $(TB_BIN) ]; then dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests || status=1; else status=1; fi; \
+	exit $$status
 
 # Protocol models (outside CI)
 model:

@@ -1,4 +1,7 @@
 // Bound checker for the audit unit
+// Assertions are gated by rst_n, which the design uses as an
+// asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
 module mg_audit_checker (
     clk,
     rst_n,

@@ -1,4 +1,7 @@
 // Bound checker for the session and date manager
+// Assertions are gated by rst_n, which the design uses as an
+// asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
 module mg_session_checker (
     clk,
     rst_n,

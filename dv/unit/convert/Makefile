@@ -7,7 +7,9 @@ JOBS ?= $(shell nproc)
 
 BIN := $(BUILD)/Vmg_tick_convert
 
-.PHONY: test clean
+.PHONY: test run clean
+
+run: test
 
 test: $(BIN)
 	$(BIN)

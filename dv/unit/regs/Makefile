@@ -8,7 +8,9 @@ JOBS ?= $(shell nproc)
 BIN := $(BUILD)/Vmg_regs
 SRC := $(ROOT)/rtl/mg_regs.v $(ROOT)/rtl/mg_errlog.v $(ROOT)/dv/checkers/mg_regs_checker.sv
 
-.PHONY: test clean
+.PHONY: test run clean
+
+run: test
 
 test: $(BIN)
 	$(BIN)
