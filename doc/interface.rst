@@ -226,8 +226,9 @@ Bits       Field     Value
 The book may answer in any order. A reply whose tag is not outstanding, or
 whose handle or generation differ from the request, is a protocol error. It is
 counted in CNT_PROTOCOL, raises IRQ_STATUS.PROTOCOL and is dropped. An accept
-deletes the order. A stale-reject closes the request and leaves the block's
-view of the order as the events have left it. A protocol error is counted in
+deletes the order. A stale-reject closes the request, and the order leaves
+the block as well, because the book no longer rests it. A CANCEL or FILL of
+that order whose operation issues after the reply is applied is stale. A protocol error is counted in
 neither CNT_ACCEPTS nor CNT_STALE_REJECTS. Once an accept has been handed over,
 an INSERT of the same handle whose last beat comes later is never
 HANDLE_LIVE on its account.
@@ -485,7 +486,17 @@ an operation needs, or a mismatch found by the scrubber, puts the block in
 FAULT. The block then stops changing its lists, stops sending requests,
 defers ticks (cur stays), keeps consuming events and rejects them with
 RECOVERING, and raises IRQ_STATUS.FAULT. Replies to requests already sent are
-still taken.
+still taken. The event whose operation met the uncorrectable word is itself
+rejected with RECOVERING, and so is every event behind it that had not yet
+taken effect. FAULT_INFO keeps the first cause until the rebuild.
+
+=====  =========  ======================================================
+Bits   Field      Value
+=====  =========  ======================================================
+7:0    cause      1 for an uncorrectable word met by a list operation
+9:8    source     unit whose operation met it (0 front end, 1 tick engine,
+                  2 emitter, 3 audit)
+=====  =========  ======================================================
 
 Software recovers the block with a rebuild:
 

@@ -17,8 +17,16 @@ passed=0
 failed=0
 known=0
 while read -r name seed flag; do
+  seed="${seed:-}"
   case "$name" in
     "" | \#*) continue ;;
+  esac
+  case "$seed" in
+    "" | *[!0-9]*)
+      failed=$((failed + 1))
+      echo "FAIL unparsed line in $list: $name $seed"
+      continue
+      ;;
   esac
   log="$logdir/$name-$seed.log"
   rc=$(cat "$logdir/$name-$seed.rc" 2>/dev/null || echo 1)

@@ -182,7 +182,7 @@ void Model::reset(uint64_t cycle) {
   date_lists_.clear();
   closes_.clear();
   close_head_ = 0;
-  dropped_lo_ = dropped_hi_ = 0;
+  dropped_hi_ = 0;
   log_occupancy_ = 0;
   errlog_lost_ = 0;
 }
@@ -209,7 +209,7 @@ void Model::write_date(unsigned date) {
 
 void Model::clear_counters() {
   ++epoch_;
-  dropped_lo_ = dropped_hi_ = 0;
+  dropped_hi_ = 0;
   errlog_lost_ = 0;
 }
 
@@ -225,6 +225,17 @@ void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
     mismatch(format("CUR_TICK reads %lu but cur already reached %lu", (unsigned long)tick,
                     (unsigned long)cur_lo_));
   cur_lo_ = std::max(cur_lo_, tick);
+}
+
+// The FAULT was seen at this cycle. An event still in flight may be the one
+// that hit the error, so its outcome is left open and the test judges it.
+void Model::enter_fault(uint64_t cycle) {
+  fault_ = true;
+  for (auto& r : records_)
+    if ((r.possible & kEffect) && r.cycle + params_.latency_max >= cycle) {
+      r.possible = kEffect | kStale | kRejected;
+      r.code = kErrRecovering;
+    }
 }
 
 void Model::mismatch(const std::string& text) const { throw Mismatch(text); }
@@ -501,7 +512,7 @@ void Model::unplace(Filing& f) {
   open_remove(f.id);
 }
 
-bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index, bool amend) {
+bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index) {
   switch (f.state) {
     case kWheel:
       if (f.tick > cur_hi(cycle + params_.latency_max)) {
@@ -511,8 +522,6 @@ bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index, bool amend) 
       }
       f.ghost = true;
       f.deadline = cycle + params_.request_window;
-      f.due_for_sure = f.tick <= cur_lo_;
-      f.drop_counts = !amend || params_.amend_counts_dropped;
       f.race_event = event_index;
       return true;
     case kBucket:
@@ -523,8 +532,6 @@ bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index, bool amend) 
     case kCloseList:
       f.ghost = true;
       f.deadline = cycle + params_.request_window;
-      f.due_for_sure = true;
-      f.drop_counts = !amend || params_.amend_counts_dropped;
       f.race_event = event_index;
       return true;
     case kSent:
@@ -560,12 +567,20 @@ void Model::apply(EventRecord& record) {
         record.possible = kStale;
         break;
       }
-      bool racing = detach(filings_[live], record.cycle, record.index, op == kAmend);
+      // A stale-reject that came before this event already took the order
+      // out of the block
+      if (filings_[live].state == kRejectedLive) {
+        filings_[live].state = kRejectedDone;
+        live_[handle] = -1;
+        record.possible = kStale;
+        break;
+      }
+      bool racing = detach(filings_[live], record.cycle, record.index);
       live_[handle] = -1;
       if (op == kAmend) {
         uint32_t id = new_filing(e, e.cls(), record.index);
         Filing& f = filings_[id];
-        if (racing) f.cond_on = live;
+        if (racing) f.cond_on = f.first_request = live;
         record.filing = id;
         live_[handle] = id;
         place(f);
@@ -624,6 +639,7 @@ void Model::do_roll(unsigned date, unsigned session) {
 bool Model::optional(const Filing& f, uint64_t cycle) const {
   if (f.ghost) return true;
   if (f.maybe && records_[f.event].possible != kEffect) return true;
+  if (f.repop) return !f.repop_sure;
   if (f.cond_on >= 0) {
     const Filing& p = filings_[f.cond_on];
     if (p.state == kSent) return true;
@@ -633,9 +649,9 @@ bool Model::optional(const Filing& f, uint64_t cycle) const {
 }
 
 void Model::record_drop(const Filing& f) {
-  if (!f.ghost || !f.drop_counts) return;
-  if (f.due_for_sure) ++dropped_lo_;
-  ++dropped_hi_;
+  // Whether the block had taken the order off its list yet is not visible,
+  // so a drop only raises the upper bound.
+  if (f.ghost) ++dropped_hi_;
 }
 
 void Model::skip(Filing& f, uint64_t cycle) {
@@ -691,10 +707,21 @@ void Model::settle_closes_before_time(uint64_t tick, uint64_t cycle, const std::
   }
 }
 
-uint32_t Model::on_request(uint64_t data, uint64_t cycle) {
+std::string Model::skipped_note(unsigned handle, unsigned gen) const {
+  for (auto it = filings_.rbegin(); it != filings_.rend(); ++it) {
+    if (it->handle != handle || it->gen != gen) continue;
+    if (it->state == kSkipped) return " (" + describe(it->id) + " was passed over by a later request)";
+    if (it->state == kRemoved) return " (" + describe(it->id) + " was removed)";
+    return "";
+  }
+  return "";
+}
+
+uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
   Request q = Request::decode(data);
   std::string who = format("request h=%u g=%u class=%u key=%u", q.handle, q.gen, q.cls, q.key);
   if (q.overdue) mismatch(who + " has the overdue bit set without a rebuild");
+  if (fault_) mismatch(who + " sent in FAULT");
 
   int64_t match = -1;
   for (uint32_t id : open_filings_[q.handle]) {
@@ -705,16 +732,23 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle) {
                   : f.cls == kDay ? (q.key & 7) == f.session
                                   : (q.key & 0xFFFF) == f.date;
     if (!key_ok) continue;
-    if (match < 0 || (f.ghost && cycle <= f.deadline)) match = id;
+    if (match < 0 || (f.ghost && rise_cycle <= f.deadline)) match = id;
   }
-  if (match < 0) mismatch("unexpected " + who);
+  if (match < 0) mismatch("unexpected " + who + skipped_note(q.handle, q.gen));
 
   Filing& f = filings_[match];
-  if (f.ghost && cycle > f.deadline) {
+  if (f.ghost && rise_cycle > f.deadline) {
     const EventRecord& r = records_[f.race_event];
-    mismatch(format("%s left %lu cycles after %s (ev#%lu), window is %d", who.c_str(),
-                    (unsigned long)(cycle - r.cycle), r.event.text().c_str(),
+    mismatch(format("%s rose %lu cycles after %s (ev#%lu), window is %d", who.c_str(),
+                    (unsigned long)(rise_cycle - r.cycle), r.event.text().c_str(),
                     (unsigned long)r.index, params_.request_window));
+  }
+  if (f.first_request >= 0) {
+    const Filing& first = filings_[f.first_request];
+    if (first.state == kSent || (first.reply_cycle != kNever && rise_cycle <= first.reply_cycle))
+      mismatch(format("%s rose at cycle %lu while the request for %s sent at cycle %lu was not yet answered",
+                      who.c_str(), (unsigned long)rise_cycle, describe(first.id).c_str(),
+                      (unsigned long)first.sent_cycle));
   }
 
   if (f.state == kWheel) {
@@ -761,6 +795,7 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle) {
 
   f.state = kSent;
   f.sent_cycle = cycle;
+  if (f.repop) records_[f.event].possible = kEffect;
   if (f.maybe) {
     EventRecord& r = records_[f.event];
     if (r.logged) mismatch(who + " for an insert that was also logged as rejected");
@@ -778,9 +813,29 @@ void Model::resolve_race(uint64_t event_index, uint64_t reply_cycle) {
     r.possible = kEffect | kStale;
 }
 
+// An AMEND moved the order while its first request was out and the first
+// reply is an accept. A new tick the block has surely reached is requested
+// again, a tick it cannot have reached is dropped with the order.
+void Model::settle_repop(Filing& next, uint64_t cycle) {
+  if (next.state == kWheel && next.tick <= cur_hi(cycle + params_.latency_max)) {
+    next.repop = true;
+    next.repop_sure = next.tick <= cur_lo_ && records_[next.event].possible == kEffect;
+    next.cond_on = -1;
+    return;
+  }
+  if (next.state == kWheel || next.state == kBucket || next.state == kDateList) {
+    unplace(next);
+    next.state = kRemoved;
+  } else if (next.state == kCloseList) {
+    open_remove(next.id);
+    next.state = kRemoved;
+  }
+}
+
 void Model::on_reply(uint32_t id, bool accept, uint64_t cycle) {
   Filing& f = filings_.at(id);
   if (f.state != kSent) mismatch("model: reply for a filing that was not sent: " + describe(id));
+  f.reply_cycle = cycle;
   int64_t live = live_[f.handle];
   if (accept) {
     f.state = kAccepted;
@@ -790,17 +845,17 @@ void Model::on_reply(uint32_t id, bool accept, uint64_t cycle) {
     }
     if (f.race_event != kNever) resolve_race(f.race_event, cycle);
     if (live >= 0 && filings_[live].cond_on == int64_t(id)) {
-      Filing& next = filings_[live];
-      if (next.state == kWheel || next.state == kBucket || next.state == kDateList) {
-        unplace(next);
-        next.state = kRemoved;
-      } else if (next.state == kCloseList) {
-        open_remove(next.id);
-        next.state = kRemoved;
-      }
+      settle_repop(filings_[live], cycle);
       live_[f.handle] = -1;
     }
     return;
+  }
+  // A stale-reject takes the order out of the block. An event whose list
+  // operation may still be ahead of it (issue within the latency bound) is
+  // then either stale or in effect.
+  if (f.race_event != kNever) {
+    EventRecord& r = records_[f.race_event];
+    if (r.possible == kEffect && cycle <= r.cycle + params_.latency_max) r.possible = kEffect | kStale;
   }
   f.state = live == int64_t(id) ? kRejectedLive : kRejectedDone;
   if (live >= 0 && filings_[live].cond_on == int64_t(id)) filings_[live].cond_on = -1;
@@ -884,7 +939,7 @@ CounterView Model::counters() const {
     add(view.rejected, r.possible, kRejected);
     add(view.stale, r.possible, kStale);
   }
-  view.dropped.lo = dropped_lo_;
+  view.dropped.lo = 0;
   view.dropped.hi = dropped_hi_;
   return view;
 }

@@ -24,8 +24,6 @@ struct Params {
   int latency_min = 4;
   int latency_max = 64;
   int request_window = 72;
-  // CNT_DROPPED also counts a waiting request dropped by an AMEND.
-  bool amend_counts_dropped = true;
 
   uint64_t horizon() const { return 1ull << wheel_bits; }
   int bound_lists() const { return sessions + dates; }
@@ -147,12 +145,15 @@ class Model {
   void write_date(unsigned date);
   void clear_counters();
   void note_cur_at_least(uint64_t tick, uint64_t cycle);
+  void enter_fault(uint64_t cycle);
+  bool fault() const { return fault_; }
 
   const EventRecord* on_beat(uint64_t data, bool last, uint64_t cycle);
   bool beat_pending() const { return parse_ != kExpectBeat0; }
 
-  // Returns the filing id the request was matched to.
-  uint32_t on_request(uint64_t data, uint64_t cycle);
+  // Returns the filing id the request was matched to. rise_cycle is the
+  // cycle its TVALID rose, which is when the request was committed.
+  uint32_t on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle);
   void on_reply(uint32_t filing, bool accept, uint64_t cycle);
   void on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t order);
 
@@ -197,12 +198,14 @@ class Model {
     int close_list = -1;
     bool ghost = false;
     uint64_t deadline = kNever;
-    bool due_for_sure = false;
-    bool drop_counts = true;
     uint64_t race_event = kNever;
     bool maybe = false;
     int64_t cond_on = -1;
+    int64_t first_request = -1;
+    bool repop = false;
+    bool repop_sure = false;
     uint64_t sent_cycle = 0;
+    uint64_t reply_cycle = kNever;
   };
 
   struct CloseList {
@@ -228,7 +231,7 @@ class Model {
   void apply(EventRecord& record);
   uint32_t new_filing(const Event& event, unsigned cls, uint64_t event_index);
   void place(Filing& filing);
-  bool detach(Filing& filing, uint64_t cycle, uint64_t event_index, bool amend);
+  bool detach(Filing& filing, uint64_t cycle, uint64_t event_index);
   void unplace(Filing& filing);
   void do_close(unsigned session, uint64_t cycle);
   void do_roll(unsigned date, unsigned session);
@@ -240,7 +243,9 @@ class Model {
   void check_wheel_before(uint64_t tick, uint64_t seq, uint64_t cycle, const std::string& who);
   void settle_closes_before_time(uint64_t tick, uint64_t cycle, const std::string& who);
   void resolve_race(uint64_t event_index, uint64_t reply_cycle);
+  void settle_repop(Filing& next, uint64_t cycle);
   void record_drop(const Filing& filing);
+  std::string skipped_note(unsigned handle, unsigned gen) const;
   [[noreturn]] void mismatch(const std::string& text) const;
 
   Params params_;
@@ -277,7 +282,7 @@ class Model {
   std::deque<CloseList> closes_;
   size_t close_head_ = 0;
 
-  uint64_t dropped_lo_ = 0, dropped_hi_ = 0;
+  uint64_t dropped_hi_ = 0;
   uint64_t log_occupancy_ = 0;
   uint64_t errlog_lost_ = 0;
 };

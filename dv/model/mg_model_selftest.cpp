@@ -57,7 +57,7 @@ struct Bench {
     run(1);
     uint64_t data = (tag++ & 31) | uint64_t(cls) << 5 | uint64_t(handle) << 8 | uint64_t(gen) << 24 |
                     uint64_t(key) << 32;
-    return model.on_request(data, cycle);
+    return model.on_request(data, cycle, cycle);
   }
 };
 
@@ -240,8 +240,8 @@ void cancel_race() {
   e.model.note_cur_at_least(e.now_tick(), e.cycle);
   e.model.final_check(e.cycle);
   CounterView view = e.model.counters();
-  expect(view.dropped.lo == 1 && view.dropped.hi == 1 && loose.dropped.hi == 0,
-         "cancel of a surely due order counts one drop");
+  expect(view.dropped.lo == 0 && view.dropped.hi == 1 && loose.dropped.hi == 0,
+         "cancel of a due order allows one drop");
 }
 
 void amend_race() {
@@ -284,6 +284,33 @@ void amend_race() {
   d.run(100);
   d.model.note_cur_at_least(d.now_tick(), d.cycle);
   expect(throws_mismatch([&] { d.model.final_check(d.cycle); }), "amended filing must be requested");
+}
+
+void amend_repop() {
+  Bench b(5000);
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  b.run(400);
+  uint32_t a = b.request(1, 1, kTime, t0 + 2);
+  b.send(Event::time_order(kAmend, 1, 1, expiry_at(t0 + 6)));
+  b.jump((t0 + 7) * kNsPerTick);
+  b.model.note_cur_at_least(t0 + 6, b.cycle);
+  expect(throws_mismatch([&] { b.request(1, 1, kTime, t0 + 6); }), "second request waits for the first reply");
+
+  Bench c(5000);
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  c.run(400);
+  a = c.request(1, 1, kTime, t0 + 2);
+  c.send(Event::time_order(kAmend, 1, 1, expiry_at(t0 + 6)));
+  c.jump((t0 + 7) * kNsPerTick);
+  c.model.note_cur_at_least(t0 + 6, c.cycle);
+  c.model.on_reply(a, true, c.cycle);
+  c.run(10);
+  expect(throws_mismatch([&] { c.model.final_check(c.cycle); }), "due amended order is requested again after an accept");
+  uint32_t x = c.request(1, 1, kTime, t0 + 6);
+  c.model.on_reply(x, false, c.cycle + 3);
+  expect(!throws_mismatch([&] { c.model.final_check(c.cycle + 10); }), "second request after the accept");
 }
 
 void sessions() {
@@ -364,7 +391,7 @@ void near_cur() {
 int main() {
   std::vector<std::pair<const char*, void (*)()>> tests = {
       {"time_order", time_order}, {"error_codes", error_codes}, {"framing", framing},
-      {"cancel_race", cancel_race}, {"amend_race", amend_race}, {"sessions", sessions},
+      {"cancel_race", cancel_race}, {"amend_race", amend_race}, {"amend_repop", amend_repop}, {"sessions", sessions},
       {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur}};
   for (auto& test : tests) {
     int before = failures;

@@ -226,7 +226,7 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
   auto pick_resting = [&](unsigned& handle) {
     for (int tries = 0; tries < 4; ++tries) {
       handle = handles_[rng_() % handles_.size()];
-      if (!model_.handle_uncertain(handle)) return true;
+      if (handle < mix.handle_count && !model_.handle_uncertain(handle)) return true;
     }
     return false;
   };

@@ -4,9 +4,11 @@
 #include <cstdarg>
 #include <cstdio>
 
-#include "Vmg_sweeper.h"
-#include "verilated.h"
 #include <cstdlib>
+
+#include "Vmg_sweeper.h"
+#include "Vmg_sweeper___024root.h"
+#include "verilated.h"
 
 #if VM_TRACE
 #include "verilated_fst_c.h"
@@ -232,6 +234,26 @@ void Env::sample() {
   if (twin_ && (rst_n_ || cycle_ >= reset_cycle_ + 2)) compare_twin();
   if (!rst_n_) return;
 
+  // s_rsp, ahead of s_evt because a reply wins over an event in the same cycle
+  if (init_seen_ && !d.s_rsp_tready) throw Fail(format("s_rsp_tready low at cycle %" PRIu64, cycle_));
+  if (rsp_valid_ && d.s_rsp_tready) {
+    unsigned tag = rsp_data_ & 31, handle = (rsp_data_ >> 8) & 0xFFFF, gen = rsp_data_ >> 24;
+    bool accept = rsp_data_ & MG_GTD_RSP_ACCEPT;
+    Outstanding& o = window_[tag];
+    bool matches = o.busy && o.handle == handle && o.gen == gen;
+    rsp_history_.add(cycle_, format("tag=%u %s h=%u g=%u%s", tag, accept ? "accept" : "stale", handle, gen,
+                                    matches ? "" : " (protocol error)"));
+    if (!matches) {
+      ++protocol_errors;
+    } else {
+      o.busy = false;
+      ++(accept ? accepts : stale_rejects);
+      model.on_reply(o.filing, accept, cycle_);
+    }
+    rsp_valid_ = false;
+    if (on_reply) on_reply(cycle_, rsp_data_);
+  }
+
   // s_evt
   bool evt_ready = d.s_evt_tready;
   if (evt_ready) init_seen_ = true;
@@ -260,16 +282,17 @@ void Env::sample() {
   uint64_t exp_data = d.m_exp_tdata;
   if (exp_hold_ && (!exp_valid || exp_data != exp_hold_data_))
     throw Fail(format("m_exp TVALID or TDATA changed before the handshake at cycle %" PRIu64, cycle_));
+  if (exp_valid && !exp_hold_) exp_rise_ = cycle_;
   exp_hold_ = false;
   if (exp_valid && exp_ready_) {
     mg::Request q = mg::Request::decode(exp_data);
-    exp_history_.add(cycle_, format("tag=%u class=%u od=%u h=%u g=%u key=%u", q.tag, q.cls, q.overdue, q.handle,
-                                    q.gen, q.key));
+    exp_history_.add(cycle_, format("tag=%u class=%u od=%u h=%u g=%u key=%u rose %" PRIu64, q.tag, q.cls, q.overdue,
+                                    q.handle, q.gen, q.key, exp_rise_));
     if (!d.m_exp_tlast) throw Fail("m_exp_tlast is 0");
     if (q.tag != requests_sent % 32)
       throw Fail(format("request tag %u, expected %" PRIu64 " (send order)", q.tag, requests_sent % 32));
     if (window_[q.tag].busy) throw Fail(format("request reuses outstanding tag %u", q.tag));
-    uint32_t filing = model.on_request(exp_data, cycle_);
+    uint32_t filing = model.on_request(exp_data, cycle_, exp_rise_);
     window_[q.tag] = Outstanding{true, filing, q.handle, q.gen, cycle_};
     ++requests_sent;
     book.on_request(q.tag, q.handle, q.gen, cycle_);
@@ -277,26 +300,6 @@ void Env::sample() {
   } else if (exp_valid) {
     exp_hold_ = true;
     exp_hold_data_ = exp_data;
-  }
-
-  // s_rsp
-  if (init_seen_ && !d.s_rsp_tready) throw Fail(format("s_rsp_tready low at cycle %" PRIu64, cycle_));
-  if (rsp_valid_ && d.s_rsp_tready) {
-    unsigned tag = rsp_data_ & 31, handle = (rsp_data_ >> 8) & 0xFFFF, gen = rsp_data_ >> 24;
-    bool accept = rsp_data_ & MG_GTD_RSP_ACCEPT;
-    Outstanding& o = window_[tag];
-    bool matches = o.busy && o.handle == handle && o.gen == gen;
-    rsp_history_.add(cycle_, format("tag=%u %s h=%u g=%u%s", tag, accept ? "accept" : "stale", handle, gen,
-                                    matches ? "" : " (protocol error)"));
-    if (!matches) {
-      ++protocol_errors;
-    } else {
-      o.busy = false;
-      ++(accept ? accepts : stale_rejects);
-      model.on_reply(o.filing, accept, cycle_);
-    }
-    rsp_valid_ = false;
-    if (on_reply) on_reply(cycle_, rsp_data_);
   }
 
   // APB access phase
@@ -426,6 +429,39 @@ void Env::set_grant(Grant mode, double probability) {
 }
 
 void Env::inject_reply(uint32_t data, uint64_t delay) { book.inject(data, cycle_ + delay); }
+
+unsigned Env::ram_width(Ram ram) {
+  switch (ram) {
+    case Ram::kNext:
+    case Ram::kPrev: return 22;
+    case Ram::kInfo: return 54;
+    default: return 56;
+  }
+}
+
+unsigned Env::ram_depth(Ram ram) { return ram == Ram::kSlots ? 512 : 65536; }
+
+uint64_t Env::peek(Ram ram, unsigned addr) const {
+  auto* root = dut_->rootp;
+  switch (ram) {
+    case Ram::kNext: return root->mg_sweeper__DOT__u_node_store__DOT__u_next_ram__DOT__mem[addr];
+    case Ram::kPrev: return root->mg_sweeper__DOT__u_node_store__DOT__u_prev_ram__DOT__mem[addr];
+    case Ram::kInfo: return root->mg_sweeper__DOT__u_node_store__DOT__u_info_ram__DOT__mem[addr];
+    default: return root->mg_sweeper__DOT__u_slot_table__DOT__u_ram__DOT__mem[addr];
+  }
+}
+
+void Env::poke(Ram ram, unsigned addr, uint64_t value) {
+  auto* root = dut_->rootp;
+  value &= (1ull << ram_width(ram)) - 1;
+  switch (ram) {
+    case Ram::kNext: root->mg_sweeper__DOT__u_node_store__DOT__u_next_ram__DOT__mem[addr] = uint32_t(value); break;
+    case Ram::kPrev: root->mg_sweeper__DOT__u_node_store__DOT__u_prev_ram__DOT__mem[addr] = uint32_t(value); break;
+    case Ram::kInfo: root->mg_sweeper__DOT__u_node_store__DOT__u_info_ram__DOT__mem[addr] = value; break;
+    default: root->mg_sweeper__DOT__u_slot_table__DOT__u_ram__DOT__mem[addr] = value; break;
+  }
+  errors_injected = true;
+}
 
 unsigned Env::outstanding() const {
   unsigned count = 0;
@@ -570,19 +606,23 @@ void Env::check_counters() {
     if (value != uint32_t(expect))
       throw Fail(format("%s = %u, model expects %" PRIu64, reg_name(addr), value, expect));
   };
-  uint64_t events = check_range(MG_GTD_CNT_EVENTS, view.events);
-  uint64_t rejected = check_range(MG_GTD_CNT_REJECTED, view.rejected);
-  uint64_t stale = check_range(MG_GTD_CNT_STALE, view.stale);
-  if (events + rejected + stale != view.total_indices)
-    throw Fail(format("CNT_EVENTS+CNT_REJECTED+CNT_STALE = %" PRIu64 ", %" PRIu64 " event indices taken",
-                      events + rejected + stale, view.total_indices));
+  // Read the three event counters together so a miss shows where the index went
+  uint64_t events = read(MG_GTD_CNT_EVENTS);
+  uint64_t rejected = read(MG_GTD_CNT_REJECTED);
+  uint64_t stale = read(MG_GTD_CNT_STALE);
+  if (!view.events.contains(events) || !view.rejected.contains(rejected) || !view.stale.contains(stale) ||
+      events + rejected + stale != view.total_indices)
+    throw Fail(format("CNT_EVENTS/REJECTED/STALE = %" PRIu64 "/%" PRIu64 "/%" PRIu64 ", model expects %s/%s/%s of %" PRIu64
+                      " event indices",
+                      events, rejected, stale, view.events.text().c_str(), view.rejected.text().c_str(),
+                      view.stale.text().c_str(), view.total_indices));
   check_exact(MG_GTD_CNT_REQUESTS, requests_sent - requests_sent_epoch_);
   check_exact(MG_GTD_CNT_ACCEPTS, accepts);
   check_exact(MG_GTD_CNT_STALE_REJECTS, stale_rejects);
   check_exact(MG_GTD_CNT_PROTOCOL, protocol_errors);
   check_range(MG_GTD_CNT_DROPPED, view.dropped);
   check_exact(MG_GTD_CNT_ERRLOG_LOST, model.errlog_lost());
-  check_exact(MG_GTD_CNT_CORRECTED, 0);
+  if (!errors_injected) check_exact(MG_GTD_CNT_CORRECTED, 0);
   check_exact(MG_GTD_CNT_UNCORRECTABLE, 0);
   check_exact(MG_GTD_CNT_SCRUB_MISMATCH, 0);
 }

@@ -36,6 +36,9 @@ struct Options {
 
 enum class Grant { kAlways, kHalf, kRandom, kOff };
 
+// SECDED-protected RAMs the tests can corrupt
+enum class Ram { kNext, kPrev, kInfo, kSlots };
+
 class History {
  public:
   explicit History(const char* name) : name_(name) {}
@@ -90,6 +93,13 @@ class Env {
   void set_grant(Grant mode, double probability = 0.5);
   void inject_reply(uint32_t data, uint64_t delay = 0);
   unsigned outstanding() const;
+  bool request_waiting() const { return exp_hold_; }
+
+  // memory error injection
+  uint64_t peek(Ram ram, unsigned addr) const;
+  void poke(Ram ram, unsigned addr, uint64_t value);
+  static unsigned ram_width(Ram ram);
+  static unsigned ram_depth(Ram ram);
 
   // lifecycle
   void reset_dut(unsigned cycles = 8);
@@ -126,6 +136,7 @@ class Env {
   uint64_t stale_rejects = 0;
   uint64_t protocol_errors = 0;
   uint64_t evt_ready_low_after_init = 0;
+  bool errors_injected = false;
 
  private:
   struct Beat {
@@ -170,6 +181,7 @@ class Env {
   bool init_seen_ = false;
   bool exp_hold_ = false;
   uint64_t exp_hold_data_ = 0;
+  uint64_t exp_rise_ = 0;
   uint32_t apb_rdata_ = 0;
   bool last_slverr_ = false;
   Outstanding window_[32];

@@ -412,6 +412,10 @@ void test_race_cancel(Env& env) {
       scenarios.push_back({"waiting", 150, opcode, true, release, 100});
   for (unsigned latency : {1u, 3u, 10u, 60u, 150u}) scenarios.push_back({"sent", 150, mg::kCancel, true, 1, latency});
 
+  // Counters are checked per scenario, because a range over the whole test
+  // lets a wrong outcome hide behind an undecided one
+  uint32_t events_before = env.read(MG_GTD_CNT_EVENTS), stale_before = env.read(MG_GTD_CNT_STALE);
+  mg::CounterView view_before = env.model.counters();
   for (const auto& s : scenarios) {
     unsigned h = handle++;
     env.book.timing = {s.latency, s.latency, false};
@@ -445,6 +449,21 @@ void test_race_cancel(Env& env) {
       env.set_grant(Grant::kAlways);
     }
     env.run(1500);
+    uint32_t events = env.read(MG_GTD_CNT_EVENTS), stale = env.read(MG_GTD_CNT_STALE);
+    mg::CounterView view = env.model.counters();
+    auto within = [](uint64_t delta, const mg::Counter& now, const mg::Counter& before) {
+      return delta >= now.lo - before.lo && delta <= now.hi - before.hi;
+    };
+    if (!within(events - events_before, view.events, view_before.events) ||
+        !within(stale - stale_before, view.stale, view_before.stale))
+      throw Fail(format("%s %s at offset %d (h=%u): CNT_EVENTS +%u CNT_STALE +%u, model expects +%" PRIu64 "..%" PRIu64
+                        " and +%" PRIu64 "..%" PRIu64,
+                        s.name, mg::opcode_name(s.opcode), s.offset, h, events - events_before, stale - stale_before,
+                        view.events.lo - view_before.events.lo, view.events.hi - view_before.events.hi,
+                        view.stale.lo - view_before.stale.lo, view.stale.hi - view_before.stale.hi));
+    events_before = env.read(MG_GTD_CNT_EVENTS);
+    stale_before = env.read(MG_GTD_CNT_STALE);
+    view_before = env.model.counters();
   }
   env.book.timing = {2, 2, false};
   env.final_checks();
@@ -789,6 +808,7 @@ void test_perf_first_request(Env& env) {
       mix.day = mix.gtd = 0;
       mix.ahead_min = 30;
       mix.ahead_max = 3000;
+      // The measured orders sit above handle_count, out of reach of random cancels
       mix.handle_count = 40000;
       mix.resting_target = 4000;
       env.mix = mix;
@@ -862,6 +882,287 @@ void test_disable(Env& env) {
   if (env.requests_sent != 10) throw Fail(format("%" PRIu64 " requests while disabled, expected 10", env.requests_sent));
 }
 
+
+// The request for the first amended order is held with TVALID high while the
+// book amends it to a tick that comes due before the accept.
+void test_amend_repop(Env& env) {
+  start(env, 20000);
+  std::map<unsigned, std::vector<std::pair<uint64_t, uint32_t>>> requests;
+  std::map<unsigned, std::vector<uint32_t>> replies;
+  env.on_request = [&](uint64_t cycle, const mg::Request& q, uint32_t) { requests[q.handle].push_back({cycle, q.key}); };
+  env.on_reply = [&](uint64_t, uint32_t data) { replies[(data >> 8) & 0xFFFF].push_back(data); };
+  struct Scenario {
+    unsigned release_after;
+    unsigned latency;
+    uint64_t ahead;
+    bool due;
+  };
+  const Scenario scenarios[] = {{0, 700, 0, true},   {2, 700, 0, true},   {10, 700, 1, true}, {40, 700, 0, true},
+                                {100, 700, 0, true}, {0, 20, 40, false}, {30, 20, 60, false}};
+  unsigned handle = 7000;
+  for (const auto& s : scenarios) {
+    unsigned h = handle++;
+    uint64_t tick = safe_tick(env) + 2;
+    insert_time(env, h, tick);
+    env.wait_events_sent();
+    env.set_grant(Grant::kOff);
+    env.wait_until([&] { return env.request_waiting(); }, 4000, "the first request to wait for a grant");
+    env.book.timing = {s.latency, s.latency, false};
+    BookOrder order;
+    order.cls = mg::kTime;
+    uint64_t moved = safe_tick(env) + s.ahead;
+    order.expiry = expiry_in(env, moved);
+    env.send(env.book.amend(h, order));
+    env.wait_events_sent();
+    env.run(s.release_after);
+    env.set_grant(Grant::kAlways);
+    if (s.due) {
+      // Let cur pass the new tick while the accept is still on its way
+      run_to_tick(env, moved + 1);
+      env.read_cur_tick();
+      if (!replies[h].empty()) throw Fail(format("h=%u: the accept came before cur passed tick %" PRIu64, h, moved));
+    }
+    env.run(s.latency + 1500);
+    const auto& seen = requests[h];
+    unsigned expect = s.due ? 2 : 1;
+    if (seen.size() != expect)
+      throw Fail(format("h=%u: %zu requests after an AMEND of a committed request, expected %u", h, seen.size(), expect));
+    if (s.due && (seen[1].second != uint32_t(moved) || replies[h].size() != 2 || (replies[h][1] & MG_GTD_RSP_ACCEPT)))
+      throw Fail(format("h=%u: second request is not a stale-rejected request for tick %" PRIu64, h, moved));
+  }
+  env.book.timing = {2, 2, false};
+  env.final_checks();
+}
+
+void test_page_end_drain(Env& env) {
+  struct Round {
+    Grant grant;
+    double probability;
+    ReplyTiming timing;
+    unsigned count;
+  };
+  const Round rounds[] = {{Grant::kHalf, 0.5, {56, 56, false}, 120}, {Grant::kRandom, 0.25, {20, 56, true}, 80},
+                          {Grant::kRandom, 0.5, {1, 56, true}, 160}};
+  uint64_t page = 4000;
+  start_at(env, page * 256 - 200, 0);
+  sync_cur(env);
+  unsigned handle = 0;
+  for (const auto& r : rounds) {
+    uint64_t end = page * 256 - 1;
+    for (unsigned k = 0; k < r.count; ++k) insert_time(env, handle++, end);
+    for (unsigned k = 0; k < 6; ++k) insert_time(env, handle++, page * 256 + 255);
+    for (uint64_t t = 0; t < 4; ++t)
+      for (unsigned k = 0; k < 3; ++k) insert_time(env, handle++, page * 256 + t);
+    env.wait_events_sent();
+    env.run(200);
+    env.set_grant(r.grant, r.probability);
+    env.book.timing = r.timing;
+    // 20 cycles a tick, so the drain of slot 255 overlaps the next page's cascade
+    env.set_time_rate(50000);
+    run_to_tick(env, page * 256 + 260);
+    env.set_time_rate(0);
+    env.set_grant(Grant::kAlways);
+    env.quiesce();
+    page += 3;
+    uint64_t next = page * 256 - 200;
+    uint64_t at = env.jump_time(next * kNsPerTick + 1);
+    env.run(at - env.cycle() + 100);
+    sync_cur(env);
+  }
+  env.final_checks();
+  env.info(format("%" PRIu64 " requests around three page ends", env.requests_sent));
+}
+
+void test_skip_insert(Env& env) {
+  start_at(env, 2000000 + 37, 0);
+  sync_cur(env);
+  unsigned handle = 0;
+
+  // Inserts a few ticks ahead of cur while a forward step is taking effect
+  for (int round = 0; round < 6; ++round) {
+    uint64_t cur = env.model.cur_lo();
+    insert_time(env, handle++, cur + 3000 + round * 7);
+    env.wait_events_sent();
+    env.run(100);
+    uint64_t at = env.jump_time((cur + 600 + round * 50) * kNsPerTick + 1);
+    uint64_t lead = 140 - round * 20;
+    if (at > env.cycle() + lead) env.run(at - env.cycle() - lead);
+    for (unsigned k = 0; k < 10; ++k) insert_time(env, handle++, cur + 2 + k * 3 + round);
+    insert_time(env, handle++, cur + 255);
+    insert_time(env, handle++, cur + 257);
+    env.wait_events_sent();
+    env.run(lead + 400);
+    sync_cur(env);
+    env.drain_errlog();
+    env.set_time_rate(0);
+    env.jump_time((env.model.cur_lo() + 3100) * kNsPerTick + 1);
+    env.settle_time();
+    sync_cur(env);
+    env.drain_errlog();
+  }
+
+  // Inserts into the next page's empty level-1 slot as cur nears the page end
+  env.set_time_rate(20000);
+  for (int offset = -200; offset <= 40; offset += 12) {
+    uint64_t cur = env.model.cur_hi(env.committed_cycle());
+    uint64_t boundary = (cur / 256 + 1) * 256;
+    if (boundary - cur < 4) boundary += 256;
+    uint64_t edge;
+    while ((edge = env.model.timeline().crossing(boundary)) == mg::kNever) env.run(20);
+    uint64_t at = uint64_t(int64_t(edge) + offset);
+    if (at > env.cycle()) env.run(at - env.cycle());
+    uint64_t first = std::max(boundary + 1, safe_tick(env) + 1);
+    for (unsigned k = 0; k < 3; ++k) insert_time(env, handle++, first + k);
+    env.wait_events_sent();
+    env.run(300);
+    env.drain_errlog();
+  }
+  run_to_tick(env, env.now_tick() + 10);
+  env.final_checks();
+}
+
+void test_reuse_after_accept(Env& env) {
+  start(env, 20000);
+  const unsigned latency = 300;
+  env.book.timing = {latency, latency, false};
+  uint64_t reply_cycle = 0, last_beat = 0;
+  env.on_reply = [&](uint64_t cycle, uint32_t) { reply_cycle = cycle; };
+  env.on_event = [&](uint64_t cycle, const mg::EventRecord&) { last_beat = cycle; };
+  unsigned handle = 9000;
+  for (int lag : {0, 0, 1, 2, 3, 5, 8, 20, 100}) {
+    unsigned h = handle++;
+    uint64_t request_cycle = 0;
+    env.on_request = [&](uint64_t cycle, const mg::Request& q, uint32_t) {
+      if (q.handle == h) request_cycle = cycle;
+    };
+    insert_time(env, h, safe_tick(env) + 2);
+    env.wait_events_sent();
+    env.wait_until([&] { return request_cycle != 0; }, 20000, "the first request");
+    // Beat 1 is taken two cycles after the event is queued
+    uint64_t target = request_cycle + latency + uint64_t(lag);
+    if (target < env.cycle() + 2) throw Fail("reuse insert cannot be placed");
+    env.run(target - env.cycle() - 2);
+    uint64_t tick = safe_tick(env) + 1;
+    env.send(env.book.insert_time(h, expiry_in(env, tick), env.cycle()));
+    env.wait_events_sent();
+    if (last_beat < reply_cycle || reply_cycle < request_cycle + latency)
+      throw Fail(format("h=%u: reuse beat at %" PRIu64 " ahead of the accept at %" PRIu64, h, last_beat, reply_cycle));
+    const mg::EventRecord& r = env.model.record(env.model.events_seen() - 1);
+    if (r.possible != mg::kEffect) throw Fail(format("h=%u: model does not file the reuse insert", h));
+    run_to_tick(env, tick + 2);
+    env.run(latency + 100);
+    env.drain_errlog();
+  }
+  env.on_request = nullptr;
+  env.book.timing = {2, 2, false};
+  env.final_checks();
+}
+
+// Flips bits in words of resting orders that have not changed for a while
+void test_ecc_single(Env& env) {
+  start(env, 8000);
+  env.write(MG_GTD_IRQ_ENABLE, MG_GTD_IRQ_CORRECTED);
+  TrafficMix mix = order_mix();
+  mix.time = 100;
+  mix.day = mix.gtd = 0;
+  mix.close = mix.roll = 0;
+  mix.ahead_min = 20;
+  mix.ahead_max = 1500;
+  env.mix = mix;
+  env.book.timing = {2, 30, true};
+  env.set_event_gap(2, 8);
+  std::vector<unsigned> used(65536, 0);
+  unsigned flips = 0;
+  auto flip_idle = [&](Ram ram, unsigned addr) {
+    if (used[addr] & (1u << int(ram))) return;
+    uint64_t before = env.peek(ram, addr);
+    env.run(8);
+    if (env.peek(ram, addr) != before) return;
+    env.poke(ram, addr, before ^ (1ull << (env.rng() % Env::ram_width(ram))));
+    used[addr] |= 1u << int(ram);
+    ++flips;
+  };
+  run_mix(env, 60000, [&](uint64_t chunk) {
+    for (int tries = 0; tries < 40; ++tries) {
+      unsigned h = unsigned(env.rng() % 2000);
+      const BookOrder* order = env.book.find(h);
+      if (!order || !env.model.handle_live(h) || env.model.handle_uncertain(h)) continue;
+      uint64_t tick = mg::tick_of_expiry(order->expiry), now = env.now_tick();
+      if (tick < now + 8) continue;
+      flip_idle(Ram(chunk % 3), h);
+      // Orders of the current page sit in their level 0 slot
+      if (tick >> 8 == now >> 8) flip_idle(Ram::kSlots, unsigned(tick & 255));
+      break;
+    }
+  });
+  env.final_checks();
+  uint32_t corrected = env.read(MG_GTD_CNT_CORRECTED);
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  env.info(format("%u single-bit flips, CNT_CORRECTED %u", flips, corrected));
+  if (!flips) throw Fail("no idle word found to corrupt");
+  if (!corrected) throw Fail("CNT_CORRECTED is 0 after single-bit errors");
+  if (!(irq & MG_GTD_IRQ_CORRECTED)) throw Fail(format("IRQ_STATUS = 0x%x without CORRECTED", irq));
+}
+
+void test_ecc_double(Env& env) {
+  start(env, 5000);
+  env.write(MG_GTD_IRQ_ENABLE, MG_GTD_IRQ_FAULT);
+  uint64_t base = safe_tick(env) + 30;
+  for (unsigned h = 0; h < 20; ++h) insert_time(env, h, base + h);
+  env.wait_events_sent();
+  env.run(200);
+  const unsigned victim = 7;
+  uint64_t word = env.peek(Ram::kInfo, victim);
+  env.poke(Ram::kInfo, victim, word ^ 0x5);
+  env.send(env.book.cancel(victim, false, env.cycle()));
+  env.wait_events_sent();
+  uint64_t victim_index = env.model.events_seen() - 1;
+  uint64_t seen = 0, clear_at = 0;
+  for (int polls = 0; polls < 50 && !seen; ++polls) {
+    env.run(10);
+    if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)
+      seen = env.cycle();
+    else
+      clear_at = env.cycle() - 1;
+  }
+  if (!seen) throw Fail("STATUS.FAULT not set after a double-bit error in a used info word");
+  env.model.enter_fault(seen);
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if (!(irq & MG_GTD_IRQ_FAULT)) throw Fail(format("IRQ_STATUS = 0x%x without FAULT", irq));
+  if (!env.read(MG_GTD_CNT_UNCORRECTABLE)) throw Fail("CNT_UNCORRECTABLE is 0 in FAULT");
+  uint64_t cur = env.read_cur_tick();
+
+  env.send(env.book.insert_time(100, expiry_in(env, base + 40), env.cycle()));
+  env.send(env.book.cancel(3, false, env.cycle()));
+  env.send(Event::remove(mg::kFill, 4, 1));
+  env.send(Event::time_order(mg::kAmend, 5, 1, base * kNsPerTick));
+  env.send(Event::close(0));
+  env.send(Event::roll(1, 0));
+  env.wait_events_sent();
+  run_to_tick(env, base + 30);
+  env.run(200);
+  if (env.requests_sent) throw Fail(format("%" PRIu64 " requests in FAULT", env.requests_sent));
+  uint64_t still = env.read_cur_tick();
+  if (still != cur) throw Fail(format("CUR_TICK moved from %" PRIu64 " to %" PRIu64 " in FAULT", cur, still));
+  env.drain_errlog();
+  for (uint64_t i = 0; i < env.model.events_seen(); ++i) {
+    const mg::EventRecord& r = env.model.record(i);
+    if (r.cycle > seen && !(r.possible == mg::kRejected && r.logged))
+      throw Fail(format("ev#%" PRIu64 " %s in FAULT was not logged as RECOVERING", i, r.event.text().c_str()));
+  }
+  mg::CounterView view = env.model.counters();
+  uint32_t rejected = env.read(MG_GTD_CNT_REJECTED);
+  if (!view.rejected.contains(rejected))
+    throw Fail(format("CNT_REJECTED = %u in FAULT, model expects %s", rejected, view.rejected.text().c_str()));
+  if (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) throw Fail("STATUS.FAULT cleared without a rebuild");
+
+  // The event whose own operation met the error is rejected with RECOVERING
+  const mg::EventRecord& cancel = env.model.record(victim_index);
+  if (!cancel.logged)
+    throw Fail(format("ev#%" PRIu64 " %s met the double-bit error but was not logged RECOVERING (FAULT clear at %" PRIu64 ")",
+                      cancel.index, cancel.event.text().c_str(), clear_at));
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& test_registry() {
@@ -900,6 +1201,12 @@ const std::vector<TestEntry>& test_registry() {
       {"perf_drain", test_perf_drain, false, 800000},
       {"rebuild", test_rebuild, false, 800000},
       {"disable", test_disable, false, 600000},
+      {"amend_repop", test_amend_repop, false, 600000},
+      {"page_end_drain", test_page_end_drain, false, 1000000},
+      {"skip_insert", test_skip_insert, false, 1000000},
+      {"reuse_after_accept", test_reuse_after_accept, false, 600000},
+      {"ecc_single", test_ecc_single, false, 600000},
+      {"ecc_double", test_ecc_double, false, 400000},
   };
   return tests;
 }
