@@ -262,11 +262,22 @@ Front end
 
 Beats are framed into events and numbered. A TIME expiry becomes its tick at
 ingress: T = now_tick + ceil((expiry_ns - edge_ns) / 10^6), where edge_ns =
-now_tick * 10^6 comes from the tick engine, with a pipelined multiply by a
-constant reciprocal over the bounded offset. Events then wait in the 16-event
-skid queue. The event at its head is placed into an operation register every
-cycle from the current cur, frontiers and bindings, and errors that depend on
-that state are found there. A rejected event is dropped without a list slot.
+now_tick * 10^6 comes from the tick engine. The division is a multiply by the
+constant ceil(2^54 / 15625) applied to the offset shifted right by 6, in
+16-bit partial products over an eight-stage pipeline. It is exact for every
+offset below 2^48 ns (about 78 hours). A larger future offset is rejected as
+PAST_HORIZON and a larger past one as ELAPSED, which is wrong only when cur
+is more than about three horizons away from now_tick.
+
+Events then wait in the skid queue (14 entries, a head register and the
+operation register make 16). Two placement blocks run every cycle, one for
+the event in the operation register and one for the event behind it, so a
+new operation can be offered every cycle. Placement reads the current cur,
+frontiers and bindings, and the errors that depend on that state are found
+there. A rejected event is dropped without a list slot. The front end keeps
+the log fields of its events in flight and turns their results (HANDLE_LIVE,
+stale, fault) into log entries and counts. An event issues at least 11 cycles
+after its last beat.
 
 Tick T goes to level 0 slot T[7:0] if T>>8 <= F0, else to level 1 slot
 T[13:8] if T>>14 <= F1, else to level 2 slot T[19:14] if T>>20 <= F2, else to
@@ -278,7 +289,11 @@ Tick and cascade engine
 -----------------------
 
 The engine tracks now_tick = floor(time_ns / 10^6) and its edge without a
-divider, stepping both by constant multiples of 10^6 ns. cur moves toward
+divider. Each pass of the tracker takes the largest step of m * 4^j ticks (m
+from 1 to 3) that fits, in four cycles, and a single tick forward is taken two
+stages early, so a normal tick edge is seen within 3 cycles. A step of up to
+2^26 ticks converges in at most 57 cycles and any step in at most 93
+(``dv/unit/tick``). cur moves toward
 now_tick only through TICK operations. A TICK advances cur by one tick, or
 over a run of empty level 0 slots found with the find-next-set, never past
 now_tick or the end of the page. The list engine pushes the final slot onto
@@ -294,7 +309,11 @@ level 0 list of page Q-1 is on the due queue or checked out by the emitter, so
 the level 0 slots of page Q are empty. An insert for page Q during the cascade
 lands at the tail of the checked-out source, so the cascade carries it down
 in sequence order. The upper cascades work the same way with 256 and 2^14
-ticks of slack. An empty source slot costs an ADVANCE and no checkout. Every
+ticks of slack. An empty source slot costs an ADVANCE and no checkout, so an
+empty page costs about two operations. Because F0 never runs more than one
+page ahead of cur, a forward step over the whole horizon on an empty wheel
+still takes one TICK and one ADVANCE per page, about 2.1 million cycles at
+full size (``make test``, horizon_empty). Every
 list therefore holds its nodes in insertion order, and a level 0 slot holds
 its cascaded orders ahead of direct inserts, which is (tick, sequence) order.
 
@@ -307,23 +326,43 @@ its bucket and the list engine pushes the bucket's list onto the due queue. A
 ROLL makes the ring head's list the list of the bucket it names, binds every
 other closed bucket and the freed ring position to fresh lists, and opens
 every bucket, all in the cycle it is granted. This is the constant-time
-splice. A drained pool list comes back to the free FIFO.
+splice. The closed buckets take their fresh lists from the free FIFO in
+bucket order, bucket k reading entry head+r where r is the number of closed
+buckets below k, so no search is needed. A drained pool list comes back to
+the free FIFO, often before the next ROLL, which is harmless because nothing
+is filed in a closed bucket.
 
 Expiry emitter
 --------------
 
 The due queue is a FIFO of list ids in the order they became due, with room
-for every pool list so that a CLOSE never waits. The emitter checks out the
-list at its head, POPs its nodes two cycles apart into a four-entry prefetch
-queue and sends a request whenever the grant is high and the next tag is free.
-A sent request holds one of 32 window entries until its reply. The list
-engine asks the emitter whether a POPPED node is live when an event reaches
-it, and tells it when an event kills a prefetched, committed or sent request.
+for every pool list so that a CLOSE never waits. A TICK may push only while
+the level 0 lists on the queue, the drained one included, leave room for the
+TICKs still in flight. The emitter checks out the list at its head, POPs its
+nodes two cycles apart into a four-entry prefetch queue and sends a request
+whenever the grant is high and the next tag is free. The request register
+counts as a fifth prefetch credit, which keeps one POP every two cycles. A
+sent request holds one of 32 window entries until its reply.
+
+The list engine asks the emitter at P5 whether a POPPED node is live, and
+tells it when an event kills a prefetched, committed or sent request. A
+committed request (TVALID high) cannot be withdrawn, so it is marked like a
+sent one. A request for an order that still has a window entry waits with
+TVALID low, which happens when an amended order comes due again before the
+first reply. After the accept of an amended request the emitter issues an
+UNLINK in a free slot between its POPs, and the tag stays busy until then.
+A drained list counts as checked out until its CHECKIN result, and a pool
+list then goes back to the session manager.
 
 Audit and recovery
 ------------------
 
 After reset the audit unit issues one CLEAR per cycle for every node and list
-while the arbiter grants nothing else, then reports INIT_DONE. An operation
-that meets an uncorrectable word writes nothing and returns a fault result,
-and the audit unit puts the block in FAULT.
+while the arbiter grants nothing else, then reports INIT_DONE once the
+pipeline is empty. It counts nodes and lists with separate wrapping counters
+and runs max(2^NODE_AW, 512) CLEARs. An operation that meets an uncorrectable
+word writes nothing and returns a fault result, and the audit unit puts the
+block in FAULT and records the cause in FAULT_INFO.
+
+The scrubber and the rebuild are not built yet. Until they are, FAULT lasts
+until reset.

@@ -823,11 +823,16 @@ void Model::settle_repop(Filing& next, uint64_t cycle) {
     next.cond_on = -1;
     return;
   }
+  // A CLOSE list is already due, so the block may have taken the order off
+  // it before the accept came, and then it is requested once more.
+  if (next.state == kCloseList) {
+    next.repop = true;
+    next.repop_sure = false;
+    next.cond_on = -1;
+    return;
+  }
   if (next.state == kWheel || next.state == kBucket || next.state == kDateList) {
     unplace(next);
-    next.state = kRemoved;
-  } else if (next.state == kCloseList) {
-    open_remove(next.id);
     next.state = kRemoved;
   }
 }
