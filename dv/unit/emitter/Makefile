@@ -1,7 +1,7 @@
 # Emitter unit test, built out of tree
 
 ROOT := $(abspath ../../..)
-BUILD ?= /work/build/emit
+BUILD ?= $(ROOT)/build/unit/emitter
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 

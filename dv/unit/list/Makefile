@@ -2,7 +2,7 @@
 
 HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT := $(abspath $(HERE)/../../..)
-BUILD ?= /work/build/lunit
+BUILD ?= $(ROOT)/build/unit/list
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 

@@ -2,7 +2,7 @@
 
 HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT := $(abspath $(HERE)/../../..)
-BUILD ?= $(HERE)/build
+BUILD ?= $(ROOT)/build/unit/session
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 

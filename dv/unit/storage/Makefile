@@ -2,7 +2,7 @@
 
 HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT := $(abspath $(HERE)/../../..)
-BUILD ?= /work/build/storage
+BUILD ?= $(ROOT)/build/unit/storage
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 

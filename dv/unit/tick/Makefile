@@ -1,5 +1,5 @@
 # Tick and cascade engine unit tests
-BUILD ?= /work/build/tick
+BUILD ?= ../../../build/unit/tick
 RTL = ../../../rtl
 INC = $(RTL)/include
 ENGINE = $(RTL)/mg_tick_engine.v $(RTL)/mg_time_track.v $(RTL)/mg_cascade.v \
