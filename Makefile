@@ -28,7 +28,7 @@ endif
 TB_SRC := $(wildcard dv/tb/*.cpp) dv/model/mg_model.cpp
 TB_BIN := $(BUILD)/tb/Vmg_sweeper
 
-.PHONY: all lint test elab model model-selftest synth pnr clean unit tb $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model model-selftest clean unit tb $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -94,3 +94,6 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis, static timing and layout (outside CI)
+include syn/synth.mk
