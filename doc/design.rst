@@ -364,5 +364,65 @@ and runs max(2^NODE_AW, 512) CLEARs. An operation that meets an uncorrectable
 word writes nothing and returns a fault result, and the audit unit puts the
 block in FAULT and records the cause in FAULT_INFO.
 
-The scrubber and the rebuild are not built yet. Until they are, FAULT lasts
-until reset.
+The scrubber is not built yet.
+
+A rebuild runs the init pass again and then files the book's snapshot into the
+emptied lists. The audit unit steps through the states below.
+
+========  ==========================================  ====================
+State     Work                                        Left on
+========  ==========================================  ====================
+FAULT     lists held, events rejected RECOVERING      REBUILD_REQ
+CLEAR     one CLEAR per cycle, as in the init pass    pass done, pipeline
+                                                      empty
+READY     STATUS.REBUILD_READY, waiting for the book  SNAP_BEGIN
+SNAP      snapshot records linked                     SNAP_END
+========  ==========================================  ====================
+
+The clear pass starts only once the operations that were in flight at the
+fault have left the pipeline. A CLEAR of a checked-out list frees its
+register, so the emitter's and the cascade's lists are released as well. The
+arbiter grants only the audit unit through FAULT, CLEAR and READY. In SNAP it
+grants the front end again, so the snapshot records are linked at the normal
+event rate. A fault in any of these states returns to FAULT.
+
+The audit unit gives the tick engine and the emitter a separate defer signal
+(au_defer), which is high from the fault until SNAP_END. While it is high they
+abandon their cascades and drains and issue nothing, and cur, now_tick, the
+frontiers, DATE, the bucket states and the due queue are kept. The emitter
+puts the list it was draining back at the front of the due queue, and
+SNAP_BEGIN drops its prefetch queue, request register and window. When the
+defer signal falls, both units restart from the frontiers and the head of the
+due queue, and the deferred ticks are processed in order.
+
+Every snapshot record is filed where its order was at the fault.
+
+- A TIME record with T > cur is placed on the wheel like an INSERT.
+- A TIME record with T <= cur rejoins its level 0 list when that list is on
+  the due queue and T lies in cur's page. The due queue keeps one bit per
+  level 0 slot for this (em_l0_queued). A record from an older page goes to
+  the overdue list, because the list in its slot belongs to a later tick.
+- A DAY record joins its bucket. A closed bucket whose list has already been
+  drained and returned to the pool sends the record to the overdue list.
+- A GTD record joins the list of its date.
+
+Records are checked like an INSERT (HANDLE_RANGE, CLASS, PAST_HORIZON,
+DATE_RANGE, then HANDLE_LIVE in the pipeline), but never for ELAPSED or
+SESSION_CLOSED. At SNAP_BEGIN the session manager takes one list from the free
+FIFO as the overdue list. If the FIFO is empty there is none, and a record
+that would need it is rejected with SNAP_MISPLACED, which is checked after
+DATE_RANGE. At SNAP_END the emitter
+pushes the overdue list onto the front of the due queue, which reserves an
+entry for it, and later returns it to the pool like any drained pool list.
+Its requests carry the overdue bit. The emitter keeps a single overdue flag
+for the prefetch queue, so it checks out a list only when the queue is empty
+or holds orders of the same kind (overdue or not).
+
+For example, take a fault while tick 1,000 is on the due queue and cur is
+1,003. A record for tick 1,000 is linked back into level 0 slot 232 and is
+sent with that list. A record for tick 1,001, whose slot never had a list
+pushed, goes to the overdue list and is sent first, with the overdue bit.
+
+With a full snapshot at one event every two cycles, the clear pass takes about
+65,600 cycles, the 65,536 records 131,072 cycles, and the drain of the
+deferred expiries follows at one request every two cycles.

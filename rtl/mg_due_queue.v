@@ -10,7 +10,8 @@ module mg_due_queue (
     em_due_valid,
     em_due_head,
     em_due_count,
-    em_due_l0_count
+    em_due_l0_count,
+    em_due_l0_queued
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -44,6 +45,7 @@ module mg_due_queue (
   // occupancy
   output reg [DUE_AW:0] em_due_count;
   output reg [DUE_AW:0] em_due_l0_count;
+  output reg [L0_SLOTS-1:0] em_due_l0_queued;
 
   reg [LIST_W-1:0] em_due_mem[0:DUE_DEPTH-1];
   reg [DUE_AW-1:0] em_due_rd;
@@ -61,6 +63,29 @@ module mg_due_queue (
   wire em_push_l0 = le_due_push && (le_due_list < LIST_L1_BASE);
   wire em_front_l0 = em_due_front && (em_due_front_list < LIST_L1_BASE);
   wire em_pop_l0 = em_due_pop && (em_due_head < LIST_L1_BASE);
+
+  // Level 0 lists on the queue, by slot
+  // A list pushed into an empty queue can leave in the same cycle, so the
+  // pop clears after the push sets.
+  wire [L0_BITS-1:0] em_push_slot = le_due_list[L0_BITS-1:0];
+  wire [L0_BITS-1:0] em_front_slot = em_due_front_list[L0_BITS-1:0];
+  wire [L0_BITS-1:0] em_pop_slot = em_due_head[L0_BITS-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_due_l0_queued <= {L0_SLOTS{1'b0}};
+    end else begin
+      if (em_push_l0) begin
+        em_due_l0_queued[em_push_slot] <= 1'b1;
+      end
+      if (em_front_l0) begin
+        em_due_l0_queued[em_front_slot] <= 1'b1;
+      end
+      if (em_pop_l0) begin
+        em_due_l0_queued[em_pop_slot] <= 1'b0;
+      end
+    end
+  end
 
   // Storage
   always @(posedge clk) begin

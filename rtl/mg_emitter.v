@@ -2,7 +2,8 @@
 // prefetch queue, chaining one POP every two cycles, and send them one per
 // grant with tags bound at the handshake. Replies close entries of the
 // request window, and a kill from the list engine drops a waiting request or
-// marks a committed or sent one.
+// marks a committed or sent one. After a rebuild the overdue list goes to
+// the front of the due queue, and its requests carry the overdue bit.
 module mg_emitter (
     clk,
     rst_n,
@@ -46,10 +47,14 @@ module mg_emitter (
     te_cur,
     au_hold,
     fe_snap_begin,
+    fe_snap_end,
+    ss_overdue_valid,
+    ss_overdue_list,
     em_pool_ret_valid,
     em_pool_ret_list,
     em_l0_pending,
     em_l0_room,
+    em_l0_queued,
     em_cnt_request,
     em_cnt_accept,
     em_cnt_stale_reject,
@@ -134,12 +139,18 @@ module mg_emitter (
   /* verilator lint_on UNUSEDSIGNAL */
   input au_hold;
   input fe_snap_begin;
+  input fe_snap_end;
+
+  // overdue list of a rebuild
+  input ss_overdue_valid;
+  input [LIST_W-1:0] ss_overdue_list;
 
   // pool returns and level 0 occupancy
   output em_pool_ret_valid;
   output [LIST_W-1:0] em_pool_ret_list;
   output em_l0_pending;
   output em_l0_room;
+  output [L0_SLOTS-1:0] em_l0_queued;
 
   // counters and levels
   output em_cnt_request;
@@ -326,6 +337,7 @@ module mg_emitter (
   reg [REQ_KEY_W-1:0] em_out_key;
   reg em_out_killed;
   reg em_out_amended;
+  reg em_out_overdue;
   reg [TAG_W-1:0] em_send_count;
 
   // Prefetch credits
@@ -368,7 +380,14 @@ module mg_emitter (
   wire em_want_restart_pop = em_restart && (em_now_count != {COUNT_W{1'b0}}) && em_credit;
   wire em_want_chain_pop = em_draining && !em_now_wait && (em_now_left != {COUNT_W{1'b0}}) &&
     !em_grant_pop && em_credit;
-  wire em_want_checkout = em_now_idle && em_due_valid && (em_pop_flight == {FLIGHT_W{1'b0}});
+  // The prefetch queue never holds orders of the overdue list and of an
+  // ordinary list at once, so one flag gives the overdue bit of every entry.
+  // A checkout that would change the flag waits until the queue is empty.
+  reg em_pf_overdue;
+  wire em_head_overdue = ss_overdue_valid && (em_due_head == ss_overdue_list);
+  wire em_pf_mixed = (em_pf_used != {(PF_AW + 1) {1'b0}}) && (em_head_overdue != em_pf_overdue);
+  wire em_want_checkout = em_now_idle && em_due_valid && (em_pop_flight == {FLIGHT_W{1'b0}}) &&
+    !em_pf_mixed;
   wire em_want_unlink = em_unlink_valid && !em_grant_unlink;
 
   wire em_load_checkin = em_may_load && em_want_checkin;
@@ -379,10 +398,24 @@ module mg_emitter (
     em_load_checkout;
   wire em_load_unlink = em_may_load && !em_load_seq && em_want_unlink;
 
-  assign em_due_pop   = em_load_checkout;
+  assign em_due_pop = em_load_checkout;
 
-  // A hold abandons the drained list, which goes back to the front of the queue
-  assign em_due_front = au_hold && (em_seq_state != SEQ_IDLE);
+  // A hold abandons the drained list, which goes back to the front of the
+  // queue. SNAP_END puts the overdue list in front of everything, while the
+  // hold still keeps the sequencer idle.
+  wire em_abandon_front = au_hold && (em_seq_state != SEQ_IDLE);
+  wire em_overdue_front = fe_snap_end && ss_overdue_valid;
+  wire [LIST_W-1:0] em_front_list = em_overdue_front ? ss_overdue_list : em_seq_list;
+
+  assign em_due_front = em_abandon_front || em_overdue_front;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_pf_overdue <= 1'b0;
+    end else if (em_load_checkout) begin
+      em_pf_overdue <= em_head_overdue;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -560,10 +593,11 @@ module mg_emitter (
 
   always @(posedge clk) begin
     if (em_pf_take) begin
-      em_out_node  <= em_pf_head_node;
-      em_out_gen   <= em_pf_head_gen;
+      em_out_node <= em_pf_head_node;
+      em_out_gen <= em_pf_head_gen;
       em_out_class <= em_pf_head_class;
-      em_out_key   <= em_pf_head_key;
+      em_out_key <= em_pf_head_key;
+      em_out_overdue <= em_pf_overdue;
     end
   end
 
@@ -572,6 +606,7 @@ module mg_emitter (
     m_exp_tdata = {REQ_W{1'b0}};
     m_exp_tdata[REQ_TAG_LSB+:TAG_W] = em_send_count;
     m_exp_tdata[REQ_CLASS_LSB+:CLASS_W] = em_out_class;
+    m_exp_tdata[REQ_OVERDUE_BIT] = em_out_overdue;
     m_exp_tdata[REQ_HANDLE_LSB+:NODE_AW] = em_out_node;
     m_exp_tdata[REQ_GEN_LSB+:GEN_W] = em_out_gen;
     m_exp_tdata[REQ_KEY_LSB+:REQ_KEY_W] = em_out_key;
@@ -619,12 +654,13 @@ module mg_emitter (
       .le_due_push      (le_due_push),
       .le_due_list      (le_due_list),
       .em_due_front     (em_due_front),
-      .em_due_front_list(em_seq_list),
+      .em_due_front_list(em_front_list),
       .em_due_pop       (em_due_pop),
       .em_due_valid     (em_due_valid),
       .em_due_head      (em_due_head),
       .em_due_count     (em_due_level),
-      .em_due_l0_count  (em_due_l0_count)
+      .em_due_l0_count  (em_due_l0_count),
+      .em_due_l0_queued (em_l0_queued)
   );
 
   mg_prefetch #(

@@ -2,6 +2,8 @@
 // The front end runs two copies each cycle, one for the event in its op
 // register and one for the event behind it. The result is the first error
 // code in specification order, or ERR_NONE with the list and key of the op.
+// A snapshot record is filed where its order was, and a due record that fits
+// no waiting list goes to the overdue list.
 module mg_fe_place (
     fe_framing,
     fe_opcode_bad,
@@ -27,6 +29,10 @@ module mg_fe_place (
     ss_ring_list,
     ss_date,
     ss_pool_free,
+    ss_bucket_drained,
+    ss_overdue_valid,
+    ss_overdue_list,
+    em_l0_queued,
     fe_place_code,
     fe_place_list,
     fe_place_key
@@ -81,6 +87,10 @@ module mg_fe_place (
   input [DATES*LIST_W-1:0] ss_ring_list;
   input [DATE_W-1:0] ss_date;
   input [POOL_BITS:0] ss_pool_free;
+  input [SESSIONS-1:0] ss_bucket_drained;
+  input ss_overdue_valid;
+  input [LIST_W-1:0] ss_overdue_list;
+  input [L0_SLOTS-1:0] em_l0_queued;
 
   // result
   output reg [ERR_W-1:0] fe_place_code;
@@ -106,6 +116,8 @@ module mg_fe_place (
     fe_opcode == OPC_CLOSE || fe_opcode == OPC_ROLL;
   wire fe_snap_misplaced = fe_opcode == OPC_SNAP_BEGIN && !au_rebuild_ready ||
     (fe_opcode == OPC_SNAP_ORDER || fe_opcode == OPC_SNAP_END) && !au_snapshot;
+
+  wire fe_snap_order = fe_opcode == OPC_SNAP_ORDER;
 
   // wheel
   wire [TICK_W-1:0] fe_ahead = fe_tick - te_cur;
@@ -136,6 +148,17 @@ module mg_fe_place (
   wire [CLOSED_W-1:0] fe_closed = count_closed(ss_open);
   wire fe_pool_short = ss_pool_free < fe_closed;
 
+  // snapshot records that were due
+  // A due TIME record rejoins its level 0 list only while that list waits on
+  // the due queue and belongs to cur's page, because a slot of an older page
+  // on the queue would be a later tick.
+  wire fe_same_page = fe_tick[TICK_W-1:PAGE_SHIFT] == te_cur[TICK_W-1:PAGE_SHIFT];
+  wire fe_slot_waiting = em_l0_queued[fe_tick[PAGE_SHIFT-1:0]];
+  wire fe_due_time = fe_class == CLASS_TIME && fe_elapsed;
+  wire fe_rejoin_slot = fe_due_time && !fe_far_neg && fe_same_page && fe_slot_waiting;
+  wire fe_due_bucket = fe_class == CLASS_DAY && !fe_bucket_open && ss_bucket_drained[fe_bucket];
+  wire fe_to_overdue = fe_snap_order && (fe_due_time && !fe_rejoin_slot || fe_due_bucket);
+
   // first matching error
   always @* begin
     if (fe_framing) begin
@@ -152,14 +175,16 @@ module mg_fe_place (
       fe_place_code = ERR_HANDLE_RANGE;
     end else if (fe_class_bad && fe_is_order) begin
       fe_place_code = ERR_CLASS;
-    end else if (fe_is_order && fe_class == CLASS_TIME && fe_elapsed) begin
+    end else if (fe_is_order && !fe_snap_order && fe_class == CLASS_TIME && fe_elapsed) begin
       fe_place_code = ERR_ELAPSED;
-    end else if (fe_is_order && fe_class == CLASS_TIME && fe_past_horizon) begin
+    end else if (fe_is_order && fe_class == CLASS_TIME && !fe_elapsed && fe_past_horizon) begin
       fe_place_code = ERR_PAST_HORIZON;
-    end else if (fe_is_order && fe_class == CLASS_DAY && !fe_bucket_open) begin
+    end else if (fe_is_order && !fe_snap_order && fe_class == CLASS_DAY && !fe_bucket_open) begin
       fe_place_code = ERR_SESSION_CLOSED;
     end else if (fe_is_order && fe_class == CLASS_GTD && !fe_date_in_ring) begin
       fe_place_code = ERR_DATE_RANGE;
+    end else if (fe_to_overdue && !ss_overdue_valid) begin
+      fe_place_code = ERR_SNAP_MISPLACED;
     end else if (fe_opcode == OPC_CLOSE && !fe_bucket_open) begin
       fe_place_code = ERR_CLOSE_CLOSED;
     end else if (fe_opcode == OPC_ROLL && fe_date_ahead != 1) begin
@@ -178,13 +203,14 @@ module mg_fe_place (
     fe_place_list = {LIST_W{1'b0}};
     fe_place_key  = {KEY_W{1'b0}};
     if (fe_is_order && fe_class == CLASS_TIME) begin
-      fe_place_list = fe_wheel_list;
+      fe_place_list = fe_to_overdue ? ss_overdue_list : fe_rejoin_slot ? fe_level0_list :
+        fe_wheel_list;
       fe_place_key[WHEEL_BITS-1:0] = fe_tick[WHEEL_BITS-1:0];
     end else if (fe_is_order && fe_class != CLASS_DAY) begin
       fe_place_list = fe_ring_list;
       fe_place_key[DATE_W-1:0] = fe_date;
     end else if (fe_is_order || fe_opcode == OPC_CLOSE) begin
-      fe_place_list = fe_bucket_list;
+      fe_place_list = fe_to_overdue ? ss_overdue_list : fe_bucket_list;
       fe_place_key[SESS_W-1:0] = fe_session;
     end else if (fe_opcode == OPC_ROLL) begin
       fe_place_list[SESS_BITS-1:0] = fe_bucket;

@@ -21,6 +21,10 @@ module mg_frontend (
     ss_ring_list,
     ss_date,
     ss_pool_free,
+    ss_bucket_drained,
+    ss_overdue_valid,
+    ss_overdue_list,
+    em_l0_queued,
     rg_enable,
     au_init_done,
     au_recovering,
@@ -95,6 +99,12 @@ module mg_frontend (
   input [DATES*LIST_W-1:0] ss_ring_list;
   input [DATE_W-1:0] ss_date;
   input [POOL_BITS:0] ss_pool_free;
+  input [SESSIONS-1:0] ss_bucket_drained;
+  input ss_overdue_valid;
+  input [LIST_W-1:0] ss_overdue_list;
+
+  // level 0 lists waiting on the due queue
+  input [L0_SLOTS-1:0] em_l0_queued;
 
   // control
   input rg_enable;
@@ -371,33 +381,37 @@ module mg_frontend (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_place_current (
-      .fe_framing      (fe_r_entry[E_FRAMING]),
-      .fe_opcode_bad   (fe_r_entry[E_OPCODE_BAD]),
-      .fe_handle_bad   (fe_r_entry[E_HANDLE_BAD]),
-      .fe_class_bad    (fe_r_entry[E_CLASS_BAD]),
-      .fe_opcode       (fe_r_entry[E_OPCODE_LSB+:OPC_W]),
-      .fe_class        (fe_r_entry[E_CLASS_LSB+:CLASS_W]),
-      .fe_session      (fe_r_entry[E_SESS_LSB+:SESS_W]),
-      .fe_date         (fe_r_entry[E_DATE_LSB+:DATE_W]),
-      .fe_tick         (fe_r_entry[E_TICK_LSB+:TICK_W]),
-      .fe_far_pos      (fe_r_entry[E_FAR_POS]),
-      .fe_far_neg      (fe_r_entry[E_FAR_NEG]),
-      .fe_enabled      (fe_enabled),
-      .au_recovering   (au_recovering),
-      .au_rebuild_ready(au_rebuild_ready),
-      .au_snapshot     (au_snapshot),
-      .te_cur          (te_cur),
-      .te_f0           (te_f0),
-      .te_f1           (te_f1),
-      .te_f2           (te_f2),
-      .ss_open         (ss_open),
-      .ss_bucket_list  (ss_bucket_list),
-      .ss_ring_list    (ss_ring_list),
-      .ss_date         (ss_date),
-      .ss_pool_free    (ss_pool_free),
-      .fe_place_code   (fe_r_place_code),
-      .fe_place_list   (fe_r_place_list),
-      .fe_place_key    (fe_r_place_key)
+      .fe_framing       (fe_r_entry[E_FRAMING]),
+      .fe_opcode_bad    (fe_r_entry[E_OPCODE_BAD]),
+      .fe_handle_bad    (fe_r_entry[E_HANDLE_BAD]),
+      .fe_class_bad     (fe_r_entry[E_CLASS_BAD]),
+      .fe_opcode        (fe_r_entry[E_OPCODE_LSB+:OPC_W]),
+      .fe_class         (fe_r_entry[E_CLASS_LSB+:CLASS_W]),
+      .fe_session       (fe_r_entry[E_SESS_LSB+:SESS_W]),
+      .fe_date          (fe_r_entry[E_DATE_LSB+:DATE_W]),
+      .fe_tick          (fe_r_entry[E_TICK_LSB+:TICK_W]),
+      .fe_far_pos       (fe_r_entry[E_FAR_POS]),
+      .fe_far_neg       (fe_r_entry[E_FAR_NEG]),
+      .fe_enabled       (fe_enabled),
+      .au_recovering    (au_recovering),
+      .au_rebuild_ready (au_rebuild_ready),
+      .au_snapshot      (au_snapshot),
+      .te_cur           (te_cur),
+      .te_f0            (te_f0),
+      .te_f1            (te_f1),
+      .te_f2            (te_f2),
+      .ss_open          (ss_open),
+      .ss_bucket_list   (ss_bucket_list),
+      .ss_ring_list     (ss_ring_list),
+      .ss_date          (ss_date),
+      .ss_pool_free     (ss_pool_free),
+      .ss_bucket_drained(ss_bucket_drained),
+      .ss_overdue_valid (ss_overdue_valid),
+      .ss_overdue_list  (ss_overdue_list),
+      .em_l0_queued     (em_l0_queued),
+      .fe_place_code    (fe_r_place_code),
+      .fe_place_list    (fe_r_place_list),
+      .fe_place_key     (fe_r_place_key)
   );
 
   mg_fe_place #(
@@ -411,33 +425,37 @@ module mg_frontend (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_place_next (
-      .fe_framing      (fe_next_entry[E_FRAMING]),
-      .fe_opcode_bad   (fe_next_entry[E_OPCODE_BAD]),
-      .fe_handle_bad   (fe_next_entry[E_HANDLE_BAD]),
-      .fe_class_bad    (fe_next_entry[E_CLASS_BAD]),
-      .fe_opcode       (fe_next_entry[E_OPCODE_LSB+:OPC_W]),
-      .fe_class        (fe_next_entry[E_CLASS_LSB+:CLASS_W]),
-      .fe_session      (fe_next_entry[E_SESS_LSB+:SESS_W]),
-      .fe_date         (fe_next_entry[E_DATE_LSB+:DATE_W]),
-      .fe_tick         (fe_next_entry[E_TICK_LSB+:TICK_W]),
-      .fe_far_pos      (fe_next_entry[E_FAR_POS]),
-      .fe_far_neg      (fe_next_entry[E_FAR_NEG]),
-      .fe_enabled      (fe_enabled),
-      .au_recovering   (au_recovering),
-      .au_rebuild_ready(au_rebuild_ready),
-      .au_snapshot     (au_snapshot),
-      .te_cur          (te_cur),
-      .te_f0           (te_f0),
-      .te_f1           (te_f1),
-      .te_f2           (te_f2),
-      .ss_open         (ss_open),
-      .ss_bucket_list  (ss_bucket_list),
-      .ss_ring_list    (ss_ring_list),
-      .ss_date         (ss_date),
-      .ss_pool_free    (ss_pool_free),
-      .fe_place_code   (fe_n_place_code),
-      .fe_place_list   (fe_n_place_list),
-      .fe_place_key    (fe_n_place_key)
+      .fe_framing       (fe_next_entry[E_FRAMING]),
+      .fe_opcode_bad    (fe_next_entry[E_OPCODE_BAD]),
+      .fe_handle_bad    (fe_next_entry[E_HANDLE_BAD]),
+      .fe_class_bad     (fe_next_entry[E_CLASS_BAD]),
+      .fe_opcode        (fe_next_entry[E_OPCODE_LSB+:OPC_W]),
+      .fe_class         (fe_next_entry[E_CLASS_LSB+:CLASS_W]),
+      .fe_session       (fe_next_entry[E_SESS_LSB+:SESS_W]),
+      .fe_date          (fe_next_entry[E_DATE_LSB+:DATE_W]),
+      .fe_tick          (fe_next_entry[E_TICK_LSB+:TICK_W]),
+      .fe_far_pos       (fe_next_entry[E_FAR_POS]),
+      .fe_far_neg       (fe_next_entry[E_FAR_NEG]),
+      .fe_enabled       (fe_enabled),
+      .au_recovering    (au_recovering),
+      .au_rebuild_ready (au_rebuild_ready),
+      .au_snapshot      (au_snapshot),
+      .te_cur           (te_cur),
+      .te_f0            (te_f0),
+      .te_f1            (te_f1),
+      .te_f2            (te_f2),
+      .ss_open          (ss_open),
+      .ss_bucket_list   (ss_bucket_list),
+      .ss_ring_list     (ss_ring_list),
+      .ss_date          (ss_date),
+      .ss_pool_free     (ss_pool_free),
+      .ss_bucket_drained(ss_bucket_drained),
+      .ss_overdue_valid (ss_overdue_valid),
+      .ss_overdue_list  (ss_overdue_list),
+      .em_l0_queued     (em_l0_queued),
+      .fe_place_code    (fe_n_place_code),
+      .fe_place_list    (fe_n_place_list),
+      .fe_place_key     (fe_n_place_key)
   );
 
   // Op register

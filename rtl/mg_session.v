@@ -4,7 +4,9 @@
 // change them at the edge where they issue, so every younger operation is
 // validated and placed against the new bindings. A ROLL splices the ring list
 // of the new date into its bucket and hands fresh lists to the other closed
-// buckets and to the freed ring entry in the same cycle.
+// buckets and to the freed ring entry in the same cycle. A snapshot takes
+// one more list from the FIFO as the overdue list, which the emitter drains
+// first and returns like any other.
 module mg_session (
     clk,
     rst_n,
@@ -17,11 +19,16 @@ module mg_session (
     em_pool_ret_list,
     rg_date_we,
     rg_date_wdata,
+    fe_snap_begin,
+    fe_snap_end,
     ss_open,
     ss_bucket_list,
     ss_ring_list,
     ss_date,
-    ss_pool_free
+    ss_pool_free,
+    ss_bucket_drained,
+    ss_overdue_valid,
+    ss_overdue_list
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -60,12 +67,19 @@ module mg_session (
   input rg_date_we;
   input [DATE_W-1:0] rg_date_wdata;
 
+  // snapshot markers
+  input fe_snap_begin;
+  input fe_snap_end;
+
   // bindings
   output [SESSIONS-1:0] ss_open;
   output [SESSIONS*LIST_W-1:0] ss_bucket_list;
   output [DATES*LIST_W-1:0] ss_ring_list;
   output [DATE_W-1:0] ss_date;
   output [POOL_BITS:0] ss_pool_free;
+  output [SESSIONS-1:0] ss_bucket_drained;
+  output ss_overdue_valid;
+  output [LIST_W-1:0] ss_overdue_list;
 
   // Reset bindings
   localparam BUCKET_RESET_BASE = LIST_POOL_BASE;
@@ -84,6 +98,10 @@ module mg_session (
   reg [POOL_SIZE*LIST_W-1:0] ss_free_list;
   reg [POOL_BITS-1:0] ss_free_head;
   reg [POOL_BITS-1:0] ss_free_tail;
+  reg [SESSIONS-1:0] ss_bucket_drained;
+  reg ss_overdue_valid;
+  reg ss_overdue_held;
+  reg [LIST_W-1:0] ss_overdue_list;
 
   // Command decode
   wire ss_close = le_iss_valid & (le_iss_code == LOP_CLOSE);
@@ -152,7 +170,8 @@ module mg_session (
   // Bucket lists
   // A closed bucket keeps its binding until the next ROLL, although the
   // emitter may already have returned the drained list to the free FIFO.
-  // Nothing is placed in a closed bucket, so the stale binding is harmless.
+  // Only a snapshot record places an order in a closed bucket, and never once
+  // its list is back, so the stale binding is harmless.
   generate
     for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_bucket
       localparam [LIST_W-1:0] RESET_LIST = BUCKET_RESET_BASE + bucket;
@@ -198,12 +217,61 @@ module mg_session (
     end
   endgenerate
 
+  // Overdue list
+  // A snapshot that follows a fault in an earlier snapshot keeps the list it
+  // already holds. Once a SNAP_END has handed the list to the due queue, the
+  // next snapshot takes a fresh one, and the old list is returned by the
+  // emitter as usual.
+  wire ss_pool_empty = ss_pool_free == {(POOL_BITS + 1) {1'b0}};
+  wire ss_overdue_take = fe_snap_begin & ~ss_overdue_held & ~ss_pool_empty;
+  wire ss_overdue_back = em_pool_ret_valid & (em_pool_ret_list == ss_overdue_list) &
+    ~ss_overdue_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_overdue_valid <= 1'b0;
+      ss_overdue_held  <= 1'b0;
+      ss_overdue_list  <= {LIST_W{1'b0}};
+    end else if (fe_snap_begin) begin
+      if (ss_overdue_take) begin
+        ss_overdue_valid <= 1'b1;
+        ss_overdue_held  <= 1'b1;
+        ss_overdue_list  <= ss_window[0+:LIST_W];
+      end else if (~ss_overdue_held) begin
+        ss_overdue_valid <= 1'b0;
+      end
+    end else if (fe_snap_end) begin
+      ss_overdue_held <= 1'b0;
+    end else if (ss_overdue_back) begin
+      ss_overdue_valid <= 1'b0;
+    end
+  end
+
+  // Drained closed buckets
+  // A closed bucket whose list has come back from the emitter holds no due
+  // orders any more, so a snapshot record for it goes to the overdue list.
+  generate
+    for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_drained
+      wire returned = em_pool_ret_valid & ss_closed[bucket] &
+        (em_pool_ret_list == ss_bucket_list[bucket*LIST_W+:LIST_W]);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ss_bucket_drained[bucket] <= 1'b0;
+        end else if (ss_roll) begin
+          ss_bucket_drained[bucket] <= 1'b0;
+        end else if (returned) begin
+          ss_bucket_drained[bucket] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
   // Free list pointers and level
   // A return may land in the cycle of a ROLL. It is written at the tail, above
   // every entry the ROLL reads, because the front end only rolls when the
   // level covers the closed buckets.
   wire [POOL_BITS:0] ss_push_count = {{POOL_BITS{1'b0}}, em_pool_ret_valid};
-  wire [POOL_BITS:0] ss_taken = ss_roll ? ss_pop_count : {(POOL_BITS + 1) {1'b0}};
+  wire [POOL_BITS:0] ss_taken = ss_roll ? ss_pop_count : {{POOL_BITS{1'b0}}, ss_overdue_take};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,6 +281,8 @@ module mg_session (
     end else begin
       if (ss_roll) begin
         ss_free_head <= ss_free_head + ss_pop_count[POOL_BITS-1:0];
+      end else if (ss_overdue_take) begin
+        ss_free_head <= ss_free_head + 1'b1;
       end
       if (em_pool_ret_valid) begin
         ss_free_tail <= ss_free_tail + 1'b1;

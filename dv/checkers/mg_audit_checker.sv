@@ -14,8 +14,12 @@ module mg_audit_checker (
     le_res_src,
     le_res_status,
     le_idle,
+    rg_rebuild_req,
+    fe_snap_begin,
+    fe_snap_end,
     au_init_done,
     au_hold,
+    au_defer,
     au_fault,
     au_clearing,
     au_rebuild_ready,
@@ -51,8 +55,12 @@ module mg_audit_checker (
   input logic [SRC_W-1:0] le_res_src;
   input logic [RES_W-1:0] le_res_status;
   input logic le_idle;
+  input logic rg_rebuild_req;
+  input logic fe_snap_begin;
+  input logic fe_snap_end;
   input logic au_init_done;
   input logic au_hold;
+  input logic au_defer;
   input logic au_fault;
   input logic au_clearing;
   input logic au_rebuild_ready;
@@ -117,8 +125,47 @@ module mg_audit_checker (
   wire pass_complete = (int'(clear_count) == CLEAR_COUNT) && (int'(nodes_covered) == NODE_COUNT) &&
     (int'(lists_covered) == LIST_COUNT);
   wire fault_result = le_res_valid && (le_res_status == RES_FAULT);
-  wire rebuild_quiet = !au_clearing && !au_rebuild_ready && !au_snapshot && !au_cnt_scrub_list &&
-    !au_cnt_scrub_mismatch;
+  wire scrub_quiet = !au_cnt_scrub_list && !au_cnt_scrub_mismatch;
+
+  // Rebuild pass tracking
+  // The rebuild clears the same words in the same order as the init pass,
+  // counted from the rise of CLEARING.
+  logic clearing_last;
+  logic ready_last;
+  logic snapshot_last;
+  logic [CLEAR_W-1:0] rebuild_count;
+  logic [NODE_AW-1:0] rebuild_node;
+  logic [LIST_W-1:0] rebuild_list;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_last <= 1'b0;
+      ready_last    <= 1'b0;
+      snapshot_last <= 1'b0;
+      rebuild_count <= '0;
+      rebuild_node  <= '0;
+      rebuild_list  <= '0;
+    end else begin
+      clearing_last <= au_clearing;
+      ready_last    <= au_rebuild_ready;
+      snapshot_last <= au_snapshot;
+      if (au_clearing && !clearing_last) begin
+        rebuild_count <= '0;
+        rebuild_node  <= '0;
+        rebuild_list  <= '0;
+      end else if (clear_issue && au_init_done) begin
+        rebuild_count <= rebuild_count + 1'b1;
+        rebuild_node  <= rebuild_node + 1'b1;
+        rebuild_list  <= (int'(rebuild_list) == LIST_COUNT - 1) ? '0 : rebuild_list + 1'b1;
+      end
+    end
+  end
+
+  wire ready_rise = au_rebuild_ready && !ready_last;
+  wire snapshot_rise = au_snapshot && !snapshot_last;
+  wire clearing_rise = au_clearing && !clearing_last;
+  wire rebuild_phase = au_clearing || au_rebuild_ready || au_snapshot;
+  wire one_phase = ($countones({au_clearing, au_rebuild_ready, au_snapshot}) <= 1);
 
   // Verible breaks every $past call across several lines, so the properties
   // below are laid out by hand.
@@ -131,14 +178,15 @@ module mg_audit_checker (
         (au_op_list == $past(au_op_list))));
   assert_op_clear_only : assert property (@(posedge clk)
     !rst_n || !past_valid || !au_op_valid || (au_op_code == LOP_CLEAR));
-  assert_no_op_after_init : assert property (@(posedge clk)
-    !rst_n || !past_valid || !au_op_valid || !au_init_done);
+  assert_op_in_clear_pass : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_op_valid || !au_init_done || au_clearing);
 
   // Clear pass coverage
   assert_clear_sequence : assert property (@(posedge clk)
-    !rst_n || !past_valid || !clear_issue || ((au_op_node == expect_node) && (au_op_list == expect_list)));
+    !rst_n || !past_valid || !clear_issue || au_init_done ||
+      ((au_op_node == expect_node) && (au_op_list == expect_list)));
   assert_clear_once : assert property (@(posedge clk)
-    !rst_n || !past_valid || !clear_issue || !repeat_clear);
+    !rst_n || !past_valid || !clear_issue || au_init_done || !repeat_clear);
   assert_clear_bounded : assert property (@(posedge clk)
     !rst_n || !past_valid || (int'(clear_count) <= CLEAR_COUNT));
   assert_init_complete : assert property (@(posedge clk)
@@ -163,14 +211,39 @@ module mg_audit_checker (
     !rst_n || !past_valid || $past(au_fault) || !au_fault ||
       (au_fault_info[FAULT_SRC_LSB+:SRC_W] == $past(le_res_src)));
   assert_fault_sticky : assert property (@(posedge clk)
-    !rst_n || !past_valid || !$past(au_fault) ||
-      (au_fault && au_hold && au_recovering && (au_fault_info == $past(au_fault_info))));
+    !rst_n || !past_valid || !$past(au_fault) || au_fault || $past(au_snapshot && fe_snap_end));
+  assert_fault_recovering : assert property (@(posedge clk)
+    !rst_n || !past_valid || (au_fault == au_recovering));
+  assert_fault_info_kept : assert property (@(posedge clk)
+    !rst_n || !past_valid || !$past(au_fault) || (au_fault_info == $past(au_fault_info)) ||
+      $past(fault_result && rebuild_phase));
   assert_no_fault_before_init : assert property (@(posedge clk)
     !rst_n || !past_valid || au_init_done || (!au_fault && !au_recovering));
 
-  // Rebuild and scrubber outputs
-  assert_rebuild_quiet : assert property (@(posedge clk)
-    !rst_n || !past_valid || rebuild_quiet);
+  // Rebuild sequence
+  assert_rebuild_in_fault : assert property (@(posedge clk)
+    !rst_n || !past_valid || !rebuild_phase || (au_fault && au_init_done));
+  assert_rebuild_one_phase : assert property (@(posedge clk)
+    !rst_n || !past_valid || one_phase);
+  assert_defer_span : assert property (@(posedge clk)
+    !rst_n || !past_valid || (au_defer == au_fault));
+  assert_hold_span : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_init_done || (au_hold == (au_fault && !au_snapshot)));
+  assert_clearing_cause : assert property (@(posedge clk)
+    !rst_n || !past_valid || !clearing_rise ||
+      (rg_rebuild_req && au_fault && !au_rebuild_ready && !au_snapshot));
+  assert_rebuild_sequence : assert property (@(posedge clk)
+    !rst_n || !past_valid || !clear_issue || !au_init_done ||
+      ((au_op_node == rebuild_node) && (au_op_list == rebuild_list)));
+  assert_rebuild_complete : assert property (@(posedge clk)
+    !rst_n || !past_valid || !ready_rise ||
+      ((int'(rebuild_count) == CLEAR_COUNT) && $past(au_clearing && le_idle)));
+  assert_snapshot_cause : assert property (@(posedge clk)
+    !rst_n || !past_valid || !snapshot_rise || $past(au_rebuild_ready && fe_snap_begin));
+
+  // Scrubber outputs
+  assert_scrub_quiet : assert property (@(posedge clk)
+    !rst_n || !past_valid || scrub_quiet);
 
   // verilog_format: on
 
@@ -198,8 +271,12 @@ bind mg_audit mg_audit_checker #(
     .le_res_src           (le_res_src),
     .le_res_status        (le_res_status),
     .le_idle              (le_idle),
+    .rg_rebuild_req       (rg_rebuild_req),
+    .fe_snap_begin        (fe_snap_begin),
+    .fe_snap_end          (fe_snap_end),
     .au_init_done         (au_init_done),
     .au_hold              (au_hold),
+    .au_defer             (au_defer),
     .au_fault             (au_fault),
     .au_clearing          (au_clearing),
     .au_rebuild_ready     (au_rebuild_ready),

@@ -18,7 +18,8 @@ module mg_session_checker (
     ss_date,
     ss_pool_free,
     ss_free_list,
-    ss_free_head
+    ss_free_head,
+    ss_overdue_take
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -51,6 +52,7 @@ module mg_session_checker (
   input logic [POOL_BITS:0] ss_pool_free;
   input logic [POOL_SIZE*LIST_W-1:0] ss_free_list;
   input logic [POOL_BITS-1:0] ss_free_head;
+  input logic ss_overdue_take;
 
   localparam BOUND_COUNT = SESSIONS + DATES;
 
@@ -93,6 +95,7 @@ module mg_session_checker (
       released <= '0;
     end else begin
       if (close && in_pool(close_list)) released[pool_index(close_list)] <= 1'b1;
+      if (ss_overdue_take) released[pool_index(ss_free_list[ss_free_head*LIST_W+:LIST_W])] <= 1'b1;
       if (em_pool_ret_valid && in_pool(em_pool_ret_list))
         released[pool_index(em_pool_ret_list)] <= 1'b0;
     end
@@ -196,7 +199,7 @@ module mg_session_checker (
     !rst_n || !past_valid || (pop_count <= ss_pool_free));
   assert_free_level : assert property (@(posedge clk)
     !rst_n || !past_valid || (ss_pool_free ==
-      $past(ss_pool_free) + (POOL_BITS + 1)'($past(em_pool_ret_valid)) - $past(pop_count)));
+      $past(ss_pool_free) + (POOL_BITS + 1)'($past(em_pool_ret_valid)) - $past(pop_count) - (POOL_BITS + 1)'($past(ss_overdue_take))));
 
   // Command effects
   assert_close_effect : assert property (@(posedge clk)
@@ -246,5 +249,6 @@ bind mg_session mg_session_checker #(
     .ss_date          (ss_date),
     .ss_pool_free     (ss_pool_free),
     .ss_free_list     (ss_free_list),
-    .ss_free_head     (ss_free_head)
+    .ss_free_head     (ss_free_head),
+    .ss_overdue_take  (ss_overdue_take)
 );
