@@ -167,7 +167,16 @@ void Model::reset(uint64_t cycle) {
   enabled_ = false;
   enabled_once_ = false;
   enable_guard_until_ = 0;
-  fault_ = rebuild_ready_ = snapshot_ = false;
+  fault_ = rebuild_ready_ = snapshot_ = clearing_ = false;
+  fault_cycle_ = 0;
+  fault_cur_known_ = false;
+  fault_cur_ = 0;
+  last_time_sent_ = {0, 0};
+  wiped_.assign(size_t(1) << 16, -1);
+  snap_due_.clear();
+  overdue_pos_ = 0;
+  overdue_phase_ = false;
+  overdue_sent_ = 0;
   cur_lo_ = 0;
   last_time_tick_ = 0;
   last_event_cycle_ = cycle;
@@ -225,17 +234,37 @@ void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
     mismatch(format("CUR_TICK reads %lu but cur already reached %lu", (unsigned long)tick,
                     (unsigned long)cur_lo_));
   cur_lo_ = std::max(cur_lo_, tick);
+  if (!fault_) return;
+  if (fault_cur_known_ && tick != fault_cur_)
+    mismatch(format("CUR_TICK moved from %lu to %lu in FAULT", (unsigned long)fault_cur_, (unsigned long)tick));
+  fault_cur_known_ = true;
+  fault_cur_ = tick;
 }
 
 // The FAULT was seen at this cycle. An event still in flight may be the one
 // that hit the error, so its outcome is left open and the test judges it.
 void Model::enter_fault(uint64_t cycle) {
+  if (!fault_) fault_cycle_ = cycle;
   fault_ = true;
   for (auto& r : records_)
     if ((r.possible & kEffect) && r.cycle + params_.latency_max >= cycle) {
       r.possible = kEffect | kStale | kRejected;
       r.code = kErrRecovering;
     }
+}
+
+void Model::rebuild_request(uint64_t cycle) {
+  (void)cycle;
+  if (!fault_) throw StimulusError("REBUILD_REQ outside FAULT");
+  if (clearing_ || rebuild_ready_ || snapshot_) throw StimulusError("REBUILD_REQ during a rebuild");
+  clearing_ = true;
+}
+
+void Model::rebuild_ready(uint64_t cycle) {
+  (void)cycle;
+  if (!clearing_) mismatch("STATUS.REBUILD_READY without a rebuild request");
+  clearing_ = false;
+  rebuild_ready_ = true;
 }
 
 void Model::mismatch(const std::string& text) const { throw Mismatch(text); }
@@ -428,7 +457,9 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
       return time;
     }
   }
-  if (is_order && event.cls() == kDay && !open_[event.session()]) return reject(kErrSessionClosed);
+  // A DAY record of a closed bucket belongs to that bucket's waiting CLOSE list
+  if (is_order && event.cls() == kDay && !open_[event.session()] && op != kSnapOrder)
+    return reject(kErrSessionClosed);
   if (is_order && event.cls() == kGtd) {
     unsigned offset = (event.date() - date_) & 0xFFFF;
     if (offset < 1 || offset > unsigned(params_.dates)) return reject(kErrDateRange);
@@ -530,6 +561,7 @@ bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index) {
       f.state = kRemoved;
       return false;
     case kCloseList:
+    case kOverdue:
       f.ghost = true;
       f.deadline = cycle + params_.request_window;
       f.race_event = event_index;
@@ -593,9 +625,175 @@ void Model::apply(EventRecord& record) {
     case kRoll:
       do_roll(e.date(), e.session());
       break;
+    case kSnapBegin:
+      snap_begin();
+      break;
+    case kSnapOrder:
+      snap_order(record);
+      break;
+    case kSnapEnd:
+      snapshot_ = false;
+      fault_ = false;
+      fault_cur_known_ = false;
+      overdue_phase_ = true;
+      overdue_pos_ = 0;
+      break;
     default:
       break;
   }
+}
+
+// Clearing wiped every node, so each order the block held is forgotten here.
+// Its old filing is kept by handle to find where a snapshot record belongs.
+void Model::snap_begin() {
+  rebuild_ready_ = false;
+  snapshot_ = true;
+  snap_due_.clear();
+  overdue_sent_ = 0;
+  wiped_.assign(size_t(1) << 16, -1);
+  for (auto& f : filings_) {
+    switch (f.state) {
+      case kWheel:
+      case kBucket:
+      case kDateList:
+        unplace(f);
+        break;
+      case kCloseList:
+      case kSent:
+      case kRejectedLive:
+      case kOverdue:
+        open_remove(f.id);
+        break;
+      default:
+        continue;
+    }
+    if (f.state != kSent && f.state != kRejectedLive) wiped_[f.handle] = f.id;
+    f.state = kRemoved;
+  }
+  live_.assign(size_t(1) << 16, -1);
+}
+
+void Model::snap_order(EventRecord& record) {
+  const Event& e = record.event;
+  unsigned handle = e.handle();
+  uint32_t id = new_filing(e, e.cls(), record.index);
+  Filing& f = filings_[id];
+  record.filing = id;
+  live_[handle] = id;
+  int64_t old_id = wiped_[handle];
+  const Filing* old = old_id >= 0 ? &filings_[old_id] : nullptr;
+  if (old && (old->gen != f.gen || old->cls != f.cls || (f.cls == kTime && old->tick != f.tick))) old = nullptr;
+
+  bool due = false;
+  if (f.cls == kTime) {
+    if (fault_cur_known_) {
+      due = f.tick <= fault_cur_;
+    } else {
+      if (f.tick > cur_lo_ && f.tick <= cur_hi(fault_cycle_))
+        throw StimulusError("snapshot record near cur while CUR_TICK in FAULT is unknown: " + e.text());
+      due = f.tick <= cur_lo_;
+    }
+  } else if (f.cls == kDay) {
+    due = !open_[f.session];
+  }
+  if (!due) {
+    place(f);
+    return;
+  }
+
+  // A due record goes back on its waiting list or, if the fault lost that
+  // list, onto the overdue list. Both stay open unless the list was surely
+  // drained already.
+  snap_due_.push_back(id);
+  if (f.cls == kTime) {
+    if (!old) {
+      place(f);
+      return;
+    }
+    f.lost = std::make_pair(old->tick, old->seq) < last_time_sent_;
+    if (f.lost) {
+      f.state = kOverdue;
+      open_add(id);
+    } else {
+      place(f);
+    }
+    return;
+  }
+  if (!old || old->close_list < 0)
+    throw StimulusError("DAY record of a closed bucket whose CLOSE list the model does not know: " + e.text());
+  CloseList& list = closes_[old->close_list];
+  auto it = std::find(list.members.begin(), list.members.end(), old->id);
+  if (it == list.members.end()) mismatch("model: CLOSE list lost its member " + describe(old->id));
+  size_t pos = size_t(it - list.members.begin());
+  f.close_list = old->close_list;
+  f.list_pos = pos;
+  f.lost = list.finished || pos < list.pos;
+  if (f.lost) {
+    f.state = kOverdue;
+  } else {
+    *it = id;
+    f.state = kCloseList;
+  }
+  open_add(id);
+}
+
+uint32_t Model::match_overdue(const Request& q, const std::string& who) {
+  if (!overdue_phase_) mismatch(who + " has the overdue bit set, but no snapshot record can be overdue now");
+  for (size_t i = overdue_pos_; i < snap_due_.size(); ++i) {
+    Filing& f = filings_[snap_due_[i]];
+    bool live = f.state == kWheel || f.state == kCloseList || f.state == kOverdue;
+    bool same = f.handle == q.handle && f.gen == q.gen && f.cls == q.cls &&
+                (f.cls == kTime ? uint32_t(f.tick) == q.key : (q.key & 7) == f.session);
+    if (!(live && same)) {
+      if (f.state == kOverdue && !f.ghost)
+        mismatch(format("%s overtook the lost order %s on the overdue list", who.c_str(), describe(f.id).c_str()));
+      continue;
+    }
+    overdue_pos_ = i + 1;
+    if (f.state == kWheel) unplace(f);
+    else open_remove(f.id);
+    f.lost = true;
+    ++overdue_sent_;
+    return f.id;
+  }
+  mismatch("unexpected " + who + ": no due snapshot record left to match it" + skipped_note(q.handle, q.gen));
+}
+
+// The fault loses the rest of exactly one list, so the overdue records must
+// all come ahead of every record that went back on a waiting list.
+void Model::end_overdue_phase(const std::string& who) {
+  overdue_phase_ = false;
+  std::pair<uint64_t, uint64_t> last_time{0, 0};
+  bool any_time = false;
+  std::map<int, size_t> last_pos;
+  for (size_t i = 0; i < snap_due_.size(); ++i) {
+    Filing& f = filings_[snap_due_[i]];
+    if (f.state == kOverdue && f.ghost) {
+      skip(f, 0);
+      continue;
+    }
+    if (f.state == kOverdue)
+      mismatch(format("lost order %s not requested with the overdue bit before %s", describe(f.id).c_str(),
+                      who.c_str()));
+    if (!f.lost) continue;
+    if (f.cls == kTime) {
+      last_time = std::max(last_time, std::make_pair(f.tick, f.seq));
+      any_time = true;
+    } else {
+      last_pos[f.close_list] = std::max(last_pos[f.close_list], f.list_pos + 1);
+    }
+  }
+  for (uint32_t id : snap_due_) {
+    Filing& f = filings_[id];
+    if (f.lost || (f.state != kWheel && f.state != kCloseList)) continue;
+    if (f.cls == kTime && any_time && std::make_pair(f.tick, f.seq) < last_time)
+      mismatch(format("%s went back on its due list, but a later order of the wheel was sent as overdue",
+                      describe(id).c_str()));
+    if (f.cls != kTime && last_pos.count(f.close_list) && f.list_pos < last_pos[f.close_list])
+      mismatch(format("%s went back on its CLOSE list, but a later member was sent as overdue", describe(id).c_str()));
+  }
+  snap_due_.clear();
+  overdue_pos_ = 0;
 }
 
 void Model::do_close(unsigned session, uint64_t cycle) {
@@ -720,8 +918,18 @@ std::string Model::skipped_note(unsigned handle, unsigned gen) const {
 uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
   Request q = Request::decode(data);
   std::string who = format("request h=%u g=%u class=%u key=%u", q.handle, q.gen, q.cls, q.key);
-  if (q.overdue) mismatch(who + " has the overdue bit set without a rebuild");
-  if (fault_) mismatch(who + " sent in FAULT");
+  // A request whose TVALID rose before the fault must still complete
+  if (fault_ && (rise_cycle > fault_cycle_ || clearing_ || rebuild_ready_ || snapshot_))
+    mismatch(who + format(" rose at cycle %lu in FAULT (seen at cycle %lu)", (unsigned long)rise_cycle,
+                          (unsigned long)fault_cycle_));
+  if (q.overdue) {
+    uint32_t id = match_overdue(q, who);
+    Filing& f = filings_[id];
+    f.state = kSent;
+    f.sent_cycle = cycle;
+    return id;
+  }
+  if (overdue_phase_ && !fault_) end_overdue_phase(who);
 
   int64_t match = -1;
   for (uint32_t id : open_filings_[q.handle]) {
@@ -759,6 +967,7 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     check_wheel_before(f.tick, f.seq, cycle, who);
     unplace(f);
     last_time_tick_ = std::max(last_time_tick_, f.tick);
+    last_time_sent_ = std::max(last_time_sent_, std::make_pair(f.tick, f.seq));
     cur_lo_ = std::max(cur_lo_, f.tick);
   } else {
     size_t index = size_t(f.close_list);
@@ -901,6 +1110,7 @@ void Model::on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t 
 }
 
 void Model::final_check(uint64_t cycle) {
+  if (overdue_phase_) end_overdue_phase("the end of the test");
   for (; close_head_ < closes_.size(); ++close_head_) {
     CloseList& list = closes_[close_head_];
     if (!list.finished) finish_close(list, cycle, "end of test");

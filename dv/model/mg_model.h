@@ -147,6 +147,13 @@ class Model {
   void note_cur_at_least(uint64_t tick, uint64_t cycle);
   void enter_fault(uint64_t cycle);
   bool fault() const { return fault_; }
+  void rebuild_request(uint64_t cycle);
+  void rebuild_ready(uint64_t cycle);
+  bool clearing() const { return clearing_; }
+  bool snapshot() const { return snapshot_; }
+  bool overdue_pending() const { return overdue_phase_; }
+  uint64_t snapshot_due() const { return snap_due_.size(); }
+  uint64_t overdue_sent() const { return overdue_sent_; }
 
   const EventRecord* on_beat(uint64_t data, bool last, uint64_t cycle);
   bool beat_pending() const { return parse_ != kExpectBeat0; }
@@ -185,7 +192,7 @@ class Model {
   enum Parse { kExpectBeat0, kExpectBeat1, kDiscard };
   enum State : uint8_t {
     kWheel, kBucket, kDateList, kCloseList, kSent, kAccepted, kRejectedLive,
-    kRejectedDone, kRemoved, kSkipped
+    kRejectedDone, kRemoved, kSkipped, kOverdue
   };
 
   struct Filing {
@@ -206,6 +213,8 @@ class Model {
     bool repop_sure = false;
     uint64_t sent_cycle = 0;
     uint64_t reply_cycle = kNever;
+    bool lost = false;
+    size_t list_pos = 0;
   };
 
   struct CloseList {
@@ -245,6 +254,10 @@ class Model {
   void resolve_race(uint64_t event_index, uint64_t reply_cycle);
   void settle_repop(Filing& next, uint64_t cycle);
   void record_drop(const Filing& filing);
+  void snap_begin();
+  void snap_order(EventRecord& record);
+  uint32_t match_overdue(const Request& request, const std::string& who);
+  void end_overdue_phase(const std::string& who);
   std::string skipped_note(unsigned handle, unsigned gen) const;
   [[noreturn]] void mismatch(const std::string& text) const;
 
@@ -264,6 +277,16 @@ class Model {
   bool fault_ = false;
   bool rebuild_ready_ = false;
   bool snapshot_ = false;
+  bool clearing_ = false;
+  uint64_t fault_cycle_ = 0;
+  bool fault_cur_known_ = false;
+  uint64_t fault_cur_ = 0;
+  std::pair<uint64_t, uint64_t> last_time_sent_{0, 0};
+  std::vector<int64_t> wiped_;
+  std::vector<uint32_t> snap_due_;
+  size_t overdue_pos_ = 0;
+  bool overdue_phase_ = false;
+  uint64_t overdue_sent_ = 0;
 
   uint64_t cur_lo_ = 0;
   uint64_t last_time_tick_ = 0;

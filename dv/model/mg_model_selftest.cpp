@@ -53,10 +53,10 @@ struct Bench {
 
   uint64_t now_tick() const { return model.timeline().max_tick_by(cycle); }
 
-  uint32_t request(unsigned handle, unsigned gen, unsigned cls, uint32_t key) {
+  uint32_t request(unsigned handle, unsigned gen, unsigned cls, uint32_t key, bool overdue = false) {
     run(1);
-    uint64_t data = (tag++ & 31) | uint64_t(cls) << 5 | uint64_t(handle) << 8 | uint64_t(gen) << 24 |
-                    uint64_t(key) << 32;
+    uint64_t data = (tag++ & 31) | uint64_t(cls) << 5 | uint64_t(overdue) << 7 | uint64_t(handle) << 8 |
+                    uint64_t(gen) << 24 | uint64_t(key) << 32;
     return model.on_request(data, cycle, cycle);
   }
 };
@@ -386,13 +386,134 @@ void near_cur() {
   expect(r->possible == kEffect, "insert two ticks out is filed");
 }
 
+// Three TIME orders and a DAY order, a fault at tick t0+6 after the first
+// request, then a rebuild from the same orders
+struct RebuildBench {
+  Bench b{5000};
+  uint64_t t0 = 0;
+
+  RebuildBench() {
+    t0 = b.now_tick();
+    b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 5)));
+    b.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 5)));
+    b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 5)));
+    b.send(Event::time_order(kInsert, 4, 1, expiry_at(t0 + 9)));
+    b.send(Event::day_order(kInsert, 5, 1, 1));
+    while (b.now_tick() < t0 + 6) b.run(50);
+    b.model.on_reply(b.request(1, 1, kTime, t0 + 5), true, b.cycle + 2);
+    b.run(100);
+    b.model.enter_fault(b.cycle);
+    b.model.note_cur_at_least(t0 + 6, b.cycle);
+  }
+
+  void snapshot() {
+    b.model.rebuild_request(b.cycle);
+    b.run(1000);
+    b.model.rebuild_ready(b.cycle);
+    b.send(Event::raw(kSnapBegin));
+    for (unsigned h = 2; h <= 4; ++h)
+      b.send(Event::time_order(kSnapOrder, h, 1, expiry_at(t0 + (h == 4 ? 9 : 5))));
+    b.send(Event::day_order(kSnapOrder, 5, 1, 1));
+    b.send(Event::raw(kSnapEnd));
+    b.run(100);
+  }
+};
+
+void rebuild() {
+  RebuildBench a;
+  expect_code(a.b, Event::time_order(kInsert, 9, 1, expiry_at(a.t0 + 20)), kErrRecovering, "insert in FAULT");
+  expect_code(a.b, Event::raw(kSnapBegin), kErrSnapMisplaced, "SNAP_BEGIN before the rebuild request");
+  a.b.model.rebuild_request(a.b.cycle);
+  expect_code(a.b, Event::raw(kSnapBegin), kErrSnapMisplaced, "SNAP_BEGIN while clearing");
+  expect_code(a.b, Event::time_order(kSnapOrder, 2, 1, expiry_at(a.t0 + 5)), kErrSnapMisplaced,
+              "SNAP_ORDER outside a snapshot");
+  expect(throws_mismatch([&] { a.b.model.note_cur_at_least(a.t0 + 7, a.b.cycle); }), "cur moving in FAULT is caught");
+
+  RebuildBench c;
+  expect(throws_mismatch([&] { c.b.request(2, 1, kTime, c.t0 + 5); }), "request in FAULT is caught");
+
+  RebuildBench d;
+  d.snapshot();
+  d.b.request(2, 1, kTime, d.t0 + 5);
+  d.b.request(3, 1, kTime, d.t0 + 5);
+  while (d.b.now_tick() < d.t0 + 9) d.b.run(50);
+  d.b.run(100);
+  d.b.request(4, 1, kTime, d.t0 + 9);
+  expect(true, "due records back in their tick, then the deferred tick");
+
+  RebuildBench e;
+  e.snapshot();
+  e.b.request(2, 1, kTime, e.t0 + 5, true);
+  e.b.request(3, 1, kTime, e.t0 + 5, true);
+  e.b.request(4, 1, kTime, e.t0 + 9);
+  expect(true, "lost records first with the overdue bit");
+
+  RebuildBench f;
+  f.snapshot();
+  f.b.request(3, 1, kTime, f.t0 + 5, true);
+  expect(throws_mismatch([&] { f.b.request(2, 1, kTime, f.t0 + 5); }), "overdue record ahead of one left in place");
+
+  RebuildBench g;
+  g.snapshot();
+  g.b.request(3, 1, kTime, g.t0 + 5, true);
+  expect(throws_mismatch([&] { g.b.request(2, 1, kTime, g.t0 + 5, true); }), "overdue records out of snapshot order");
+
+  RebuildBench h;
+  h.snapshot();
+  h.b.request(2, 1, kTime, h.t0 + 5);
+  expect(throws_mismatch([&] { h.b.request(3, 1, kTime, h.t0 + 5, true); }), "overdue bit after a normal request");
+  expect(throws_mismatch([&] { h.b.request(4, 1, kTime, h.t0 + 9); }), "a record left in place is still owed");
+}
+
+// Two DAY orders wait on a CLOSE list at the fault
+struct CloseRebuildBench {
+  Bench b{5000};
+
+  CloseRebuildBench() {
+    b.send(Event::day_order(kInsert, 6, 1, 2));
+    b.send(Event::day_order(kInsert, 7, 1, 2));
+    b.send(Event::close(2));
+    b.run(100);
+    b.model.enter_fault(b.cycle);
+    b.model.note_cur_at_least(b.now_tick(), b.cycle);
+    b.model.rebuild_request(b.cycle);
+    b.run(1000);
+    b.model.rebuild_ready(b.cycle);
+    b.send(Event::raw(kSnapBegin));
+    expect(b.send(Event::day_order(kSnapOrder, 6, 1, 2))->possible == kEffect, "DAY record of a closed bucket");
+    b.send(Event::day_order(kSnapOrder, 7, 1, 2));
+    b.send(Event::raw(kSnapEnd));
+    b.run(100);
+  }
+};
+
+void rebuild_close() {
+  CloseRebuildBench a;
+  a.b.request(6, 1, kDay, 2);
+  a.b.request(7, 1, kDay, 2);
+  expect(true, "CLOSE list members back in their list");
+
+  CloseRebuildBench c;
+  expect(throws_mismatch([&] { c.b.request(7, 1, kDay, 2); }), "CLOSE list order after the rebuild");
+
+  CloseRebuildBench d;
+  d.b.request(6, 1, kDay, 2, true);
+  d.b.request(7, 1, kDay, 2);
+  expect(true, "lost head of a CLOSE list as overdue");
+
+  CloseRebuildBench e;
+  e.b.request(7, 1, kDay, 2, true);
+  expect(throws_mismatch([&] { e.b.request(6, 1, kDay, 2); }), "overdue member ahead of one left in the list");
+}
+
 }  // namespace
 
 int main() {
   std::vector<std::pair<const char*, void (*)()>> tests = {
       {"time_order", time_order}, {"error_codes", error_codes}, {"framing", framing},
       {"cancel_race", cancel_race}, {"amend_race", amend_race}, {"amend_repop", amend_repop}, {"sessions", sessions},
-      {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur}};
+      {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur},
+      {"rebuild", rebuild}, {"rebuild_close", rebuild_close}};
   for (auto& test : tests) {
     int before = failures;
     try {

@@ -16,6 +16,7 @@ void Book::reset() {
   for (unsigned h = 0; h < (1u << 16); ++h) free_.push_back(h);
   replies_.clear();
   last_due_ = 0;
+  seq_ = 0;
 }
 
 bool Book::rests(unsigned handle, unsigned gen) const {
@@ -34,6 +35,17 @@ void Book::add(unsigned handle, const BookOrder& order) {
     handles_.push_back(handle);
   }
   orders_[handle] = order;
+  orders_[handle].seq = seq_++;
+}
+
+std::vector<std::pair<unsigned, BookOrder>> Book::snapshot() const {
+  std::vector<std::pair<unsigned, BookOrder>> list(orders_.begin(), orders_.end());
+  std::sort(list.begin(), list.end(), [](const auto& a, const auto& b) { return a.second.seq < b.second.seq; });
+  return list;
+}
+
+Event Book::snapshot_record(unsigned handle, const BookOrder& order) const {
+  return Event::order(mg::kSnapOrder, handle, order.gen, order.cls, order.expiry, order.session, order.date);
 }
 
 void Book::remove(unsigned handle, uint64_t cycle) {

@@ -17,6 +17,7 @@ struct BookOrder {
   uint64_t expiry = 0;
   unsigned session = 0;
   unsigned date = 0;
+  uint64_t seq = 0;
 };
 
 struct ReplyTiming {
@@ -51,6 +52,9 @@ class Book {
   const BookOrder* find(unsigned handle) const;
   unsigned next_gen(unsigned handle) { return gens_[handle] = (gens_[handle] + 1) & 0xFF; }
   int take_handle(uint64_t cycle, unsigned limit);
+  // Resting orders in insertion order, an amend counting as a new insert
+  std::vector<std::pair<unsigned, BookOrder>> snapshot() const;
+  mg::Event snapshot_record(unsigned handle, const BookOrder& order) const;
 
   // Request arrival decides the verdict.
   bool on_request(unsigned tag, unsigned handle, unsigned gen, uint64_t cycle);
@@ -85,6 +89,7 @@ class Book {
   std::deque<unsigned> free_;
   std::deque<PendingReply> replies_;
   uint64_t last_due_ = 0;
+  uint64_t seq_ = 0;
 };
 
 }  // namespace tb

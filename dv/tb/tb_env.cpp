@@ -90,6 +90,8 @@ void History::print() const {
 Env::Env(const Options& opts) : options(opts), rng(opts.seed), book(model, rng) {
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
+  // A failed checker assertion ends the test through Fail, so the history is printed
+  context_->fatalOnError(false);
   context_->randSeed(int(opts.seed & 0x7FFFFFFF));
   context_->commandArgs(opts.argc, opts.argv);
   if (opts.trace) context_->traceEverOn(true);
@@ -210,6 +212,7 @@ void Env::step() {
   if (trace_) trace_->dump(2 * cycle_ + 1);
 #endif
   ++cycle_;
+  if (context_->gotError()) throw Fail(format("checker assertion failed at cycle %" PRIu64, cycle_ - 1));
   if (options.max_cycles && cycle_ >= options.max_cycles)
     throw Fail(format("watchdog: %" PRIu64 " cycles", cycle_));
   commit_time();
@@ -243,7 +246,9 @@ void Env::sample() {
     bool matches = o.busy && o.handle == handle && o.gen == gen;
     rsp_history_.add(cycle_, format("tag=%u %s h=%u g=%u%s", tag, accept ? "accept" : "stale", handle, gen,
                                     matches ? "" : " (protocol error)"));
-    if (!matches) {
+    if (!matches && abandoned_[tag]) {
+      abandoned_[tag] = false;
+    } else if (!matches) {
       ++protocol_errors;
     } else {
       o.busy = false;
@@ -274,6 +279,13 @@ void Env::sample() {
     }
     evt_history_.add(cycle_, text);
     evt_valid_ = false;
+    // SNAP_BEGIN abandons every request in flight, and late replies are dropped
+    if (record && record->event.opcode() == mg::kSnapBegin && record->possible == mg::kEffect)
+      for (unsigned tag = 0; tag < 32; ++tag)
+        if (window_[tag].busy) {
+          window_[tag].busy = false;
+          abandoned_[tag] = true;
+        }
     if (record && on_event) on_event(cycle_, *record);
   }
 
@@ -294,6 +306,7 @@ void Env::sample() {
     if (window_[q.tag].busy) throw Fail(format("request reuses outstanding tag %u", q.tag));
     uint32_t filing = model.on_request(exp_data, cycle_, exp_rise_);
     window_[q.tag] = Outstanding{true, filing, q.handle, q.gen, cycle_};
+    abandoned_[q.tag] = false;
     ++requests_sent;
     book.on_request(q.tag, q.handle, q.gen, cycle_);
     if (on_request) on_request(cycle_, q, filing);
@@ -479,6 +492,7 @@ void Env::reset_dut(unsigned cycles) {
   rsp_valid_ = false;
   book.reset();
   for (auto& o : window_) o = Outstanding();
+  for (bool& a : abandoned_) a = false;
   init_seen_ = false;
   exp_hold_ = false;
   irq_enable_ = 0;
@@ -623,7 +637,11 @@ void Env::check_counters() {
   check_range(MG_GTD_CNT_DROPPED, view.dropped);
   check_exact(MG_GTD_CNT_ERRLOG_LOST, model.errlog_lost());
   if (!errors_injected) check_exact(MG_GTD_CNT_CORRECTED, 0);
-  check_exact(MG_GTD_CNT_UNCORRECTABLE, 0);
+  if (faults_injected) {
+    if (!read(MG_GTD_CNT_UNCORRECTABLE)) throw Fail("CNT_UNCORRECTABLE = 0 after a FAULT");
+  } else {
+    check_exact(MG_GTD_CNT_UNCORRECTABLE, 0);
+  }
   check_exact(MG_GTD_CNT_SCRUB_MISMATCH, 0);
 }
 

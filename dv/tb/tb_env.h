@@ -137,6 +137,7 @@ class Env {
   uint64_t protocol_errors = 0;
   uint64_t evt_ready_low_after_init = 0;
   bool errors_injected = false;
+  bool faults_injected = false;
 
  private:
   struct Beat {
@@ -185,6 +186,7 @@ class Env {
   uint32_t apb_rdata_ = 0;
   bool last_slverr_ = false;
   Outstanding window_[32];
+  bool abandoned_[32] = {};
   uint32_t irq_enable_ = 0;
   bool metrics_missed_ = false;
   uint64_t requests_sent_epoch_ = 0;

@@ -854,16 +854,460 @@ void test_perf_drain(Env& env) {
   env.final_checks();
 }
 
+// Rebuild helpers
+
+// Two flipped bits are detected by SECDED but cannot be corrected
+void corrupt(Env& env, Ram ram, unsigned addr) {
+  env.poke(ram, addr, env.peek(ram, addr) ^ 0x5);
+  env.faults_injected = true;
+}
+
+uint64_t wait_fault(Env& env, uint64_t limit = 4000) {
+  uint64_t end = env.cycle() + limit;
+  while (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) {
+    if (env.cycle() >= end) throw Fail(format("STATUS.FAULT not set within %" PRIu64 " cycles of a double-bit error", limit));
+    env.run(8);
+  }
+  uint64_t seen = env.cycle();
+  env.model.enter_fault(seen);
+  uint64_t cur = env.read_cur_tick();
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if (!(irq & MG_GTD_IRQ_FAULT)) throw Fail(format("IRQ_STATUS = 0x%x without FAULT", irq));
+  uint32_t cause = env.read(MG_GTD_FAULT_INFO);
+  if ((cause & 0xFF) != 1) throw Fail(format("FAULT_INFO = 0x%x, expected cause 1", cause));
+  env.info(format("FAULT seen at cycle %" PRIu64 ", source %u, cur %" PRIu64, seen, (cause >> 8) & 3, cur));
+  return seen;
+}
+
+// Double-bit error under a book event
+uint64_t strike_order(Env& env, unsigned victim, const Event& event) {
+  corrupt(env, Ram::kInfo, victim);
+  env.send(event);
+  env.wait_events_sent();
+  return wait_fault(env);
+}
+
+uint64_t request_rebuild(Env& env) {
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
+  uint64_t at = env.cycle() - 1;
+  env.model.rebuild_request(at);
+  const uint32_t clearing = MG_GTD_STATUS_FAULT | MG_GTD_STATUS_CLEARING;
+  uint32_t status = 0;
+  for (int polls = 0; polls < 8 && (status & clearing) != clearing; ++polls) status = env.read(MG_GTD_STATUS);
+  if ((status & clearing) != clearing)
+    throw Fail(format("STATUS = 0x%x after REBUILD_REQ, expected FAULT and CLEARING", status));
+  if (env.read(MG_GTD_CTRL) & MG_GTD_CTRL_REBUILD_REQ) throw Fail("CTRL.REBUILD_REQ reads 1");
+  return at;
+}
+
+// STATUS is polled every 8 cycles so that the snapshot starts right away
+uint64_t wait_rebuild_ready(Env& env, uint64_t limit = 120000) {
+  uint64_t end = env.cycle() + limit;
+  uint32_t status;
+  int odd = 0;
+  while (!((status = env.read(MG_GTD_STATUS)) & MG_GTD_STATUS_REBUILD_READY)) {
+    // Allow one poll between CLEARING falling and REBUILD_READY rising
+    bool clearing = (status & MG_GTD_STATUS_CLEARING) && (status & MG_GTD_STATUS_FAULT);
+    odd = clearing ? 0 : odd + 1;
+    if (odd > 1) throw Fail(format("STATUS = 0x%x during clearing, expected FAULT and CLEARING", status));
+    if (env.cycle() >= end) throw Fail(format("STATUS.REBUILD_READY not set within %" PRIu64 " cycles of clearing", limit));
+    env.run(8);
+  }
+  uint64_t ready = env.cycle();
+  if (status & (MG_GTD_STATUS_CLEARING | MG_GTD_STATUS_SNAPSHOT) || !(status & MG_GTD_STATUS_FAULT))
+    throw Fail(format("STATUS = 0x%x with REBUILD_READY, expected FAULT without CLEARING or SNAPSHOT", status));
+  env.model.rebuild_ready(ready);
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if (!(irq & MG_GTD_IRQ_REBUILD_READY)) throw Fail(format("IRQ_STATUS = 0x%x without REBUILD_READY", irq));
+  return ready;
+}
+
+// The book answers every request it has received before it takes the
+// snapshot. live is called after each record to interleave other events.
+void send_snapshot(Env& env, const std::function<void(size_t)>& live = nullptr) {
+  env.wait_until([&] { return !env.outstanding() && !env.book.replies_pending() && !env.request_waiting(); }, 20000,
+                 "the book to answer every request before the snapshot");
+  env.send(Event::raw(mg::kSnapBegin));
+  auto orders = env.book.snapshot();
+  for (size_t i = 0; i < orders.size(); ++i) {
+    env.send(env.book.snapshot_record(orders[i].first, orders[i].second));
+    if (live) live(i);
+  }
+  env.send(Event::raw(mg::kSnapEnd));
+}
+
+uint64_t wait_recovered(Env& env, uint64_t limit = 400000) {
+  env.wait_events_sent(limit);
+  uint64_t end = env.cycle() + 2000;
+  uint32_t status;
+  while ((status = env.read(MG_GTD_STATUS)) & (MG_GTD_STATUS_FAULT | MG_GTD_STATUS_SNAPSHOT)) {
+    if (env.cycle() >= end) throw Fail(format("STATUS = 0x%x long after SNAP_END", status));
+    env.run(8);
+  }
+  return env.cycle();
+}
+
+BookOrder far_time(Env& env, uint64_t tick) {
+  BookOrder order;
+  order.cls = mg::kTime;
+  order.expiry = expiry_in(env, tick);
+  return order;
+}
+
+// Full-size rebuild target
 void test_rebuild(Env& env) {
   start(env, 5000);
-  for (unsigned h = 0; h < 4096; ++h) insert_time(env, h, safe_tick(env) + 100 + h % 2000);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 4, false};
+  uint64_t strike = safe_tick(env) + 800;
+  for (unsigned h = 0; h < 65536; ++h) {
+    uint64_t tick = h % 16 ? strike + 4000 + env.rng() % 60000 : strike + 20 + (h / 16) % 640;
+    insert_time(env, h, tick);
+    if (env.events_queued() > 64) env.run(64);
+  }
+  env.wait_events_sent(400000);
+  run_to_tick(env, strike);
+
+  const unsigned victim = 1;
+  strike_order(env, victim, env.book.amend(victim, far_time(env, strike + 70000)));
+  env.drain_errlog();
+  uint64_t requested = request_rebuild(env);
+  wait_rebuild_ready(env);
+  uint64_t end_tick = 0, deferred = 0, last = 0;
+  env.on_event = [&](uint64_t cycle, const mg::EventRecord& r) {
+    if (r.event.opcode() == mg::kSnapEnd) end_tick = env.model.timeline().max_tick_by(cycle);
+  };
+  env.on_request = [&](uint64_t cycle, const mg::Request& q, uint32_t) {
+    if (end_tick && q.key <= end_tick) {
+      ++deferred;
+      last = cycle;
+    }
+  };
+  auto orders = env.book.snapshot();
+  send_snapshot(env);
+  wait_recovered(env);
+  uint64_t expected = 0;
+  for (const auto& entry : orders) expected += mg::tick_of_expiry(entry.second.expiry) <= end_tick;
+  env.wait_until([&] { return deferred == expected; }, 200000, format("%" PRIu64 " deferred requests", expected));
+  env.metric("rebuild_cycles", double(last - requested), 300000);
+  env.info(format("%zu snapshot records, %" PRIu64 " deferred requests, %" PRIu64 " overdue", orders.size(), expected,
+                  env.model.overdue_sent()));
+  env.final_checks();
+}
+
+// Due lists waiting at the fault
+void test_rebuild_due(Env& env) {
+  start(env, 5000);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+  uint64_t base = safe_tick(env) + 20;
+  const unsigned bucket = 2;
+  std::vector<std::pair<uint64_t, unsigned>> timed;
+  std::vector<unsigned> day;
+  unsigned handle = 0;
+  for (unsigned i = 0; i < 72; ++i) {
+    if (i % 6 == 5) {
+      env.send(env.book.insert_day(handle, bucket, env.cycle()));
+      day.push_back(handle++);
+      continue;
+    }
+    uint64_t tick = base + env.rng() % 6;
+    insert_time(env, handle, tick);
+    timed.push_back({tick, handle++});
+  }
+  for (unsigned h = 200; h < 220; ++h) insert_time(env, h, base + 5000 + h);
   env.wait_events_sent();
-  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
+
+  // Order without the fault
+  std::stable_sort(timed.begin(), timed.end(), [](const auto& a, const auto& b) { return a.first < b.first; });
+  std::vector<unsigned> expected;
+  for (const auto& t : timed)
+    if (t.first <= base + 2) expected.push_back(t.second);
+  expected.insert(expected.end(), day.begin(), day.end());
+  for (const auto& t : timed)
+    if (t.first > base + 2) expected.push_back(t.second);
+
+  env.set_grant(Grant::kOff);
+  run_to_tick(env, base + 2);
+  uint64_t edge = env.model.timeline().crossing(base + 2);
+  if (edge + 70 > env.cycle()) env.run(edge + 70 - env.cycle());
+  if (env.read_cur_tick() != base + 2) throw Fail(format("cur has not reached tick %" PRIu64 " 70 cycles after its edge", base + 2));
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  run_to_tick(env, base + 5);
   env.run(100);
+  if (env.requests_sent) throw Fail("a request was granted while the grant was low");
+
+  strike_order(env, 205, env.book.cancel(205, false, env.cycle()));
+  env.set_grant(Grant::kAlways);
+  env.run(100);
+  uint64_t held = env.requests_sent;
+  env.drain_errlog();
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+  send_snapshot(env);
+  wait_recovered(env);
+  run_to_tick(env, base + 8);
+  env.final_checks();
+
+  std::vector<unsigned> seen;
+  for (const auto& entry : log.seen) seen.push_back(entry.second.handle);
+  if (seen != expected) {
+    size_t at = 0;
+    while (at < seen.size() && at < expected.size() && seen[at] == expected[at]) ++at;
+    throw Fail(format("request %zu of %zu is h=%d, the order without the fault gives h=%d", at, expected.size(),
+                      at < seen.size() ? int(seen[at]) : -1, at < expected.size() ? int(expected[at]) : -1));
+  }
+  env.info(format("%zu requests, %" PRIu64 " granted in FAULT, %" PRIu64 " overdue", seen.size(), held,
+                  env.model.overdue_sent()));
+}
+
+// Fault during a level-1 cascade
+void test_rebuild_cascade(Env& env) {
+  const uint64_t page = 256;
+  uint64_t boundary = 5 * 16384 + 7 * page;
+  start_at(env, boundary - 150, 2000);
+  std::vector<unsigned> handles;
+  for (unsigned h = 0; h < 3000; ++h) {
+    insert_time(env, h, boundary + (h % 10 ? env.rng() % page : 0));
+    handles.push_back(h);
+  }
+  env.wait_events_sent();
+  std::vector<uint64_t> links(handles.size());
+  for (unsigned h : handles) links[h] = env.peek(Ram::kNext, h) << 32 | env.peek(Ram::kPrev, h);
+  uint64_t edge;
+  while ((edge = env.model.timeline().crossing(boundary)) == mg::kNever) env.run(100);
+  if (edge > env.cycle()) env.run(edge - env.cycle());
+  env.run(200);
+
+  // Orders leave the slot in insertion order, so the head is where a run of
+  // orders with unchanged links starts. An order a little behind it is hit,
+  // which becomes the head before the cascade gets there.
+  auto moved = [&]() {
+    size_t count = 0;
+    for (unsigned h : handles) count += (env.peek(Ram::kNext, h) << 32 | env.peek(Ram::kPrev, h)) != links[h];
+    return count;
+  };
+  auto still = [&](size_t i) {
+    unsigned h = handles[i];
+    return (env.peek(Ram::kNext, h) << 32 | env.peek(Ram::kPrev, h)) == links[h];
+  };
+  size_t head = 0, run = 0;
+  while (run < 16 && head + run < handles.size()) {
+    if (still(head + run)) {
+      ++run;
+    } else {
+      head += run + 1;
+      run = 0;
+    }
+  }
+  if (head == 0 || head + 100 >= handles.size())
+    throw Fail(format("%zu of %zu orders moved 200 cycles after the page edge, no cascade in progress", head, handles.size()));
+  unsigned victim = handles[head + 60];
+  corrupt(env, Ram::kInfo, victim);
+  wait_fault(env, 8000);
+  size_t done = moved();
+  env.info(format("double-bit error in h=%u, %zu of %zu orders moved at the fault", victim, done, handles.size()));
+  if (done == 0 || done == handles.size()) throw Fail("the fault did not strike during the cascade");
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+  send_snapshot(env);
+  wait_recovered(env);
+  run_to_tick(env, boundary + page + 4);
+  env.final_checks();
+  env.info(format("%" PRIu64 " overdue requests", env.model.overdue_sent()));
+}
+
+// Fault while a CLOSE list drains
+void test_rebuild_drain(Env& env) {
+  start(env, 5000);
+  env.book.timing = {8, 30, true};
+  env.set_event_gap(2, 2);
+  const unsigned bucket = 4;
+  for (unsigned h = 0; h < 2000; ++h) env.send(env.book.insert_day(h, bucket, env.cycle()));
+  env.wait_events_sent();
+  uint64_t base = safe_tick(env) + 60;
+  for (unsigned h = 2000; h < 2100; ++h) insert_time(env, h, base + h % 4);
+  for (unsigned h = 3000; h < 3010; ++h) insert_time(env, h, base + 6000);
+  env.wait_events_sent();
+  env.set_grant(Grant::kHalf);
+  env.send(Event::close(bucket));
+  env.wait_until([&] { return env.requests_sent >= 600; }, 100000, "600 requests of the CLOSE");
+
+  strike_order(env, 3005, env.book.cancel(3005, false, env.cycle()));
+  uint64_t before = env.requests_sent;
+  env.drain_errlog();
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+  send_snapshot(env);
+  wait_recovered(env);
+  run_to_tick(env, base + 8);
+  env.final_checks();
+  env.info(format("%" PRIu64 " requests before the fault, %" PRIu64 " after, %" PRIu64 " overdue", before,
+                  env.requests_sent - before, env.model.overdue_sent()));
+}
+
+// Fault in the level-0 slot of the tick being processed
+void test_rebuild_slot(Env& env) {
+  start(env, 5000);
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  uint64_t target = cur + 12;
+  if (target >> 8 != cur >> 8) target = (target | 255) + 12;
+  for (unsigned h = 0; h < 40; ++h) insert_time(env, h, target - 1 + h % 3);
+  for (unsigned h = 100; h < 110; ++h) insert_time(env, h, target + 5000);
+  env.wait_events_sent();
+  run_to_tick(env, target - 4);
+  sync_cur(env);
+  if (env.model.cur_lo() >> 8 != target >> 8) throw Fail("cur left the page of the target tick");
+  corrupt(env, Ram::kSlots, unsigned(target & 255));
+  wait_fault(env, 8 * 200 * 5);
+  uint64_t stuck = env.read_cur_tick();
+  uint64_t overdue = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { overdue += q.overdue; };
+
+  // If cur took the target tick, its list never reached the due queue, so
+  // each of its orders must come back as overdue.
+  uint64_t lost = 0;
+  for (unsigned h = 0; h < 40; ++h) lost += stuck >= target && h % 3 == 1;
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+  send_snapshot(env);
+  wait_recovered(env);
+  run_to_tick(env, target + 4);
+  env.final_checks();
+  env.info(format("cur %" PRIu64 " at the fault, target tick %" PRIu64 ", %" PRIu64 " overdue requests", stuck, target,
+                  overdue));
+  if (overdue != lost) throw Fail(format("%" PRIu64 " overdue requests, the lost tick held %" PRIu64, overdue, lost));
+}
+
+// Ticks deferred through the rebuild
+void test_rebuild_tick(Env& env) {
+  start(env, 5000);
+  env.book.timing = {2, 20, true};
+  RequestLog log;
+  log.attach(env);
+  uint64_t base = safe_tick(env) + 20;
+  for (unsigned h = 0; h < 600; ++h) insert_time(env, h, base + 10 + env.rng() % 480);
+  for (unsigned h = 1000; h < 1200; ++h) insert_time(env, h, base + 4000 + env.rng() % 1000);
+  env.wait_events_sent();
+  run_to_tick(env, base);
+  strike_order(env, 1100, env.book.cancel(1100, false, env.cycle()));
+  uint64_t cur = env.read_cur_tick();
+  env.drain_errlog();
+  uint64_t requests = env.requests_sent;
+
+  request_rebuild(env);
+  env.run(20000);
+  uint64_t from = env.model.timeline().ns_at(env.committed_cycle());
+  env.jump_time(from + 50 * kNsPerTick);
+  env.settle_time();
+  env.read_cur_tick();
+  wait_rebuild_ready(env);
+  env.set_event_gap(2, 40);
+  uint64_t begin_tick = env.now_tick();
+  send_snapshot(env);
+  env.run(4000);
   uint32_t status = env.read(MG_GTD_STATUS);
-  if (status & (MG_GTD_STATUS_CLEARING | MG_GTD_STATUS_REBUILD_READY))
-    throw Fail(format("REBUILD_REQ outside FAULT started a rebuild (STATUS=0x%x)", status));
-  throw Fail("no port-level way to put the block in FAULT, rebuild target not measured");
+  uint32_t expect = MG_GTD_STATUS_FAULT | MG_GTD_STATUS_SNAPSHOT | MG_GTD_STATUS_CATCHING_UP;
+  if ((status & expect) != expect) throw Fail(format("STATUS = 0x%x during the snapshot, expected 0x%x set", status, expect));
+  env.read_cur_tick();
+  wait_recovered(env);
+  uint64_t end_tick = env.now_tick();
+  if (end_tick < begin_tick + 5) throw Fail("time did not advance during the snapshot");
+  env.set_event_gap(2, 2);
+  run_to_tick(env, base + 500);
+  env.final_checks();
+  std::vector<bool> seen(600);
+  uint32_t last_key = 0;
+  for (const auto& entry : log.seen) {
+    const mg::Request& q = entry.second;
+    if (q.key < last_key) throw Fail(format("request for tick %u after tick %u", q.key, last_key));
+    if (q.handle >= 600 || seen[q.handle]) throw Fail(format("unexpected or repeated request for h=%u", q.handle));
+    seen[q.handle] = true;
+    last_key = q.key;
+  }
+  if (log.seen.size() != 600) throw Fail(format("%zu of 600 orders requested", log.seen.size()));
+  env.info(format("cur %" PRIu64 " held through clearing and snapshot, time at tick %" PRIu64 " at SNAP_END, %" PRIu64
+                  " requests after it",
+                  cur, end_tick, env.requests_sent - requests));
+}
+
+// Event rules during the rebuild
+void test_rebuild_events(Env& env) {
+  start(env, 5000, 10);
+  env.set_event_gap(2, 6);
+  uint64_t base = safe_tick(env) + 2000;
+  for (unsigned h = 0; h < 200; ++h) insert_time(env, h, base + env.rng() % 500);
+  for (unsigned h = 200; h < 230; ++h) env.send(env.book.insert_day(h, 1, env.cycle()));
+  for (unsigned h = 230; h < 250; ++h) env.send(env.book.insert_gtd(h, 13, env.cycle()));
+  env.wait_events_sent();
+  uint64_t fault_at = strike_order(env, 7, env.book.cancel(7, false, env.cycle()));
+
+  // These are built without the book, because the book would apply them and
+  // then rest something other than what the block holds.
+  unsigned fresh = 9000;
+  auto live = [&]() {
+    const BookOrder* order = env.book.find(20);
+    env.send(Event::time_order(mg::kInsert, fresh++, 1, expiry_in(env, base + 100)));
+    env.send(Event::remove(mg::kCancel, 20, order->gen));
+    env.send(Event::remove(mg::kFill, 21, env.book.find(21)->gen));
+    env.send(Event::time_order(mg::kAmend, 22, env.book.find(22)->gen, expiry_in(env, base + 300)));
+    env.send(Event::close(3));
+    env.send(Event::roll(11, 1));
+  };
+  auto misplaced_order = [&]() { env.send(env.book.snapshot_record(23, *env.book.find(23))); };
+  auto settle = [&]() {
+    while (env.events_queued()) {
+      env.run(100);
+      env.drain_errlog();
+    }
+    env.run(100);
+    env.drain_errlog();
+  };
+
+  live();
+  misplaced_order();
+  env.send(Event::raw(mg::kSnapEnd));
+  env.send(Event::raw(mg::kSnapBegin));
+  settle();
+  request_rebuild(env);
+  live();
+  env.send(Event::raw(mg::kSnapBegin));
+  misplaced_order();
+  settle();
+  wait_rebuild_ready(env);
+  misplaced_order();
+  env.send(Event::raw(mg::kSnapEnd));
+  settle();
+  uint64_t end_at = 0;
+  env.on_event = [&](uint64_t cycle, const mg::EventRecord& r) {
+    if (r.event.opcode() == mg::kSnapEnd && r.possible == mg::kEffect) end_at = cycle;
+  };
+  send_snapshot(env, [&](size_t i) {
+    if (i % 40 == 39) live();
+  });
+  settle();
+  wait_recovered(env);
+  if (!end_at) throw Fail("SNAP_END did not take effect");
+
+  misplaced_order();
+  env.send(Event::raw(mg::kSnapEnd));
+  env.send(Event::raw(mg::kSnapBegin));
+  insert_time(env, 9999, safe_tick(env) + 30);
+  settle();
+  for (uint64_t i = 0; i < env.model.events_seen(); ++i) {
+    const mg::EventRecord& r = env.model.record(i);
+    if (r.cycle <= fault_at || r.cycle > end_at) continue;
+    unsigned op = r.event.opcode();
+    unsigned want = op <= mg::kRoll ? mg::kErrRecovering : mg::kErrSnapMisplaced;
+    bool snapshot = op >= mg::kSnapBegin && r.possible == mg::kEffect;
+    if (!snapshot && !(r.possible == mg::kRejected && r.logged && r.code == want))
+      throw Fail(format("ev#%" PRIu64 " %s was not logged as %s", i, r.event.text().c_str(), mg::error_name(want)));
+  }
+  run_to_tick(env, safe_tick(env) + 40);
+  env.final_checks();
 }
 
 void test_disable(Env& env) {
@@ -1199,7 +1643,13 @@ const std::vector<TestEntry>& test_registry() {
       {"perf_event_rate", test_perf_event_rate, false, 1500000},
       {"perf_first_request", test_perf_first_request, false, 1500000},
       {"perf_drain", test_perf_drain, false, 800000},
-      {"rebuild", test_rebuild, false, 800000},
+      {"rebuild", test_rebuild, false, 1200000},
+      {"rebuild_due", test_rebuild_due, false, 600000},
+      {"rebuild_cascade", test_rebuild_cascade, false, 1000000},
+      {"rebuild_tick", test_rebuild_tick, false, 600000},
+      {"rebuild_events", test_rebuild_events, false, 600000},
+      {"rebuild_drain", test_rebuild_drain, false, 600000},
+      {"rebuild_slot", test_rebuild_slot, false, 600000},
       {"disable", test_disable, false, 600000},
       {"amend_repop", test_amend_repop, false, 600000},
       {"page_end_drain", test_page_end_drain, false, 1000000},
