@@ -68,7 +68,7 @@ its state in the current tree is given in the README's known-issues list.
      - The rebuild keeps the due queue and the session state and links each
        due record into the list it was due on. Only lost orders use the
        overdue list.
-     - top-level ``rebuild`` (the rebuild is not built yet)
+     - top-level ``rebuild_due``, ``rebuild_slot`` and ``rebuild``
    * - 7
      - CLOSE 3 twice pushes its pool list twice, it returns to the pool twice,
        and at the next ROLL a bucket and a date share it.
@@ -83,8 +83,7 @@ its state in the current tree is given in the README's known-issues list.
      - An operation that meets an uncorrectable word writes nothing, FAULT
        abandons cascades and checkouts, and cascades are scheduled from the
        frontiers, not from an edge.
-     - top-level ``ecc_double`` (fault entry only, the rebuild is not built
-       yet)
+     - top-level ``rebuild_cascade`` and ``ecc_double``
    * - 9
      - A stream of nothing but amends at the full rate needs every list slot,
        so no TICK, POP or MOVE issues while it lasts.

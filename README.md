@@ -42,8 +42,10 @@ the book's event stream.
 - 32-entry request window with tags bound at send and a four-entry prefetch
   queue, and exactly-once handling of cancels, fills and amends that race a
   request.
-- SECDED on every node word and list entry, with correction on every read and
-  FAULT on an uncorrectable word.
+- SECDED on every node word and list entry, with correction on every read,
+  FAULT on an uncorrectable word, and a rebuild from the book's snapshot that
+  keeps cur, the bucket states and the due lists, so deadlines are deferred and
+  never lost.
 - APB registers, counters, a 16-entry error log and a level interrupt. The
   register map is in `sw/mg_gtd_regs.h`.
 - Verilog-2005, one clock, active-low asynchronous reset synchronized inside,
@@ -92,7 +94,7 @@ from `make test` and are printed as `METRIC` and `INFO` lines.
 | Background progress in 24,000 cycles at full event rate, 0 / 25 / 50 / 100 % amends | none | 2,250 / 1,527 / 1,183 / 1 requests, 240 / 241 / 240 / 6 ticks | `make test` (perf_event_rate) |
 | First request after a tick edge, idle and under full-rate traffic | at most 40 cycles | 27 and 27 cycles | `make test` (perf_first_request) |
 | Drain of 65,536 orders of one CLOSE, grant one cycle in two, replies within 56 cycles | at most 140,000 cycles | 131,100 cycles | `make test` (perf_drain) |
-| Rebuild from a 65,536-order snapshot | at most 300,000 cycles | not measured, the rebuild is not built | `make test` (rebuild, listed below) |
+| Rebuild from a 65,536-order snapshot, REBUILD_REQ to the last deferred request | at most 300,000 cycles | 220,211 cycles | `make test` (rebuild) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,118,028 and 2,134,796 cycles | `make test` (horizon_empty, horizon_sparse) |
 | 600 MHz at the slow corner | no negative slack | SYNTH | `make synth` |
@@ -102,9 +104,6 @@ from `make test` and are printed as `METRIC` and `INFO` lines.
 
 Each item is a line and its reason.
 
-- Rebuild is not built. FAULT lasts until reset, so the rebuild target is not
-  measured and the `rebuild` test is listed as an expected failure. Review
-  findings 6 and 8 are covered only up to the entry into FAULT (`ecc_double`).
 - The scrubber is not built. SCRUB_EN, SCRUB_INTERVAL, CNT_SCRUB_LISTS and
   CNT_SCRUB_MISMATCH exist as registers but nothing drives the counters, and
   single-bit errors are corrected on read but written back only when the
@@ -118,6 +117,9 @@ Each item is a line and its reason.
   millisecond, but a slot with more orders than fit in that time delays the
   page's first request past 40 cycles. The perf_first_request test measures
   only ticks that do not start a page.
+- An overdue TIME order more than about 2^26 ticks older than cur after a
+  rebuild carries wrong upper key bits in its request, because a node keeps
+  only the low tick bits.
 - A TIME expiry more than 2^48 ns (about 78 hours) away from now_tick is
   rejected as PAST_HORIZON or ELAPSED, which is wrong only when cur is more
   than about three horizons away from now_tick.
