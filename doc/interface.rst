@@ -521,6 +521,11 @@ lost) goes onto an overdue list, which is sent ahead of every waiting list
 with the overdue bit set and in snapshot order. Requests after a rebuild
 therefore come in the same order as without the fault.
 
+A SNAP_ORDER is checked for HANDLE_RANGE, CLASS, PAST_HORIZON, DATE_RANGE and
+HANDLE_LIVE, and never for ELAPSED or SESSION_CLOSED. The overdue list is
+taken from the pool at SNAP_BEGIN. When the pool is empty then, a record that
+needs the overdue list is rejected with SNAP_MISPLACED.
+
 A rebuild from a 65,536-order snapshot, from REBUILD_REQ until every deferred
 expiry has been sent, takes at most 300,000 cycles when the book sends the
 snapshot at full rate as soon as REBUILD_READY is set.
