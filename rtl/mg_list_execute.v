@@ -178,51 +178,82 @@ module mg_list_execute (
   // Node checks
   wire gen_match = (info_gen == gen_p5);
   wire linked_match = (state == NODE_LINKED) & gen_match;
-  wire popped_live = (src_p5 == SRC_FE) & (state == NODE_POPPED) & gen_match & em_q_live;
-  wire link_free = (state == NODE_FREE) | ((state == NODE_POPPED) & ~em_q_live);
-  wire link_go = amend_p5 ? pair_ok : link_free;
+  wire popped_match = (src_p5 == SRC_FE) & (state == NODE_POPPED) & gen_match;
 
   // A MOVE whose info word changed after P2 was steered by a stale key, so it
   // is refused and its sequencer reissues it.
   wire head_ok = (source_head == node_p5) & ~source_empty & (state == NODE_LINKED) &
     (info_list == list_p5) & ~(is_move & late_info_p5);
 
-  // Words in use
+  // Words in use, apart from the entry of a LINK
   wire use_info = (is_link & ~amend_p5) | is_unlink | is_drain;
   wire use_next = (is_unlink & linked_match) | (is_drain & head_ok);
   wire use_prev = is_unlink & linked_match;
-  wire use_entry = (is_link & link_go) | (is_unlink & linked_match) | (is_move & head_ok) |
-    is_tick | is_checkout;
+  wire use_entry_other = (is_unlink & linked_match) | (is_move & head_ok) | is_tick | is_checkout;
 
-  wire fault = (use_info & word_dbe_p5[NS_INFO]) | (use_next & word_dbe_p5[NS_NEXT]) |
-    (use_prev & word_dbe_p5[NS_PREV]) | (use_entry & entry_dbe_p5);
-  assign uncorrectable_p5 = fault;
-  assign corrected_p5 = (use_info & word_sbe_p5[NS_INFO]) | (use_next & word_sbe_p5[NS_NEXT]) |
-    (use_prev & word_sbe_p5[NS_PREV]) | (use_entry & entry_sbe_p5);
+  wire fault_other = (use_info & word_dbe_p5[NS_INFO]) | (use_next & word_dbe_p5[NS_NEXT]) |
+    (use_prev & word_dbe_p5[NS_PREV]) | (use_entry_other & entry_dbe_p5);
+  wire corrected_other = (use_info & word_sbe_p5[NS_INFO]) |
+    (use_next & word_sbe_p5[NS_NEXT]) | (use_prev & word_sbe_p5[NS_PREV]) |
+    (use_entry_other & entry_sbe_p5);
 
   // Result code
-  always @(*) begin
-    status_p5 = RES_OK;
-    if (fault) begin
-      status_p5 = RES_FAULT;
-    end else if (is_link) begin
-      if (amend_p5 & ~pair_ok) begin
-        status_p5 = RES_SKIP;
-      end else if (~link_go) begin
-        status_p5 = RES_LIVE;
-      end
-    end else if (is_unlink) begin
-      if (~linked_match & ~popped_live) begin
-        status_p5 = RES_STALE;
-      end
-    end else if (is_drain) begin
-      if (~head_ok) begin
-        status_p5 = RES_MISMATCH;
+  function [RES_W-1:0] result_code;
+    input op_fault;
+    input op_link_go;
+    input op_popped_live;
+    begin
+      result_code = RES_OK;
+      if (op_fault) begin
+        result_code = RES_FAULT;
+      end else if (is_link) begin
+        if (amend_p5 & ~pair_ok) begin
+          result_code = RES_SKIP;
+        end else if (~op_link_go) begin
+          result_code = RES_LIVE;
+        end
+      end else if (is_unlink) begin
+        if (~linked_match & ~op_popped_live) begin
+          result_code = RES_STALE;
+        end
+      end else if (is_drain) begin
+        if (~head_ok) begin
+          result_code = RES_MISMATCH;
+        end
       end
     end
+  endfunction
+
+  // em_q_live arrives late from the emitter window, so we decide the
+  // operation for both of its values and select with it last.
+  wire [1:0] fault_when;
+  wire [1:0] corrected_when;
+  wire [1:0] done_when;
+  wire [RES_W-1:0] status_when[0:1];
+
+  genvar live;
+  generate
+    for (live = 0; live < 2; live = live + 1) begin : g_live
+      wire link_free = (state == NODE_FREE) | ((state == NODE_POPPED) & (live == 0));
+      wire link_go = amend_p5 ? pair_ok : link_free;
+      wire use_link_entry = is_link & link_go;
+
+      assign fault_when[live] = fault_other | (use_link_entry & entry_dbe_p5);
+      assign corrected_when[live] = corrected_other | (use_link_entry & entry_sbe_p5);
+      assign status_when[live] = result_code(fault_when[live], link_go, popped_match & (live == 1));
+      assign done_when[live] = (status_when[live] == RES_OK);
+    end
+  endgenerate
+
+  wire fault = em_q_live ? fault_when[1] : fault_when[0];
+  assign uncorrectable_p5 = fault;
+  assign corrected_p5 = em_q_live ? corrected_when[1] : corrected_when[0];
+
+  always @(*) begin
+    status_p5 = em_q_live ? status_when[1] : status_when[0];
   end
 
-  wire done = (status_p5 == RES_OK);
+  wire done = em_q_live ? done_when[1] : done_when[0];
   wire do_link = done & is_link;
   wire do_unlink = done & is_unlink & linked_match;
   wire do_release = done & is_unlink & ~linked_match;

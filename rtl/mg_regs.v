@@ -299,20 +299,42 @@ module mg_regs (
   assign rg_count_up[CNT_SCRUB_MISMATCH] = au_cnt_scrub_mismatch;
   assign rg_count_up[CNT_ERRLOG_LOST] = rg_log_lost;
 
+  // The increments and the clear are registered ahead of the adders, because
+  // the increments arrive late from the list engine and the clear is decoded
+  // from the APB inputs. Every count lands one cycle later, which software
+  // cannot see. A read in the cycle after a clear returns zero for the
+  // counters that are about to clear.
+  reg [CNT_TOTAL-1:0] rg_count_up_q;
+  reg rg_counter_clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_count_up_q <= {CNT_TOTAL{1'b0}};
+      rg_counter_clear_q <= 1'b0;
+    end else begin
+      rg_count_up_q <= rg_count_up;
+      rg_counter_clear_q <= rg_counter_clear;
+    end
+  end
+
   genvar counter;
   generate
     for (counter = 0; counter < CNT_TOTAL; counter = counter + 1) begin : g_counter
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rg_counter[32*counter+:32] <= 32'd0;
-        end else if (rg_counter_clear) begin
-          rg_counter[32*counter+:32] <= {31'd0, rg_count_up[counter]};
+        end else if (rg_counter_clear_q) begin
+          rg_counter[32*counter+:32] <= {31'd0, rg_count_up_q[counter]};
         end else begin
-          rg_counter[32*counter+:32] <= rg_counter[32*counter+:32] + {31'd0, rg_count_up[counter]};
+          rg_counter[32*counter+:32] <= rg_counter[32*counter+:32] +
+            {31'd0, rg_count_up_q[counter]};
         end
       end
     end
   endgenerate
+
+  wire [32*CNT_TOTAL-1:0] rg_counter_read = rg_counter_clear_q ? {32 * CNT_TOTAL{1'b0}} :
+    rg_counter;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,19 +387,19 @@ module mg_regs (
         rg_read_data[LEVELS_DUE_LSB+:DUE_AW+1] = em_due_level;
         rg_read_data[LEVELS_SKID_LSB+:5] = fe_skid_level;
       end
-      REG_CNT_EVENTS: rg_read_data = rg_counter[32*CNT_EVENTS+:32];
-      REG_CNT_REJECTED: rg_read_data = rg_counter[32*CNT_REJECTED+:32];
-      REG_CNT_STALE: rg_read_data = rg_counter[32*CNT_STALE+:32];
-      REG_CNT_REQUESTS: rg_read_data = rg_counter[32*CNT_REQUESTS+:32];
-      REG_CNT_ACCEPTS: rg_read_data = rg_counter[32*CNT_ACCEPTS+:32];
-      REG_CNT_STALE_REJECTS: rg_read_data = rg_counter[32*CNT_STALE_REJECTS+:32];
-      REG_CNT_PROTOCOL: rg_read_data = rg_counter[32*CNT_PROTOCOL+:32];
-      REG_CNT_CORRECTED: rg_read_data = rg_counter[32*CNT_CORRECTED+:32];
-      REG_CNT_UNCORRECTABLE: rg_read_data = rg_counter[32*CNT_UNCORRECTABLE+:32];
-      REG_CNT_DROPPED: rg_read_data = rg_counter[32*CNT_DROPPED+:32];
-      REG_CNT_SCRUB_LISTS: rg_read_data = rg_counter[32*CNT_SCRUB_LISTS+:32];
-      REG_CNT_SCRUB_MISMATCH: rg_read_data = rg_counter[32*CNT_SCRUB_MISMATCH+:32];
-      REG_CNT_ERRLOG_LOST: rg_read_data = rg_counter[32*CNT_ERRLOG_LOST+:32];
+      REG_CNT_EVENTS: rg_read_data = rg_counter_read[32*CNT_EVENTS+:32];
+      REG_CNT_REJECTED: rg_read_data = rg_counter_read[32*CNT_REJECTED+:32];
+      REG_CNT_STALE: rg_read_data = rg_counter_read[32*CNT_STALE+:32];
+      REG_CNT_REQUESTS: rg_read_data = rg_counter_read[32*CNT_REQUESTS+:32];
+      REG_CNT_ACCEPTS: rg_read_data = rg_counter_read[32*CNT_ACCEPTS+:32];
+      REG_CNT_STALE_REJECTS: rg_read_data = rg_counter_read[32*CNT_STALE_REJECTS+:32];
+      REG_CNT_PROTOCOL: rg_read_data = rg_counter_read[32*CNT_PROTOCOL+:32];
+      REG_CNT_CORRECTED: rg_read_data = rg_counter_read[32*CNT_CORRECTED+:32];
+      REG_CNT_UNCORRECTABLE: rg_read_data = rg_counter_read[32*CNT_UNCORRECTABLE+:32];
+      REG_CNT_DROPPED: rg_read_data = rg_counter_read[32*CNT_DROPPED+:32];
+      REG_CNT_SCRUB_LISTS: rg_read_data = rg_counter_read[32*CNT_SCRUB_LISTS+:32];
+      REG_CNT_SCRUB_MISMATCH: rg_read_data = rg_counter_read[32*CNT_SCRUB_MISMATCH+:32];
+      REG_CNT_ERRLOG_LOST: rg_read_data = rg_counter_read[32*CNT_ERRLOG_LOST+:32];
       REG_SKID_HIGH_WATER: rg_read_data[4:0] = rg_high_water;
       REG_ERRLOG_LEVEL: rg_read_data[LOG_LEVEL_W-1:0] = rg_log_level;
       REG_ERRLOG_INFO: begin

@@ -36,6 +36,8 @@ module mg_time_track (
   localparam WIDE_W = TIME_W + 16;
   localparam HALF_W = TIME_W / 2;
   localparam TICK_HALF_W = TICK_W / 2;
+  localparam PART_W = 8;
+  localparam PARTS = TIME_W / PART_W;
 
   // Times past the last tick that TICK_W holds are clamped, so now_tick
   // saturates instead of wrapping. With TICK_W of 45 every 64-bit time fits.
@@ -94,7 +96,8 @@ module mg_time_track (
   reg valid_s1;
   reg down_s1;
   reg [TIME_W-1:0] mag_s1;
-  reg [TIME_W-1:0] edge_up_s1;
+  reg [PARTS*(PART_W+1)-1:0] edge_plain_s1;
+  reg [PARTS*(PART_W+1)-1:0] edge_carry_s1;
   reg [TICK_W-1:0] tick_up_s1;
 
   reg valid_s2;
@@ -204,13 +207,42 @@ module mg_time_track (
     end
   end
 
+  // Single tick edge. The 64-bit add of one tick does not fit in a cycle, so
+  // we register the sum of each 8-bit part for both carry-ins and resolve the
+  // carries after the register.
+  reg [PARTS*(PART_W+1)-1:0] edge_part_plain;
+  reg [PARTS*(PART_W+1)-1:0] edge_part_carry;
+  reg [TIME_W-1:0] edge_up_s1;
+  reg edge_up_carry;
+  integer part;
+
+  always @(*) begin
+    for (part = 0; part < PARTS; part = part + 1) begin
+      edge_part_plain[part*(PART_W+1)+:PART_W+1] = {1'b0, edge_ns[part*PART_W+:PART_W]} +
+        {1'b0, TICK_NS[part*PART_W+:PART_W]};
+      edge_part_carry[part*(PART_W+1)+:PART_W+1] = {1'b0, edge_ns[part*PART_W+:PART_W]} +
+        {1'b0, TICK_NS[part*PART_W+:PART_W]} + {{PART_W{1'b0}}, 1'b1};
+    end
+  end
+
+  always @(*) begin
+    edge_up_carry = 1'b0;
+    for (part = 0; part < PARTS; part = part + 1) begin
+      edge_up_s1[part*PART_W+:PART_W] = edge_up_carry ?
+        edge_carry_s1[part*(PART_W+1)+:PART_W] : edge_plain_s1[part*(PART_W+1)+:PART_W];
+      edge_up_carry = edge_up_carry ? edge_carry_s1[part*(PART_W+1)+PART_W] :
+        edge_plain_s1[part*(PART_W+1)+PART_W];
+    end
+  end
+
   // Pass pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       down_s1 <= 1'b0;
       mag_s1 <= {TIME_W{1'b0}};
-      edge_up_s1 <= {TIME_W{1'b0}};
+      edge_plain_s1 <= {PARTS * (PART_W + 1) {1'b0}};
+      edge_carry_s1 <= {PARTS * (PART_W + 1) {1'b0}};
       tick_up_s1 <= {TICK_W{1'b0}};
       valid_s2 <= 1'b0;
       down_s2 <= 1'b0;
@@ -225,7 +257,8 @@ module mg_time_track (
       valid_s1 <= ~(fast_up | general_s1 | valid_s2 | valid_s3);
       down_s1 <= diff_down;
       mag_s1 <= diff_mag;
-      edge_up_s1 <= time_add(edge_ns, TICK_NS, 1'b0);
+      edge_plain_s1 <= edge_part_plain;
+      edge_carry_s1 <= edge_part_carry;
       tick_up_s1 <= tick_add(now_tick, TICK_ONE, 1'b0);
 
       valid_s2 <= general_s1;

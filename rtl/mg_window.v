@@ -119,6 +119,7 @@ module mg_window (
 
   integer i;
   integer j;
+  genvar entry;
   integer k;
 
   // Reply match
@@ -126,6 +127,7 @@ module mg_window (
   wire em_rsp_same_tag;
   wire em_rsp_handle_fits;
   wire [WIN_BITS-1:0] em_bind_slot = em_win_bind_tag[WIN_BITS-1:0];
+  wire [WINDOW-1:0] em_win_tag_match;
 
   // Tag bits above the window index, kept when the window is smaller than 32
   generate
@@ -139,8 +141,13 @@ module mg_window (
       end
 
       assign em_rsp_same_tag = (em_win_tag_high[em_rsp_slot] == em_rsp_tag[TAG_W-1:WIN_BITS]);
+
+      for (entry = 0; entry < WINDOW; entry = entry + 1) begin : g_entry_tag
+        assign em_win_tag_match[entry] = (em_win_tag_high[entry] == em_rsp_tag[TAG_W-1:WIN_BITS]);
+      end
     end else begin : g_tag_full
-      assign em_rsp_same_tag = 1'b1;
+      assign em_rsp_same_tag  = 1'b1;
+      assign em_win_tag_match = {WINDOW{1'b1}};
     end
 
     if (NODE_AW < HANDLE_W) begin : g_handle_high
@@ -165,6 +172,7 @@ module mg_window (
 
   // Per-entry compares
   reg [WINDOW-1:0] em_win_close;
+  reg [WINDOW-1:0] em_win_close_local;
   reg [WINDOW-1:0] em_win_q_hit;
   reg [WINDOW-1:0] em_win_kill_hit;
   reg [WINDOW-1:0] em_win_busy_next;
@@ -173,8 +181,15 @@ module mg_window (
   always @(*) begin
     for (i = 0; i < WINDOW; i = i + 1) begin
       em_win_close[i] = em_rsp_hit && (em_rsp_slot == i[WIN_BITS-1:0]);
+
+      // The liveness lookup feeds the list engine's P5, so each entry repeats
+      // the reply match on its own fields instead of waiting for the muxed
+      // em_rsp_hit. In an open entry it equals em_win_close.
+      em_win_close_local[i] = em_rsp_valid && (em_rsp_slot == i[WIN_BITS-1:0]) &&
+        em_win_tag_match[i] && em_rsp_handle_fits &&
+        (em_win_node[i] == em_rsp_handle[NODE_AW-1:0]) && (em_win_gen[i] == em_rsp_gen);
       em_win_q_hit[i] = em_win_open[i] && !em_win_killed[i] && !em_win_amended[i] &&
-        !em_win_close[i] && (em_win_node[i] == le_q_node) &&
+        !em_win_close_local[i] && (em_win_node[i] == le_q_node) &&
         (le_q_any_gen || (em_win_gen[i] == le_q_gen));
       em_win_kill_hit[i] = le_kill_valid && em_win_open[i] && !em_win_killed[i] &&
         !em_win_amended[i] && !em_win_close[i] && (em_win_node[i] == le_kill_node) &&
