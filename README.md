@@ -97,7 +97,8 @@ from `make test` and are printed as `METRIC` and `INFO` lines.
 | Rebuild from a 65,536-order snapshot, REBUILD_REQ to the last deferred request | at most 300,000 cycles | 220,211 cycles | `make test` (rebuild) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,118,028 and 2,134,796 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner | no negative slack | SYNTH | `make synth` |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack -468 ps (about 470 MHz), 252 failing endpoints; first run -762 ps | `make synth` |
+| Cells and macros, full size | none | 285,695 cells, 1,028 fakeregfile_128x64, 315,928 um2 | `make synth` |
 | Protocol models | no error | both pass (4.3 and 3.7 million states) | `make model` |
 
 ## Known issues
@@ -132,5 +133,11 @@ Each item is a line and its reason.
 - The request-protocol model checks the block with two rules that the design
   replaced by an interface contract and a stated race (see model/README.rst),
   and the list-pipeline model has at most two operations in flight.
+- 600 MHz is missed at the slow corner after two synthesis runs, by 468 ps
+  after pre-placement buffering. The worst paths run from the find-next-set
+  result into the 45-bit TICK target of the tick engine (-468 ps), from the
+  due-list result into the tick engine's operation register (-278 ps), from the
+  grant into the frontiers (-251 ps) and from `s_evt_tlast` into the event
+  index (-230 ps). syn/README.rst lists them. Layout has not been run.
 - Formal proofs, coverage, mutants and layout (`make formal`, `make coverage`,
   `make mutants`, `make pnr`) are not set up yet.
