@@ -32,6 +32,8 @@ module mg_fe_place (
     ss_bucket_drained,
     ss_overdue_valid,
     ss_overdue_list,
+    ss_roll_bucket,
+    ss_roll_bucket_valid,
     em_l0_queued,
     fe_place_code,
     fe_place_list,
@@ -90,6 +92,8 @@ module mg_fe_place (
   input [SESSIONS-1:0] ss_bucket_drained;
   input ss_overdue_valid;
   input [LIST_W-1:0] ss_overdue_list;
+  input [SESS_BITS-1:0] ss_roll_bucket;
+  input ss_roll_bucket_valid;
   input [L0_SLOTS-1:0] em_l0_queued;
 
   // result
@@ -156,7 +160,17 @@ module mg_fe_place (
   wire fe_slot_waiting = em_l0_queued[fe_tick[PAGE_SHIFT-1:0]];
   wire fe_due_time = fe_class == CLASS_TIME && fe_elapsed;
   wire fe_rejoin_slot = fe_due_time && !fe_far_neg && fe_same_page && fe_slot_waiting;
-  wire fe_due_bucket = fe_class == CLASS_DAY && !fe_bucket_open && ss_bucket_drained[fe_bucket];
+
+  // GTD records of the current date
+  // The last ROLL spliced the list of date D into its bucket, so such a record
+  // is filed like a DAY record of that bucket and keeps the date as its key.
+  wire fe_gtd_today = fe_snap_order && fe_class == CLASS_GTD && fe_date_ahead == 0 &&
+    ss_roll_bucket_valid;
+  wire [LIST_W-1:0] fe_today_list = ss_bucket_list[ss_roll_bucket*LIST_W+:LIST_W];
+  wire fe_today_drained = !ss_open[ss_roll_bucket] && ss_bucket_drained[ss_roll_bucket];
+
+  wire fe_due_bucket = fe_class == CLASS_DAY && !fe_bucket_open && ss_bucket_drained[fe_bucket] ||
+    fe_gtd_today && fe_today_drained;
   wire fe_to_overdue = fe_snap_order && (fe_due_time && !fe_rejoin_slot || fe_due_bucket);
 
   // first matching error
@@ -181,7 +195,7 @@ module mg_fe_place (
       fe_place_code = ERR_PAST_HORIZON;
     end else if (fe_is_order && !fe_snap_order && fe_class == CLASS_DAY && !fe_bucket_open) begin
       fe_place_code = ERR_SESSION_CLOSED;
-    end else if (fe_is_order && fe_class == CLASS_GTD && !fe_date_in_ring) begin
+    end else if (fe_is_order && fe_class == CLASS_GTD && !fe_date_in_ring && !fe_gtd_today) begin
       fe_place_code = ERR_DATE_RANGE;
     end else if (fe_to_overdue && !ss_overdue_valid) begin
       fe_place_code = ERR_SNAP_MISPLACED;
@@ -207,7 +221,8 @@ module mg_fe_place (
         fe_wheel_list;
       fe_place_key[WHEEL_BITS-1:0] = fe_tick[WHEEL_BITS-1:0];
     end else if (fe_is_order && fe_class != CLASS_DAY) begin
-      fe_place_list = fe_ring_list;
+      fe_place_list = !fe_gtd_today ? fe_ring_list : fe_to_overdue ? ss_overdue_list :
+        fe_today_list;
       fe_place_key[DATE_W-1:0] = fe_date;
     end else if (fe_is_order || fe_opcode == OPC_CLOSE) begin
       fe_place_list = fe_to_overdue ? ss_overdue_list : fe_bucket_list;

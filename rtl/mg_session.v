@@ -28,7 +28,9 @@ module mg_session (
     ss_pool_free,
     ss_bucket_drained,
     ss_overdue_valid,
-    ss_overdue_list
+    ss_overdue_list,
+    ss_roll_bucket,
+    ss_roll_bucket_valid
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -80,6 +82,8 @@ module mg_session (
   output [SESSIONS-1:0] ss_bucket_drained;
   output ss_overdue_valid;
   output [LIST_W-1:0] ss_overdue_list;
+  output [SESS_BITS-1:0] ss_roll_bucket;
+  output ss_roll_bucket_valid;
 
   // Reset bindings
   localparam BUCKET_RESET_BASE = LIST_POOL_BASE;
@@ -102,12 +106,14 @@ module mg_session (
   reg ss_overdue_valid;
   reg ss_overdue_held;
   reg [LIST_W-1:0] ss_overdue_list;
+  reg [SESS_BITS-1:0] ss_roll_bucket;
+  reg ss_roll_bucket_valid;
 
   // Command decode
   wire ss_close = le_iss_valid & (le_iss_code == LOP_CLOSE);
   wire ss_roll = le_iss_valid & (le_iss_code == LOP_ROLL);
   wire [SESS_BITS-1:0] ss_close_bucket = le_iss_key[SESS_BITS-1:0];
-  wire [SESS_BITS-1:0] ss_roll_bucket = le_iss_list[SESS_BITS-1:0];
+  wire [SESS_BITS-1:0] ss_roll_target = le_iss_list[SESS_BITS-1:0];
   wire [DATE_W-1:0] ss_roll_date = le_iss_key[DATE_W-1:0];
   wire [DATE_BITS-1:0] ss_roll_slot = ss_roll_date[DATE_BITS-1:0];
 
@@ -153,7 +159,7 @@ module mg_session (
     end
   endgenerate
 
-  wire [LIST_W-1:0] ss_ring_fresh = ss_fresh[ss_roll_bucket*LIST_W+:LIST_W];
+  wire [LIST_W-1:0] ss_ring_fresh = ss_fresh[ss_roll_target*LIST_W+:LIST_W];
   wire [LIST_W-1:0] ss_ring_due = ss_ring_list[ss_roll_slot*LIST_W+:LIST_W];
 
   // Open bits
@@ -178,7 +184,7 @@ module mg_session (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ss_bucket_list[bucket*LIST_W+:LIST_W] <= RESET_LIST;
-        end else if (ss_roll & (ss_roll_bucket == bucket)) begin
+        end else if (ss_roll & (ss_roll_target == bucket)) begin
           ss_bucket_list[bucket*LIST_W+:LIST_W] <= ss_ring_due;
         end else if (ss_roll & ss_closed[bucket]) begin
           ss_bucket_list[bucket*LIST_W+:LIST_W] <= ss_fresh[bucket*LIST_W+:LIST_W];
@@ -299,6 +305,20 @@ module mg_session (
       ss_date <= ss_roll_date;
     end else if (rg_date_we) begin
       ss_date <= rg_date_wdata;
+    end
+  end
+
+  // Bucket of the last ROLL
+  // The GTD orders of the current date sit in this bucket, so a snapshot
+  // record for that date is filed there. A date set through the register
+  // names no bucket and leaves the bit clear.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_roll_bucket <= {SESS_BITS{1'b0}};
+      ss_roll_bucket_valid <= 1'b0;
+    end else if (ss_roll) begin
+      ss_roll_bucket <= ss_roll_target;
+      ss_roll_bucket_valid <= 1'b1;
     end
   end
 

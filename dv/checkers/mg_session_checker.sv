@@ -19,7 +19,9 @@ module mg_session_checker (
     ss_pool_free,
     ss_free_list,
     ss_free_head,
-    ss_overdue_take
+    ss_overdue_take,
+    ss_roll_bucket,
+    ss_roll_bucket_valid
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -53,6 +55,8 @@ module mg_session_checker (
   input logic [POOL_SIZE*LIST_W-1:0] ss_free_list;
   input logic [POOL_BITS-1:0] ss_free_head;
   input logic ss_overdue_take;
+  input logic [SESS_BITS-1:0] ss_roll_bucket;
+  input logic ss_roll_bucket_valid;
 
   localparam BOUND_COUNT = SESSIONS + DATES;
 
@@ -219,6 +223,17 @@ module mg_session_checker (
   assert_quiet_date : assert property (@(posedge clk)
     !rst_n || !past_valid || $past(roll) || $past(rg_date_we) || (ss_date == $past(ss_date)));
 
+  // Bucket of the last ROLL
+  assert_roll_bucket : assert property (@(posedge clk)
+    !rst_n || !past_valid || !$past(roll) ||
+      (ss_roll_bucket_valid && (ss_roll_bucket == $past(roll_bucket))));
+  assert_quiet_roll_bucket : assert property (@(posedge clk)
+    !rst_n || !past_valid || $past(roll) ||
+      ((ss_roll_bucket_valid == $past(ss_roll_bucket_valid)) &&
+       (ss_roll_bucket == $past(ss_roll_bucket))));
+  assert_roll_bucket_reset : assert property (@(posedge clk)
+    !rst_n || past_valid || !ss_roll_bucket_valid);
+
   // verilog_format: on
 
 endmodule
@@ -250,5 +265,7 @@ bind mg_session mg_session_checker #(
     .ss_pool_free     (ss_pool_free),
     .ss_free_list     (ss_free_list),
     .ss_free_head     (ss_free_head),
-    .ss_overdue_take  (ss_overdue_take)
+    .ss_overdue_take  (ss_overdue_take),
+    .ss_roll_bucket   (ss_roll_bucket),
+    .ss_roll_bucket_valid(ss_roll_bucket_valid)
 );
