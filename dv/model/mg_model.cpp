@@ -181,6 +181,7 @@ void Model::reset(uint64_t cycle) {
   last_time_tick_ = 0;
   last_event_cycle_ = cycle;
   date_ = 0;
+  roll_bucket_ = -1;
   open_.assign(params_.sessions, true);
   live_.assign(size_t(1) << 16, -1);
   open_filings_.assign(size_t(1) << 16, {});
@@ -462,7 +463,9 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
     return reject(kErrSessionClosed);
   if (is_order && event.cls() == kGtd) {
     unsigned offset = (event.date() - date_) & 0xFFFF;
-    if (offset < 1 || offset > unsigned(params_.dates)) return reject(kErrDateRange);
+    // A snapshot GTD record for the current date rests in the bucket the last ROLL named.
+    bool rolled = op == kSnapOrder && offset == 0 && roll_bucket_ >= 0;
+    if (!rolled && (offset < 1 || offset > unsigned(params_.dates))) return reject(kErrDateRange);
   }
   if (op == kClose && !open_[event.session()]) return reject(kErrCloseClosed);
   if (op == kRoll) {
@@ -696,6 +699,19 @@ void Model::snap_order(EventRecord& record) {
   } else if (f.cls == kDay) {
     due = !open_[f.session];
   }
+
+  // GTD record for the current date
+  bool in_bucket = f.cls == kGtd && f.date == date_;
+  if (in_bucket) {
+    f.session = unsigned(roll_bucket_);
+    due = !open_[f.session];
+  }
+  if (!due && in_bucket) {
+    buckets_[f.session][f.seq] = id;
+    f.state = kBucket;
+    open_add(id);
+    return;
+  }
   if (!due) {
     place(f);
     return;
@@ -720,7 +736,7 @@ void Model::snap_order(EventRecord& record) {
     return;
   }
   if (!old || old->close_list < 0)
-    throw StimulusError("DAY record of a closed bucket whose CLOSE list the model does not know: " + e.text());
+    throw StimulusError("record of a closed bucket whose CLOSE list the model does not know: " + e.text());
   CloseList& list = closes_[old->close_list];
   auto it = std::find(list.members.begin(), list.members.end(), old->id);
   if (it == list.members.end()) mismatch("model: CLOSE list lost its member " + describe(old->id));
@@ -743,7 +759,9 @@ uint32_t Model::match_overdue(const Request& q, const std::string& who) {
     Filing& f = filings_[snap_due_[i]];
     bool live = f.state == kWheel || f.state == kCloseList || f.state == kOverdue;
     bool same = f.handle == q.handle && f.gen == q.gen && f.cls == q.cls &&
-                (f.cls == kTime ? uint32_t(f.tick) == q.key : (q.key & 7) == f.session);
+                (f.cls == kTime  ? uint32_t(f.tick) == q.key
+                 : f.cls == kDay ? (q.key & 7) == f.session
+                                 : (q.key & 0xFFFF) == f.date);
     if (!(live && same)) {
       if (f.state == kOverdue && !f.ghost)
         mismatch(format("%s overtook the lost order %s on the overdue list", who.c_str(), describe(f.id).c_str()));
@@ -819,6 +837,7 @@ void Model::do_close(unsigned session, uint64_t cycle) {
 
 void Model::do_roll(unsigned date, unsigned session) {
   date_ = date;
+  roll_bucket_ = int(session);
   auto it = date_lists_.find(date);
   if (it != date_lists_.end()) {
     for (auto& entry : it->second) {

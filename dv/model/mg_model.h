@@ -293,6 +293,7 @@ class Model {
   uint64_t last_event_cycle_ = 0;
 
   unsigned date_ = 0;
+  int roll_bucket_ = -1;
   std::vector<bool> open_;
   std::vector<int64_t> live_;
   std::vector<std::vector<uint32_t>> open_filings_;

@@ -1182,6 +1182,85 @@ void test_rebuild_slot(Env& env) {
   if (overdue != lost) throw Fail(format("%" PRIu64 " overdue requests, the lost tick held %" PRIu64, overdue, lost));
 }
 
+// GTD orders for today across a rebuild
+void test_rebuild_gtd_today(Env& env) {
+  const unsigned first = 100, today = first + 1, bucket = 3, other = 5;
+  start(env, 5000, first);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+
+  // Book before the ROLL
+  std::vector<unsigned> gtd_today, gtd_next, day_after;
+  for (unsigned h = 0; h < 6; ++h) {
+    env.send(env.book.insert_gtd(h, today, env.cycle()));
+    gtd_today.push_back(h);
+  }
+  for (unsigned h = 10; h < 12; ++h) {
+    env.send(env.book.insert_gtd(h, today + 1, env.cycle()));
+    gtd_next.push_back(h);
+  }
+  for (unsigned h = 12; h < 14; ++h) env.send(env.book.insert_gtd(h, today + 4, env.cycle()));
+  for (unsigned h = 20; h < 22; ++h) env.send(env.book.insert_day(h, bucket, env.cycle()));
+  env.send(Event::close(bucket));
+  env.send(Event::roll(today, bucket));
+
+  // DAY orders behind the rolled GTD orders
+  for (unsigned h = 30; h < 36; ++h) {
+    env.send(env.book.insert_day(h, bucket, env.cycle()));
+    day_after.push_back(h);
+  }
+  for (unsigned h = 40; h < 42; ++h) env.send(env.book.insert_day(h, other, env.cycle()));
+  env.wait_events_sent();
+  env.wait_until([&] { return env.model.undrained_closes() == 0 && env.outstanding() == 0; }, 20000,
+                 "the first CLOSE to drain");
+  env.run(200);
+  env.drain_errlog();
+  if (env.model.date() != today || !env.model.bucket_open(bucket)) throw Fail("the ROLL did not take effect");
+
+  strike_order(env, 40, env.book.cancel(40, false, env.cycle()));
+  env.drain_errlog();
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+  send_snapshot(env);
+  wait_recovered(env);
+  env.run(200);
+
+  // A DATE_RANGE reject here means the record was lost
+  try {
+    env.drain_errlog();
+  } catch (const mg::Mismatch& e) {
+    throw Fail(format("snapshot record rejected, GTD orders for today (d=%u) lost in the rebuild: %s", today, e.what()));
+  }
+
+  // Order without the fault
+  log.seen.clear();
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.wait_until([&] { return env.model.undrained_closes() == 0 && env.outstanding() == 0; }, 20000,
+                 "the CLOSE after the rebuild to drain");
+  env.send(Event::roll(today + 1, bucket));
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.wait_until([&] { return env.model.undrained_closes() == 0 && env.outstanding() == 0; }, 20000,
+                 "the CLOSE after the second ROLL to drain");
+  env.run(200);
+  env.final_checks();
+
+  std::vector<unsigned> expected = gtd_today;
+  expected.insert(expected.end(), day_after.begin(), day_after.end());
+  expected.insert(expected.end(), gtd_next.begin(), gtd_next.end());
+  std::vector<unsigned> seen;
+  for (const auto& entry : log.seen) seen.push_back(entry.second.handle);
+  if (seen != expected) {
+    size_t at = 0;
+    while (at < seen.size() && at < expected.size() && seen[at] == expected[at]) ++at;
+    throw Fail(format("request %zu of %zu after the rebuild is h=%d, the order without the fault gives h=%d", at,
+                      expected.size(), at < seen.size() ? int(seen[at]) : -1,
+                      at < expected.size() ? int(expected[at]) : -1));
+  }
+}
+
 // Ticks deferred through the rebuild
 void test_rebuild_tick(Env& env) {
   start(env, 5000);
@@ -1650,6 +1729,7 @@ const std::vector<TestEntry>& test_registry() {
       {"rebuild_events", test_rebuild_events, false, 600000},
       {"rebuild_drain", test_rebuild_drain, false, 600000},
       {"rebuild_slot", test_rebuild_slot, false, 600000},
+      {"rebuild_gtd_today", test_rebuild_gtd_today, false, 600000},
       {"disable", test_disable, false, 600000},
       {"amend_repop", test_amend_repop, false, 600000},
       {"page_end_drain", test_page_end_drain, false, 1000000},

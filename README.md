@@ -118,10 +118,6 @@ Each item is a line and its reason.
   millisecond, but a slot with more orders than fit in that time delays the
   page's first request past 40 cycles. The perf_first_request test measures
   only ticks that do not start a page.
-- A GTD snapshot record for the current date, whose date list a ROLL has
-  already spliced into a bucket, is rejected with DATE_RANGE instead of
-  joining that bucket, so such an order is lost in a rebuild. The session
-  manager does not keep the bucket that the last ROLL named.
 - An overdue TIME order more than about 2^26 ticks older than cur after a
   rebuild carries wrong upper key bits in its request, because a node keeps
   only the low tick bits.
