@@ -404,7 +404,8 @@ Every snapshot record is filed where its order was at the fault.
   the overdue list, because the list in its slot belongs to a later tick.
 - A DAY record joins its bucket. A closed bucket whose list has already been
   drained and returned to the pool sends the record to the overdue list.
-- A GTD record joins the list of its date.
+- A GTD record joins the list of its date, or, for the current date, the list
+  of the bucket that the last ROLL named.
 
 Records are checked like an INSERT (HANDLE_RANGE, CLASS, PAST_HORIZON,
 DATE_RANGE, then HANDLE_LIVE in the pipeline), but never for ELAPSED or

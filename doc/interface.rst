@@ -522,7 +522,10 @@ with the overdue bit set and in snapshot order. Requests after a rebuild
 therefore come in the same order as without the fault.
 
 A SNAP_ORDER is checked for HANDLE_RANGE, CLASS, PAST_HORIZON, DATE_RANGE and
-HANDLE_LIVE, and never for ELAPSED or SESSION_CLOSED. The overdue list is
+HANDLE_LIVE, and never for ELAPSED or SESSION_CLOSED. A GTD record for the
+current date D joins the bucket that the last ROLL named, where its order went
+at that ROLL. It is rejected with DATE_RANGE only when no ROLL has happened
+since reset. The overdue list is
 taken from the pool at SNAP_BEGIN. When the pool is empty then, a record that
 needs the overdue list is rejected with SNAP_MISPLACED.
 
