@@ -135,5 +135,6 @@ Each item is a line and its reason.
   due-list result into the tick engine's operation register (-278 ps), from the
   grant into the frontiers (-251 ps) and from `s_evt_tlast` into the event
   index (-230 ps). syn/README.rst lists them. Layout has not been run.
-- Formal proofs, coverage, mutants and layout (`make formal`, `make coverage`,
-  `make mutants`, `make pnr`) are not set up yet.
+- Formal proofs, coverage and mutants (`make formal`, `make coverage`,
+  `make mutants`) are not set up yet, and `make pnr` (at NODE_AW=10) has a
+  configuration but has never been run.
