@@ -28,6 +28,8 @@ endif
 TB_SRC := $(wildcard dv/tb/*.cpp) dv/model/mg_model.cpp
 TB_BIN := $(BUILD)/tb/Vmg_sweeper
 
+UNITS := convert regs storage list tick emitter session
+
 .PHONY: all lint test elab model model-selftest clean unit tb $(addprefix unit-,$(UNITS))
 
 all: lint test elab
@@ -45,8 +47,6 @@ lint:
 
 # Unit testbenches, then the top-level tests against the reference model
 ABS_BUILD := $(abspath $(BUILD))
-
-UNITS := convert regs storage list tick emitter session
 
 unit: $(addprefix unit-,$(UNITS))
 

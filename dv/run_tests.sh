@@ -17,7 +17,6 @@ passed=0
 failed=0
 known=0
 while read -r name seed flag; do
-  seed="${seed:-}"
   case "$name" in
     "" | \#*) continue ;;
   esac
