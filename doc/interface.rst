@@ -114,19 +114,19 @@ can carry one event every two cycles indefinitely.
 
 Beat 0 fields (reserved bits are ignored):
 
-=========  ======  ================================================
-Bits       Field   Use
-=========  ======  ================================================
-3:0        opcode  see the opcode table
-5:4        class   INSERT, AMEND, SNAP_ORDER
-23:8       handle  INSERT, CANCEL, FILL, AMEND, SNAP_ORDER
-31:24      gen     INSERT, CANCEL, FILL, AMEND, SNAP_ORDER
-34:32      session DAY orders, CLOSE, ROLL
-55:40      date    GTD orders, ROLL
-=========  ======  ================================================
+=========  =======  ===========================================================
+Bits       Field    Use
+=========  =======  ===========================================================
+3:0        opcode   see the opcode table
+5:4        class    INSERT, AMEND, SNAP_ORDER
+23:8       handle   INSERT, CANCEL, FILL, AMEND, SNAP_ORDER
+31:24      gen      INSERT, CANCEL, FILL, AMEND, SNAP_ORDER
+34:32      session  DAY orders, CLOSE, ROLL, GTD SNAP_ORDER (see Faults and rebuild)
+55:40      date     GTD orders, ROLL, DAY SNAP_ORDER
+=========  =======  ===========================================================
 
-Beat 1 holds the expiry in nanoseconds (bits 63:0) for TIME orders and is
-ignored otherwise. TLAST must be 0 on beat 0 and 1 on beat 1.
+Beat 1 holds the expiry in nanoseconds (bits 63:0) for TIME orders and the
+close time in nanoseconds for CLOSE, and is ignored otherwise. TLAST must be 0 on beat 0 and 1 on beat 1.
 
 ======  ==========  ===============================================================
 Code    Opcode      Effect
@@ -162,9 +162,10 @@ CLOSED. After reset every bucket is open.
 - A DAY order is filed in its bucket, which must be open.
 - A GTD order for date d is filed under that date, which must lie in D+1 to
   D+32.
-- CLOSE k closes open bucket k. Every order filed in the bucket so far is
-  expired, in insertion order. A DAY insert into bucket k is then rejected
-  until a ROLL reopens it.
+- CLOSE k with close time ``c`` closes open bucket k. Every order filed in
+  the bucket so far is expired, in insertion order, at the close tick
+  T_c = ceil(c / 10^6). A DAY insert into bucket k is rejected from the CLOSE
+  on until a ROLL reopens it.
 - ROLL d with bucket b needs d = D+1 and bucket b closed. D becomes d. The GTD
   orders for d become the first orders of bucket b, in their insertion order,
   and expire at the next CLOSE b together with the DAY orders inserted into b
@@ -186,9 +187,20 @@ Requests leave in expiry order. The block holds a FIFO of due lists. A tick
 whose level 0 slot holds orders and a CLOSE each add one list, in the order in
 which the block processes them, and the lists are sent in that order. Within
 a list, orders are sent in insertion order. For TIME orders this is exactly
-(tick, insertion sequence) order. A CLOSE's orders come after the orders of
-every tick processed before the CLOSE took effect and ahead of every later
-tick.
+(tick, insertion sequence) order.
+
+A CLOSE's list is due right after the level 0 slot of its close tick T_c, so
+its orders come after every TIME order with a tick up to T_c and ahead of
+every TIME order with a later tick. A CLOSE that takes effect while cur is
+below T_c therefore waits, and cur does not pass T_c until the close list is
+due. A CLOSE with T_c at or below cur when it takes effect is late: its list
+is due at once, behind the slots of every tick already processed. Waiting
+closes are served in stream order, so a CLOSE behind a waiting CLOSE with a
+later close tick becomes due right after it. At most 2^SESS_BITS closes wait
+at a time. A CLOSE that finds that many waiting makes the oldest one due at
+once, as if it were late. A close time with T_c - cur >= H is rejected with
+PAST_HORIZON. A CLOSE with close time 0 is always late, which gives the
+ordering of a close at the moment it takes effect.
 
 m_exp_tdata fields:
 
@@ -226,9 +238,14 @@ Bits       Field     Value
 The book may answer in any order. A reply whose tag is not outstanding, or
 whose handle or generation differ from the request, is a protocol error. It is
 counted in CNT_PROTOCOL, raises IRQ_STATUS.PROTOCOL and is dropped. An accept
-deletes the order. A stale-reject closes the request, and the order leaves
-the block as well, because the book no longer rests it. A CANCEL or FILL of
-that order whose operation issues after the reply is applied is stale. A protocol error is counted in
+deletes the order at once. A stale-reject takes effect only after every event
+whose last beat was taken in the same cycle as the reply or earlier has taken
+effect. Until then its tag stays outstanding and the order stays live, so a
+CANCEL, FILL or AMEND that the book executed before it answered is applied
+first. The stale-reject then closes the request. The order leaves the block
+with it, unless an AMEND ahead of the reply has filed it again, in which case
+it stays filed under its new expiry. An event for the order that comes after
+the reply is stale. A protocol error is counted in
 neither CNT_ACCEPTS nor CNT_STALE_REJECTS. Once an accept has been handed over,
 an INSERT of the same handle whose last beat comes later is never
 HANDLE_LIVE on its account.
@@ -239,6 +256,8 @@ Contract with the book:
   in the book when the request arrives.
 - Every cancel, fill and amend reaches the block as an event, in the order the
   book executed them.
+- Every CANCEL, FILL or AMEND that the book executed before it answered a
+  request has its last beat on s_evt no later than that reply.
 - The book answers every request it has received before it takes a snapshot.
 - The book sends an accept no later than the last beat of any later event that
   reuses the handle, and it never reuses a (handle, generation) pair that a
@@ -283,13 +302,19 @@ INSERT or AMEND to tick T near cur            ELAPSED if T <= cur when it issues
                                               beat is taken 64 cycles or more before cur
                                               reaches T it is filed. The block never makes cur
                                               reach T before time_ns >= T * 10^6.
-CLOSE against a tick                          The CLOSE's list is due after the slots of every
-                                              tick that cur reached before the CLOSE issued.
+CLOSE against a tick                          The CLOSE's list is due right after the slot of
+                                              T_c when the CLOSE issues with cur at or below
+                                              T_c, which holds when its last beat is taken 64
+                                              cycles or more before time_ns reaches
+                                              (T_c + 1) * 10^6. A later CLOSE is late.
 CLOSE or ROLL against inserts before it       Every insert ahead of it in the stream is
                                               filed before it takes effect.
-Reply against a CANCEL, FILL or AMEND of the  The reply is applied first. The request is
-same order in the same cycle                  closed, the order counts as gone and the event
+Accept against a CANCEL, FILL or AMEND of     The accept is applied first. The request is
+the same order in the same cycle              closed, the order counts as gone and the event
                                               is stale.
+Stale-reject against a CANCEL, FILL or AMEND  The event is applied first, whenever its
+of the same order whose last beat is taken    operation issues. The stale-reject then closes
+in the same cycle or earlier                  the request.
 Snapshot records against live events          Live events during a snapshot are rejected with
                                               RECOVERING.
 ============================================  ==============================================
@@ -310,7 +335,9 @@ Note that whether an order cancelled while its expiry is pending is still
 requested depends on grant and reply timing. Two replicas with different
 grant or reply timing can therefore differ in such requests. Without such a
 race, the set and order of requests is fixed by the event stream and the
-ticks.
+ticks. Two replicas whose clocks differ by less than the margins of the table
+above (64 cycles before a tick edge for inserts near cur and for a CLOSE
+against its close tick) send the same requests in the same order.
 
 Throughput
 ----------
@@ -331,9 +358,10 @@ Drain of 65,536 orders of one CLOSE, grant one in two    at most 140,000 cycles
 Rebuild from a 65,536-order snapshot                    at most 300,000 cycles
 ======================================================  =================
 
-The first-request figure applies to a tick that does not start a level 0
-page. At a page start, the orders of the page are first moved down from
-level 1, at one order every two cycles.
+The first-request figure applies to every tick, those that start a level 0
+page or a period of an upper level included, while time advances at the real
+rate and cur keeps up with now_tick. After a forward step of time_ns the
+block catches up at its own pace.
 
 Errors
 ------
@@ -347,14 +375,15 @@ Code  Name              Raised by
 1     FRAMING           a framing error (see Book events)
 3     NOT_ENABLED       any event while STATUS.ENABLED is 0
 2     OPCODE            an opcode outside 1 to 9
-16    RECOVERING        INSERT, CANCEL, FILL, AMEND, CLOSE or ROLL from FAULT until SNAP_END
+16    RECOVERING        INSERT, CANCEL, FILL or AMEND from FAULT until SNAP_END
 15    SNAP_MISPLACED    SNAP_BEGIN unless STATUS.REBUILD_READY, SNAP_ORDER or SNAP_END outside a snapshot
 7     HANDLE_RANGE      a handle at or above 2^NODE_AW
 8     CLASS             class 3 in INSERT, AMEND or SNAP_ORDER
 4     ELAPSED           TIME order with T <= cur
-5     PAST_HORIZON      TIME order with T - cur >= H
+5     PAST_HORIZON      TIME order with T - cur >= H, CLOSE with T_c - cur >= H
 9     SESSION_CLOSED    DAY order for a closed bucket
-10    DATE_RANGE        GTD order for a date outside D+1 to D+32
+10    DATE_RANGE        GTD order for a date outside D+1 to D+32, snapshot records
+                        as given in Faults and rebuild
 11    CLOSE_CLOSED      CLOSE of a closed bucket
 12    ROLL_DATE         ROLL of a date other than D+1
 13    ROLL_OPEN         ROLL naming an open bucket
@@ -396,7 +425,7 @@ Offset  Name                  Access  Reset        Content
 0x024   NOW_TICK_HI           RO      0            now_tick, bits 44:32
 0x028   DATE                  RW      0            current trading date D, writable until the first enable
 0x02C   BUCKETS               RO      0x000000FF   bit k is 1 while bucket k is open
-0x030   SCRUB_INTERVAL        RW      64           idle cycles between scrubber steps
+0x030   SCRUB_INTERVAL        RW      64           cycles between scrubber steps (15:0)
 0x034   POOL                  RO      see text     free pool lists
 0x038   FAULT_INFO            RO      0            cause of the last FAULT
 0x03C   LEVELS                RO      0            window 5:0, due lists 15:8, skid queue 20:16
@@ -422,8 +451,8 @@ Offset  Name                  Access  Reset        Content
 ======  ====================  ======  ===========  ===========================================
 
 POOL resets to 64 minus the 40 lists bound to buckets and dates (24 at full
-size). A closed bucket's list returns to the pool when the emitter has drained
-it, which can be before the next ROLL. CUR_TICK and NOW_TICK read 0 in reset
+size). A closed bucket's list returns to the pool when the request of its
+last order has been committed, which can be before the next ROLL. CUR_TICK and NOW_TICK read 0 in reset
 and follow time_ns from then on.
 
 CTRL:
@@ -477,6 +506,34 @@ s_evt_tready goes high. Events are rejected with NOT_ENABLED until software
 sets CTRL.ENABLE. Software can write DATE before that. Clearing ENABLE later
 rejects events again and leaves ticks and requests running.
 
+Scrubber
+--------
+
+While CTRL.SCRUB_EN is set the block checks its lists in the background, one
+list at a time and in list-id order, with list slots that no event, tick or
+request needs. A step takes one such slot, and steps are at least
+SCRUB_INTERVAL cycles apart (0 allows one in every free slot). A walk starts at
+the head and follows the next pointers. Each step reads one node and checks
+its codewords, that its info word names the list with the state LINKED, and
+that its prev pointer names the node walked before it. At the tail the number
+of nodes walked is compared with the list's count. An empty list takes one
+step, which checks its entry. Every list whose walk ends without a mismatch
+counts once in CNT_SCRUB_LISTS, and after the last list the scrubber starts
+again at list 0.
+
+Events, ticks and drains that link, unlink or pop nodes of the list being
+walked do not restart the walk, so a round over every list takes at most
+2^NODE_AW + 512 steps under any traffic. A list that is checked out by a drain
+or a cascade when the walk reaches it, or during its walk, is skipped for the
+round and is not counted. A single-bit error that a step finds is corrected in
+the RAM and counted in CNT_CORRECTED. A double-bit error is handled like one
+met by any list operation (FAULT_INFO cause 1, source 3). A wrong list id,
+state or back pointer, or a count that differs from the walked length, is a
+mismatch: it is counted in CNT_SCRUB_MISMATCH, sets IRQ_STATUS.SCRUB_MISMATCH
+and puts the block in FAULT with FAULT_INFO cause 2, source 3. The scrubber
+never changes which orders are requested or in what order. It stops in FAULT
+and resumes at list 0 after SNAP_END.
+
 Faults and rebuild
 ------------------
 
@@ -484,16 +541,21 @@ Every node word and list entry carries SECDED check bits. A single-bit error
 is corrected where it is read and counted. A double-bit error in a word that
 an operation needs, or a mismatch found by the scrubber, puts the block in
 FAULT. The block then stops changing its lists, stops sending requests,
-defers ticks (cur stays), keeps consuming events and rejects them with
-RECOVERING, and raises IRQ_STATUS.FAULT. Replies to requests already sent are
+defers ticks (cur stays), keeps consuming events and raises
+IRQ_STATUS.FAULT. INSERT, CANCEL, FILL and AMEND are rejected with
+RECOVERING. CLOSE and ROLL still take effect in stream order, with their usual
+checks, because they change only the bucket states, the date and the list
+bindings, which the rebuild keeps. Replies to requests already sent are
 still taken. The event whose operation met the uncorrectable word is itself
-rejected with RECOVERING, and so is every event behind it that had not yet
-taken effect. FAULT_INFO keeps the first cause until the rebuild.
+rejected with RECOVERING, and so is every INSERT, CANCEL, FILL or AMEND behind
+it that had not yet taken effect. FAULT_INFO keeps the first cause until the
+rebuild.
 
 =====  =========  ======================================================
 Bits   Field      Value
 =====  =========  ======================================================
-7:0    cause      1 for an uncorrectable word met by a list operation
+7:0    cause      1 for an uncorrectable word met by a list operation,
+                  2 for a scrubber mismatch
 9:8    source     unit whose operation met it (0 front end, 1 tick engine,
                   2 emitter, 3 audit)
 =====  =========  ======================================================
@@ -504,30 +566,45 @@ Software recovers the block with a rebuild:
    list entry is cleared (about 2^NODE_AW cycles).
 2. STATUS.REBUILD_READY and IRQ_STATUS.REBUILD_READY are set.
 3. The book answers every request it has received, then sends SNAP_BEGIN, one
-   SNAP_ORDER for each resting order in insertion order (fields as in INSERT),
-   and SNAP_END.
+   SNAP_ORDER for each resting order in insertion order (fields as in INSERT,
+   with the additions below), and SNAP_END.
 4. SNAP_BEGIN abandons every request in flight. Replies that arrive for
    abandoned tags are dropped without a protocol error.
-5. At SNAP_END the block leaves FAULT, processes the deferred ticks in order
-   and resumes requests.
+5. At SNAP_END the block leaves FAULT, processes the deferred ticks and
+   waiting closes in order and resumes requests.
 
-The block keeps cur, now_tick, DATE, the bucket states and its FIFO of due
-lists across the rebuild. A snapshot record is filed where its order was at
+The block keeps cur, now_tick, DATE, the bucket states, the waiting closes and
+its FIFO of due lists across the rebuild. A list leaves that FIFO only when
+the request of its last order has been committed, so the kept FIFO also holds
+every list whose orders had been taken off for sending but not yet committed
+at the fault, in its place. A snapshot record is filed where its order was at
 the fault. A TIME record whose tick is still ahead of cur goes back on the
 wheel. A TIME record whose tick is at or before cur joins the due list of its
-tick when that list is still waiting, and a DAY or GTD record joins its bucket
-or date. Only a due record that fits no waiting list (an order the fault had
-lost) goes onto an overdue list, which is sent ahead of every waiting list
-with the overdue bit set and in snapshot order. Requests after a rebuild
-therefore come in the same order as without the fault.
+tick when that list is still waiting, and a DAY or GTD record joins the list
+that held its order, as given below. Only a due record that fits no waiting
+list (an order the fault had lost) goes onto an overdue list, which is sent
+ahead of every waiting list with the overdue bit set and in snapshot order.
+Requests after a rebuild therefore come in the same order as without the
+fault.
+
+A DAY record carries in its date field the trading date D on which its order
+was inserted or last amended. A GTD record for a date at or before D carries
+in its session field the bucket that the ROLL of that date named. Both are
+then filed as an order of that bucket from that date. For this the block
+keeps, for every bucket, the date of the ROLL that last reopened it (none
+after reset) and the list it held before that ROLL, for as long as that list
+is waiting. A record from that reopening date on joins the bucket's current
+list, which is waiting when the bucket is closed. An older record joins the
+previous list when it dates from that list's own reopening on and the list is
+still waiting, and goes onto the overdue list otherwise. Dates are compared
+by their distance back from D, modulo 2^16.
 
 A SNAP_ORDER is checked for HANDLE_RANGE, CLASS, PAST_HORIZON, DATE_RANGE and
-HANDLE_LIVE, and never for ELAPSED or SESSION_CLOSED. A GTD record for the
-current date D joins the bucket that the last ROLL named, where its order went
-at that ROLL. It is rejected with DATE_RANGE only when no ROLL has happened
-since reset. The overdue list is
-taken from the pool at SNAP_BEGIN. When the pool is empty then, a record that
-needs the overdue list is rejected with SNAP_MISPLACED.
+HANDLE_LIVE, and never for ELAPSED or SESSION_CLOSED. A DAY record dated after
+D, and a GTD record for a date at or before D when no ROLL has happened since
+reset, are rejected with DATE_RANGE. The overdue list is taken from the pool
+at SNAP_BEGIN. When the pool is empty then, a record that needs the overdue
+list is rejected with SNAP_MISPLACED.
 
 A rebuild from a 65,536-order snapshot, from REBUILD_REQ until every deferred
 expiry has been sent, takes at most 300,000 cycles when the book sends the
