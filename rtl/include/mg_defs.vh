@@ -158,6 +158,7 @@ localparam [LOP_W-1:0] LOP_CHECKIN = 4'd9;
 localparam [LOP_W-1:0] LOP_SCRUB = 4'd10;
 localparam [LOP_W-1:0] LOP_CLEAR = 4'd11;
 localparam [LOP_W-1:0] LOP_ADVANCE = 4'd12;
+localparam [LOP_W-1:0] LOP_PUSH = 4'd13;
 
 // Requestors at the list engine
 localparam SRC_W = 2;
