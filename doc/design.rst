@@ -93,6 +93,14 @@ A node's info always names the physical list that holds it, and no operation
 moves a group of nodes without rewriting each of them, so a cancel always
 finds its list.
 
+Every stored word uses the same extended Hamming code. The data bits sit at
+the bottom of the word, then the Hamming check bits, then an overall parity
+bit on top. Data bit i takes the i-th Hamming position that is not a power of
+two (3, 5, 6, 7, 9 and so on), and check bit j is the parity of every data
+bit whose position has bit j set. The overall parity covers the data and the
+check bits. The field positions of the info word and the list entry are the
+INFO_*_LSB and ENTRY_*_LSB localparams in rtl/include/mg_defs.vh.
+
 List pipeline
 -------------
 
