@@ -4,7 +4,8 @@ RTL = ../../../rtl
 INC = $(RTL)/include
 ENGINE = $(RTL)/mg_tick_engine.v $(RTL)/mg_time_track.v $(RTL)/mg_cascade.v \
   ../../checkers/mg_tick_checker.sv
-VFLAGS = --cc --exe --build -j 8 -O2 -Wall -I$(INC) -CFLAGS "-O2 -std=c++17"
+JOBS ?= 2
+VFLAGS = --cc --exe --build -j $(JOBS) -O2 -Wall -I$(INC) -CFLAGS "-O2 -std=c++17"
 SMALL = -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3
 SMALL_DEFS = -CFLAGS "-DL0B=2 -DL1B=2 -DL2B=2 -DL3B=2 -DNODE_BITS=4"
 
