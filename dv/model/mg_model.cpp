@@ -100,7 +100,11 @@ Event Event::remove(unsigned opcode, unsigned handle, unsigned gen) {
   return order(opcode, handle, gen, 0, 0, 0, 0);
 }
 
-Event Event::close(unsigned session) { return order(kClose, 0, 0, 0, 0, session, 0); }
+Event Event::close(unsigned session, uint64_t close_ns) {
+  Event e = order(kClose, 0, 0, 0, 0, session, 0);
+  e.beat1 = close_ns;
+  return e;
+}
 
 Event Event::roll(unsigned date, unsigned session) {
   return order(kRoll, 0, 0, 0, 0, session, date);
@@ -130,7 +134,8 @@ std::string Event::text() const {
     case kFill:
       return format("%s h=%u g=%u", opcode_name(op), handle(), gen());
     case kClose:
-      return format("CLOSE s=%u", session());
+      if (!beat1) return format("CLOSE s=%u", session());
+      return format("CLOSE s=%u c=%lu T_c=%lu", session(), (unsigned long)beat1, (unsigned long)close_tick());
     case kRoll:
       return format("ROLL d=%u s=%u", date(), session());
     default:
@@ -182,6 +187,7 @@ void Model::reset(uint64_t cycle) {
   last_event_cycle_ = cycle;
   date_ = 0;
   roll_bucket_ = -1;
+  history_.assign(params_.sessions, BucketHistory());
   open_.assign(params_.sessions, true);
   live_.assign(size_t(1) << 16, -1);
   open_filings_.assign(size_t(1) << 16, {});
@@ -227,6 +233,12 @@ uint64_t Model::cur_hi(uint64_t cycle) const {
   return std::max(cur_lo_, timeline_.max_tick_by(cycle));
 }
 
+// Ticks are deferred in FAULT, so cur stays where the fault found it
+uint64_t Model::cur_ceiling(uint64_t cycle) const {
+  if (!fault_) return cur_hi(cycle);
+  return fault_cur_known_ ? fault_cur_ : cur_hi(std::min(cycle, fault_cycle_));
+}
+
 void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
   if (enabled_once_ && tick > cur_hi(cycle))
     mismatch(format("CUR_TICK reads %lu, ahead of time_ns (tick %lu)", (unsigned long)tick,
@@ -247,8 +259,10 @@ void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
 void Model::enter_fault(uint64_t cycle) {
   if (!fault_) fault_cycle_ = cycle;
   fault_ = true;
+  // CLOSE and ROLL are granted in every audit state, so they keep their effect
   for (auto& r : records_)
-    if ((r.possible & kEffect) && r.cycle + params_.latency_max >= cycle) {
+    if ((r.possible & kEffect) && r.cycle + params_.latency_max >= cycle && !r.event.framing &&
+        r.event.opcode() >= kInsert && r.event.opcode() <= kAmend) {
       r.possible = kEffect | kStale | kRejected;
       r.code = kErrRecovering;
     }
@@ -300,10 +314,11 @@ unsigned Model::buckets_open_mask() const {
   return mask;
 }
 
+// An empty list still holds its pool list until it has left the close FIFO
 uint64_t Model::undrained_closes() const {
   uint64_t count = 0;
-  for (size_t i = close_head_; i < closes_.size(); ++i)
-    if (!closes_[i].finished) ++count;
+  for (const CloseList& list : closes_)
+    if (!list.finished || list.wait_lo > cur_lo_ || (list.deferred && fault_)) ++count;
   return count;
 }
 
@@ -402,6 +417,15 @@ Model::Check Model::check_roll_pool(uint64_t cycle) {
   uint64_t queued = 0;
   for (size_t i = 0; i < closes_.size(); ++i) {
     const CloseList& list = closes_[i];
+    bool deferred = list.deferred && fault_;
+    if (deferred || list.wait_lo > cur_ceiling(cycle + params_.latency_max)) {
+      ++sure;
+      continue;
+    }
+    if (list.finished && list.wait_hi > cur_lo_) {
+      ++maybe;
+      continue;
+    }
     if (list.finished) {
       // Give the pool the same 64 cycles to take a drained list back
       if (list.finished_cycle + params_.latency_max >= cycle) ++maybe;
@@ -443,7 +467,7 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
   };
   if (!enabled_) return reject(kErrNotEnabled);
   if (op < kInsert || op > kSnapEnd) return reject(kErrOpcode);
-  if (fault_ && op <= kRoll) return reject(kErrRecovering);
+  if (fault_ && op <= kAmend) return reject(kErrRecovering);
   if (op == kSnapBegin && !rebuild_ready_) return reject(kErrSnapMisplaced);
   if ((op == kSnapOrder || op == kSnapEnd) && !snapshot_) return reject(kErrSnapMisplaced);
   bool has_handle = op == kInsert || op == kCancel || op == kFill || op == kAmend || op == kSnapOrder;
@@ -461,13 +485,25 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
   // A DAY record of a closed bucket belongs to that bucket's waiting CLOSE list
   if (is_order && event.cls() == kDay && !open_[event.session()] && op != kSnapOrder)
     return reject(kErrSessionClosed);
+  // Dates up to 2^15 back from D count as at or before D, the rest as after it
+  unsigned offset = (event.date() - date_) & 0xFFFF;
+  bool past = offset == 0 || offset >= 0x8000;
   if (is_order && event.cls() == kGtd) {
-    unsigned offset = (event.date() - date_) & 0xFFFF;
-    // A snapshot GTD record for the current date rests in the bucket the last ROLL named.
-    bool rolled = op == kSnapOrder && offset == 0 && roll_bucket_ >= 0;
-    if (!rolled && (offset < 1 || offset > unsigned(params_.dates))) return reject(kErrDateRange);
+    bool ahead = offset >= 1 && offset <= unsigned(params_.dates);
+    // A snapshot GTD record at or before D is filed under the bucket its ROLL named
+    bool rolled = op == kSnapOrder && past && roll_bucket_ >= 0;
+    if (!ahead && !rolled) return reject(kErrDateRange);
   }
-  if (op == kClose && !open_[event.session()]) return reject(kErrCloseClosed);
+  if (op == kSnapOrder && event.cls() == kDay && !past) return reject(kErrDateRange);
+  if (op == kClose) {
+    uint64_t tick = event.close_tick();
+    uint64_t lo = cur_lo_, hi = cur_ceiling(cycle + params_.latency_max);
+    if (tick > lo && tick - lo >= params_.horizon()) {
+      if (tick - hi < params_.horizon()) throw StimulusError("close tick at the horizon edge: " + event.text());
+      return reject(kErrPastHorizon);
+    }
+    if (!open_[event.session()]) return reject(kErrCloseClosed);
+  }
   if (op == kRoll) {
     if (event.date() != ((date_ + 1) & 0xFFFF)) return reject(kErrRollDate);
     if (open_[event.session()]) return reject(kErrRollOpen);
@@ -572,9 +608,6 @@ bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index) {
     case kSent:
       f.race_event = event_index;
       return true;
-    case kRejectedLive:
-      f.state = kRejectedDone;
-      return false;
     default:
       mismatch("model: detach of a filing that is not live: " + describe(f.id));
   }
@@ -602,14 +635,6 @@ void Model::apply(EventRecord& record) {
         record.possible = kStale;
         break;
       }
-      // A stale-reject that came before this event already took the order
-      // out of the block
-      if (filings_[live].state == kRejectedLive) {
-        filings_[live].state = kRejectedDone;
-        live_[handle] = -1;
-        record.possible = kStale;
-        break;
-      }
       bool racing = detach(filings_[live], record.cycle, record.index);
       live_[handle] = -1;
       if (op == kAmend) {
@@ -623,7 +648,7 @@ void Model::apply(EventRecord& record) {
       break;
     }
     case kClose:
-      do_close(e.session(), record.cycle);
+      do_close(e.session(), e.close_tick(), record.cycle);
       break;
     case kRoll:
       do_roll(e.date(), e.session());
@@ -635,6 +660,7 @@ void Model::apply(EventRecord& record) {
       snap_order(record);
       break;
     case kSnapEnd:
+      for (CloseList& list : closes_) list.deferred = false;
       snapshot_ = false;
       fault_ = false;
       fault_cur_known_ = false;
@@ -654,6 +680,9 @@ void Model::snap_begin() {
   snap_due_.clear();
   overdue_sent_ = 0;
   wiped_.assign(size_t(1) << 16, -1);
+  // Waiting lists stay in place and are filled again from the snapshot
+  for (CloseList& list : closes_)
+    if (!list.finished) list.members.resize(list.pos);
   for (auto& f : filings_) {
     switch (f.state) {
       case kWheel:
@@ -663,14 +692,13 @@ void Model::snap_begin() {
         break;
       case kCloseList:
       case kSent:
-      case kRejectedLive:
       case kOverdue:
         open_remove(f.id);
         break;
       default:
         continue;
     }
-    if (f.state != kSent && f.state != kRejectedLive) wiped_[f.handle] = f.id;
+    if (f.state != kSent) wiped_[f.handle] = f.id;
     f.state = kRemoved;
   }
   live_.assign(size_t(1) << 16, -1);
@@ -687,77 +715,95 @@ void Model::snap_order(EventRecord& record) {
   const Filing* old = old_id >= 0 ? &filings_[old_id] : nullptr;
   if (old && (old->gen != f.gen || old->cls != f.cls || (f.cls == kTime && old->tick != f.tick))) old = nullptr;
 
-  bool due = false;
-  if (f.cls == kTime) {
-    if (fault_cur_known_) {
-      due = f.tick <= fault_cur_;
-    } else {
-      if (f.tick > cur_lo_ && f.tick <= cur_hi(fault_cycle_))
-        throw StimulusError("snapshot record near cur while CUR_TICK in FAULT is unknown: " + e.text());
-      due = f.tick <= cur_lo_;
-    }
-  } else if (f.cls == kDay) {
-    due = !open_[f.session];
+  if (f.cls != kTime) {
+    snap_session_record(f);
+    return;
   }
 
-  // GTD record for the current date
-  bool in_bucket = f.cls == kGtd && f.date == date_;
-  if (in_bucket) {
-    f.session = unsigned(roll_bucket_);
-    due = !open_[f.session];
-  }
-  if (!due && in_bucket) {
-    buckets_[f.session][f.seq] = id;
-    f.state = kBucket;
-    open_add(id);
-    return;
+  bool due = false;
+  if (fault_cur_known_) {
+    due = f.tick <= fault_cur_;
+  } else {
+    if (f.tick > cur_lo_ && f.tick <= cur_hi(fault_cycle_))
+      throw StimulusError("snapshot record near cur while CUR_TICK in FAULT is unknown: " + e.text());
+    due = f.tick <= cur_lo_;
   }
   if (!due) {
     place(f);
     return;
   }
 
-  // A due record goes back on its waiting list or, if the fault lost that
-  // list, onto the overdue list. Both stay open unless the list was surely
-  // drained already.
+  // A due record goes back on the list of its tick or, if the fault lost
+  // that list, onto the overdue list. Both stay open unless a later order
+  // was surely sent already.
   snap_due_.push_back(id);
-  if (f.cls == kTime) {
-    if (!old) {
-      place(f);
-      return;
-    }
-    f.lost = std::make_pair(old->tick, old->seq) < last_time_sent_;
-    if (f.lost) {
-      f.state = kOverdue;
-      open_add(id);
-    } else {
-      place(f);
-    }
+  if (!old) {
+    place(f);
     return;
   }
-  if (!old || old->close_list < 0)
-    throw StimulusError("record of a closed bucket whose CLOSE list the model does not know: " + e.text());
-  CloseList& list = closes_[old->close_list];
-  auto it = std::find(list.members.begin(), list.members.end(), old->id);
-  if (it == list.members.end()) mismatch("model: CLOSE list lost its member " + describe(old->id));
-  size_t pos = size_t(it - list.members.begin());
-  f.close_list = old->close_list;
-  f.list_pos = pos;
-  f.lost = list.finished || pos < list.pos;
+  f.lost = std::make_pair(old->tick, old->seq) < last_time_sent_;
   if (f.lost) {
     f.state = kOverdue;
+    open_add(id);
   } else {
-    *it = id;
-    f.state = kCloseList;
+    place(f);
   }
-  open_add(id);
+}
+
+bool Model::list_waiting(const CloseList& list) const { return !list.finished || list.members.empty(); }
+
+// The list a DAY record, or a GTD record at or before D, belongs to: the
+// bucket's current list from its last reopening on, the previous list from
+// that one's reopening on while it still waits, and none otherwise
+int Model::snap_target(unsigned session, unsigned date, bool& open_bucket) const {
+  const BucketHistory& h = history_[session];
+  auto back = [&](unsigned d) { return (date_ - d) & 0xFFFF; };
+  open_bucket = false;
+  if (!h.reopened || back(date) <= back(h.reopen_date)) {
+    if (open_[session]) {
+      open_bucket = true;
+      return -1;
+    }
+    return h.current_close >= 0 && list_waiting(closes_[h.current_close]) ? h.current_close : -1;
+  }
+  bool previous = h.previous >= 0 && list_waiting(closes_[h.previous]) &&
+                  (!h.previous_reopened || back(date) <= back(h.previous_date));
+  return previous ? h.previous : -1;
+}
+
+void Model::snap_session_record(Filing& f) {
+  unsigned ahead = (f.date - date_) & 0xFFFF;
+  if (f.cls == kGtd && ahead != 0 && ahead < 0x8000) {
+    place(f);
+    return;
+  }
+  bool open_bucket = false;
+  int target = snap_target(f.session, f.date, open_bucket);
+  open_add(f.id);
+  if (open_bucket) {
+    buckets_[f.session][f.seq] = f.id;
+    f.state = kBucket;
+    return;
+  }
+  snap_due_.push_back(f.id);
+  if (target < 0) {
+    f.state = kOverdue;
+    f.lost = true;
+    return;
+  }
+  CloseList& list = closes_[target];
+  if (list.finished) list.started = list.finished = false;
+  f.close_list = target;
+  list.members.push_back(f.id);
+  f.state = kCloseList;
 }
 
 uint32_t Model::match_overdue(const Request& q, const std::string& who) {
   if (!overdue_phase_) mismatch(who + " has the overdue bit set, but no snapshot record can be overdue now");
   for (size_t i = overdue_pos_; i < snap_due_.size(); ++i) {
     Filing& f = filings_[snap_due_[i]];
-    bool live = f.state == kWheel || f.state == kCloseList || f.state == kOverdue;
+    // A DAY or GTD record whose list still waits was filed back into it
+    bool live = f.state == kOverdue || (f.cls == kTime && f.state == kWheel);
     bool same = f.handle == q.handle && f.gen == q.gen && f.cls == q.cls &&
                 (f.cls == kTime  ? uint32_t(f.tick) == q.key
                  : f.cls == kDay ? (q.key & 7) == f.session
@@ -778,12 +824,11 @@ uint32_t Model::match_overdue(const Request& q, const std::string& who) {
 }
 
 // The fault loses the rest of exactly one list, so the overdue records must
-// all come ahead of every record that went back on a waiting list.
+// all come ahead of every record that went back on the list of its tick.
 void Model::end_overdue_phase(const std::string& who) {
   overdue_phase_ = false;
   std::pair<uint64_t, uint64_t> last_time{0, 0};
   bool any_time = false;
-  std::map<int, size_t> last_pos;
   for (size_t i = 0; i < snap_due_.size(); ++i) {
     Filing& f = filings_[snap_due_[i]];
     if (f.state == kOverdue && f.ghost) {
@@ -793,32 +838,70 @@ void Model::end_overdue_phase(const std::string& who) {
     if (f.state == kOverdue)
       mismatch(format("lost order %s not requested with the overdue bit before %s", describe(f.id).c_str(),
                       who.c_str()));
-    if (!f.lost) continue;
-    if (f.cls == kTime) {
-      last_time = std::max(last_time, std::make_pair(f.tick, f.seq));
-      any_time = true;
-    } else {
-      last_pos[f.close_list] = std::max(last_pos[f.close_list], f.list_pos + 1);
-    }
+    if (!f.lost || f.cls != kTime) continue;
+    last_time = std::max(last_time, std::make_pair(f.tick, f.seq));
+    any_time = true;
   }
   for (uint32_t id : snap_due_) {
     Filing& f = filings_[id];
-    if (f.lost || (f.state != kWheel && f.state != kCloseList)) continue;
-    if (f.cls == kTime && any_time && std::make_pair(f.tick, f.seq) < last_time)
+    if (f.lost || f.cls != kTime || f.state != kWheel) continue;
+    if (any_time && std::make_pair(f.tick, f.seq) < last_time)
       mismatch(format("%s went back on its due list, but a later order of the wheel was sent as overdue",
                       describe(id).c_str()));
-    if (f.cls != kTime && last_pos.count(f.close_list) && f.list_pos < last_pos[f.close_list])
-      mismatch(format("%s went back on its CLOSE list, but a later member was sent as overdue", describe(id).c_str()));
   }
   snap_due_.clear();
   overdue_pos_ = 0;
 }
 
-void Model::do_close(unsigned session, uint64_t cycle) {
+void Model::chain_closes(size_t from) {
+  for (size_t k = from; k < closes_.size(); ++k) {
+    CloseList& list = closes_[k];
+    if (!list.forced) {
+      list.wait_lo = list.wait_hi = list.close_tick;
+      if (k) {
+        list.wait_lo = std::max(list.wait_lo, closes_[k - 1].wait_lo);
+        list.wait_hi = std::max(list.wait_hi, closes_[k - 1].wait_hi);
+      }
+    }
+    list.lo = std::max(list.wait_lo, list.cur_lo);
+    list.hi = std::max(list.wait_hi, list.cur_hi);
+  }
+}
+
+// A CLOSE that finds 2^SESS_BITS closes waiting makes the oldest due at once
+void Model::limit_waiting_closes(uint64_t cycle) {
+  uint64_t ceiling = cur_ceiling(cycle + params_.latency_max);
+  size_t sure = 0, maybe = 0;
+  int oldest = -1;
+  for (size_t k = 0; k < closes_.size(); ++k) {
+    const CloseList& list = closes_[k];
+    if (list.wait_lo > ceiling) {
+      ++sure;
+      if (oldest == -1) oldest = int(k);
+    } else if (list.wait_hi > cur_lo_) {
+      ++maybe;
+      if (oldest == -1) oldest = -2;
+    }
+  }
+  if (sure + maybe < size_t(params_.sessions)) return;
+  if (sure < size_t(params_.sessions) || oldest < 0)
+    throw StimulusError("CLOSE while the number of waiting closes is uncertain");
+  CloseList& list = closes_[oldest];
+  list.forced = true;
+  list.wait_lo = cur_lo_;
+  list.wait_hi = ceiling;
+  chain_closes(size_t(oldest));
+}
+
+void Model::do_close(unsigned session, uint64_t close_tick, uint64_t cycle) {
+  limit_waiting_closes(cycle);
   CloseList list;
   list.bucket = session;
   list.cycle = cycle;
+  list.close_tick = close_tick;
   list.cur_lo = cur_lo_;
+  list.cur_hi = cur_ceiling(cycle + params_.latency_max);
+  list.deferred = fault_;
   int index = int(closes_.size());
   for (auto& entry : buckets_[session]) {
     Filing& f = filings_[entry.second];
@@ -833,9 +916,21 @@ void Model::do_close(unsigned session, uint64_t cycle) {
     list.finished_cycle = cycle + params_.latency_max;
   }
   closes_.push_back(std::move(list));
+  chain_closes(closes_.size() - 1);
+  history_[session].current_close = index;
 }
 
 void Model::do_roll(unsigned date, unsigned session) {
+  for (int k = 0; k < params_.sessions; ++k) {
+    if (open_[k]) continue;
+    BucketHistory& h = history_[k];
+    h.previous = h.current_close;
+    h.previous_reopened = h.reopened;
+    h.previous_date = h.reopen_date;
+    h.reopened = true;
+    h.reopen_date = date;
+    h.current_close = -1;
+  }
   date_ = date;
   roll_bucket_ = int(session);
   auto it = date_lists_.find(date);
@@ -914,10 +1009,9 @@ void Model::settle_closes_before_time(uint64_t tick, uint64_t cycle, const std::
       finish_close(list, cycle, ("TIME request " + who).c_str());
       continue;
     }
-    uint64_t bound = cur_hi(std::min<uint64_t>(list.cycle + params_.latency_max, cycle));
-    if (tick > bound) {
-      finish_close(list, cycle, format("tick %lu beyond cur when the CLOSE issued (at most %lu)",
-                                       (unsigned long)tick, (unsigned long)bound).c_str());
+    if (tick > list.hi) {
+      finish_close(list, cycle, format("tick %lu beyond the CLOSE list's place (after tick %lu at the latest)",
+                                       (unsigned long)tick, (unsigned long)list.hi).c_str());
       continue;
     }
     break;
@@ -996,12 +1090,15 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     }
     CloseList& list = closes_[index];
     if (!list.started) {
-      check_wheel_before(list.cur_lo + 1, 0, cycle, who + " of a CLOSE list");
-      uint64_t bound = cur_hi(std::min<uint64_t>(list.cycle + params_.latency_max, cycle));
-      if (last_time_tick_ > bound)
-        mismatch(format("%s: CLOSE list of bucket %u sent after tick %lu, but cur was at most %lu when "
-                        "the CLOSE issued",
-                        who.c_str(), list.bucket, (unsigned long)last_time_tick_, (unsigned long)bound));
+      if (list.lo > cur_hi(cycle) || (list.deferred && fault_))
+        mismatch(format("%s: CLOSE list of bucket %u is not due before tick %lu, time_ns gives tick %lu",
+                        who.c_str(), list.bucket, (unsigned long)list.lo, (unsigned long)cur_hi(cycle)));
+      check_wheel_before(list.lo + 1, 0, cycle, who + " of a CLOSE list");
+      if (last_time_tick_ > list.hi)
+        mismatch(format("%s: CLOSE list of bucket %u (T_c %lu) sent after tick %lu, but it is due after "
+                        "tick %lu at the latest",
+                        who.c_str(), list.bucket, (unsigned long)list.close_tick,
+                        (unsigned long)last_time_tick_, (unsigned long)list.hi));
       list.started = true;
     }
     for (; list.pos < list.members.size(); ++list.pos) {
@@ -1016,8 +1113,9 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     ++list.pos;
     open_remove(f.id);
     if (list.pos >= list.members.size()) {
+      // The pool list goes back once the last request is committed
       list.finished = true;
-      list.finished_cycle = cycle;
+      list.finished_cycle = rise_cycle;
     }
   }
 
@@ -1083,14 +1181,10 @@ void Model::on_reply(uint32_t id, bool accept, uint64_t cycle) {
     }
     return;
   }
-  // A stale-reject takes the order out of the block. An event whose list
-  // operation may still be ahead of it (issue within the latency bound) is
-  // then either stale or in effect.
-  if (f.race_event != kNever) {
-    EventRecord& r = records_[f.race_event];
-    if (r.possible == kEffect && cycle <= r.cycle + params_.latency_max) r.possible = kEffect | kStale;
-  }
-  f.state = live == int64_t(id) ? kRejectedLive : kRejectedDone;
+  // Every event up to the reply's cycle has been applied, so the stale-reject
+  // only closes the request and takes out an order that nothing refiled
+  f.state = kRejectedDone;
+  if (live == int64_t(id)) live_[f.handle] = -1;
   if (live >= 0 && filings_[live].cond_on == int64_t(id)) filings_[live].cond_on = -1;
 }
 

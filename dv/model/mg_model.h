@@ -89,6 +89,7 @@ struct Event {
   unsigned session() const { return (beat0 >> 32) & 0x7; }
   unsigned date() const { return (beat0 >> 40) & 0xFFFF; }
   uint64_t expiry() const { return beat1; }
+  uint64_t close_tick() const { return tick_of_expiry(beat1); }
   std::string text() const;
 
   static Event order(unsigned opcode, unsigned handle, unsigned gen, unsigned cls,
@@ -97,7 +98,7 @@ struct Event {
   static Event day_order(unsigned opcode, unsigned handle, unsigned gen, unsigned session);
   static Event gtd_order(unsigned opcode, unsigned handle, unsigned gen, unsigned date);
   static Event remove(unsigned opcode, unsigned handle, unsigned gen);
-  static Event close(unsigned session);
+  static Event close(unsigned session, uint64_t close_ns = 0);
   static Event roll(unsigned date, unsigned session);
   static Event raw(uint64_t beat0, uint64_t beat1 = 0);
 };
@@ -191,8 +192,7 @@ class Model {
  private:
   enum Parse { kExpectBeat0, kExpectBeat1, kDiscard };
   enum State : uint8_t {
-    kWheel, kBucket, kDateList, kCloseList, kSent, kAccepted, kRejectedLive,
-    kRejectedDone, kRemoved, kSkipped, kOverdue
+    kWheel, kBucket, kDateList, kCloseList, kSent, kAccepted, kRejectedDone, kRemoved, kSkipped, kOverdue
   };
 
   struct Filing {
@@ -214,13 +214,21 @@ class Model {
     uint64_t sent_cycle = 0;
     uint64_t reply_cycle = kNever;
     bool lost = false;
-    size_t list_pos = 0;
   };
 
+  // A CLOSE leaves the close FIFO once cur has reached its close tick and
+  // every CLOSE ahead of it has left (wait_lo..wait_hi). Its list is then due
+  // right after the level 0 slot of a tick in lo..hi, which is cur at that
+  // moment and never below cur when the CLOSE issued (cur_lo..cur_hi).
   struct CloseList {
     unsigned bucket = 0;
     uint64_t cycle = 0;
-    uint64_t cur_lo = 0;
+    uint64_t close_tick = 0;
+    uint64_t cur_lo = 0, cur_hi = 0;
+    uint64_t wait_lo = 0, wait_hi = 0;
+    uint64_t lo = 0, hi = 0;
+    bool forced = false;
+    bool deferred = false;
     std::vector<uint32_t> members;
     size_t pos = 0;
     bool started = false;
@@ -242,7 +250,12 @@ class Model {
   void place(Filing& filing);
   bool detach(Filing& filing, uint64_t cycle, uint64_t event_index);
   void unplace(Filing& filing);
-  void do_close(unsigned session, uint64_t cycle);
+  void do_close(unsigned session, uint64_t close_tick, uint64_t cycle);
+  void limit_waiting_closes(uint64_t cycle);
+  void chain_closes(size_t from);
+  bool list_waiting(const CloseList& list) const;
+  uint64_t cur_ceiling(uint64_t cycle) const;
+  int snap_target(unsigned session, unsigned date, bool& open_bucket) const;
   void do_roll(unsigned date, unsigned session);
   void open_add(uint32_t id);
   void open_remove(uint32_t id);
@@ -256,6 +269,7 @@ class Model {
   void record_drop(const Filing& filing);
   void snap_begin();
   void snap_order(EventRecord& record);
+  void snap_session_record(Filing& filing);
   uint32_t match_overdue(const Request& request, const std::string& who);
   void end_overdue_phase(const std::string& who);
   std::string skipped_note(unsigned handle, unsigned gen) const;
@@ -294,6 +308,18 @@ class Model {
 
   unsigned date_ = 0;
   int roll_bucket_ = -1;
+
+  // Per bucket: the date of the ROLL that last reopened it, the list it
+  // held before that ROLL and that list's own reopening date
+  struct BucketHistory {
+    bool reopened = false;
+    unsigned reopen_date = 0;
+    int current_close = -1;
+    int previous = -1;
+    bool previous_reopened = false;
+    unsigned previous_date = 0;
+  };
+  std::vector<BucketHistory> history_;
   std::vector<bool> open_;
   std::vector<int64_t> live_;
   std::vector<std::vector<uint32_t>> open_filings_;

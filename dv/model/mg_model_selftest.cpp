@@ -1,4 +1,5 @@
 // Reference model self-tests, no design involved
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <string>
@@ -57,8 +58,22 @@ struct Bench {
     run(1);
     uint64_t data = (tag++ & 31) | uint64_t(cls) << 5 | uint64_t(overdue) << 7 | uint64_t(handle) << 8 |
                     uint64_t(gen) << 24 | uint64_t(key) << 32;
-    return model.on_request(data, cycle, cycle);
+    uint32_t id = model.on_request(data, cycle, cycle);
+    unanswered.push_back(id);
+    return id;
   }
+
+  void reply(uint32_t id, bool accept) {
+    unanswered.erase(std::remove(unanswered.begin(), unanswered.end(), id), unanswered.end());
+    model.on_reply(id, accept, cycle);
+  }
+
+  void accept_all() {
+    for (uint32_t id : unanswered) model.on_reply(id, true, cycle);
+    unanswered.clear();
+  }
+
+  std::vector<uint32_t> unanswered;
 };
 
 int failures = 0;
@@ -91,6 +106,30 @@ void expect_code(Bench& b, const Event& e, unsigned code, const std::string& wha
 }
 
 uint64_t expiry_at(uint64_t tick) { return (tick - 1) * kNsPerTick + 1; }
+
+// Fault, rebuild request and snapshot around the given records
+void rebuild_with(Bench& b, const std::vector<Event>& records, const std::vector<Event>& in_fault = {}) {
+  b.accept_all();
+  b.model.enter_fault(b.cycle);
+  b.model.note_cur_at_least(b.model.cur_lo(), b.cycle);
+  for (const Event& e : in_fault) b.send(e);
+  b.model.rebuild_request(b.cycle);
+  b.run(1000);
+  b.model.rebuild_ready(b.cycle);
+  b.send(Event::raw(kSnapBegin));
+  for (const Event& e : records) b.send(e);
+  b.send(Event::raw(kSnapEnd));
+  b.run(100);
+}
+
+bool final_passes(Bench& b) {
+  b.accept_all();
+  b.run(100);
+  b.model.note_cur_at_least(b.now_tick(), b.cycle);
+  return !throws_mismatch([&] { b.model.final_check(b.cycle); });
+}
+
+uint64_t close_ns(uint64_t tick) { return (tick - 1) * kNsPerTick + 500; }
 
 void time_order() {
   Bench b;
@@ -497,13 +536,307 @@ void rebuild_close() {
   expect(throws_mismatch([&] { c.b.request(7, 1, kDay, 2); }), "CLOSE list order after the rebuild");
 
   CloseRebuildBench d;
-  d.b.request(6, 1, kDay, 2, true);
-  d.b.request(7, 1, kDay, 2);
-  expect(true, "lost head of a CLOSE list as overdue");
+  expect(throws_mismatch([&] { d.b.request(6, 1, kDay, 2, true); }), "record of a waiting CLOSE list sent as overdue");
 
   CloseRebuildBench e;
-  e.b.request(7, 1, kDay, 2, true);
-  expect(throws_mismatch([&] { e.b.request(6, 1, kDay, 2); }), "overdue member ahead of one left in the list");
+  e.b.request(6, 1, kDay, 2);
+  e.b.request(7, 1, kDay, 2);
+  expect(final_passes(e.b), "CLOSE list drained after the rebuild");
+}
+
+void close_ticks() {
+  // A CLOSE for tick t0+5 sits between the orders of t0+5 and t0+8
+  auto setup = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 5)));
+    b.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 8)));
+    b.send(Event::day_order(kInsert, 3, 1, 1));
+    const EventRecord* r = b.send(Event::close(1, close_ns(t0 + 5)));
+    expect(r->possible == kEffect, "CLOSE with a close tick ahead of cur");
+    b.jump((t0 + 10) * kNsPerTick);
+  };
+  uint64_t t0;
+  Bench a;
+  setup(a, t0);
+  a.request(1, 1, kTime, t0 + 5);
+  a.request(3, 1, kDay, 1);
+  a.request(2, 1, kTime, t0 + 8);
+  expect(true, "TIME up to T_c, the CLOSE list, then later ticks");
+
+  Bench c;
+  setup(c, t0);
+  expect(throws_mismatch([&] { c.request(3, 1, kDay, 1); }), "CLOSE list ahead of an order of its close tick");
+
+  Bench d;
+  setup(d, t0);
+  d.request(1, 1, kTime, t0 + 5);
+  expect(throws_mismatch([&] { d.request(2, 1, kTime, t0 + 8); }), "order of a later tick ahead of the CLOSE list");
+
+  // A CLOSE behind a waiting CLOSE with a later close tick follows it
+  auto stream = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::day_order(kInsert, 1, 1, 1));
+    b.send(Event::day_order(kInsert, 2, 1, 2));
+    b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 6)));
+    b.send(Event::time_order(kInsert, 4, 1, expiry_at(t0 + 9)));
+    b.send(Event::close(1, close_ns(t0 + 8)));
+    b.send(Event::close(2, close_ns(t0 + 5)));
+    b.jump((t0 + 10) * kNsPerTick);
+  };
+  Bench e;
+  stream(e, t0);
+  e.request(3, 1, kTime, t0 + 6);
+  e.request(1, 1, kDay, 1);
+  e.request(2, 1, kDay, 2);
+  e.request(4, 1, kTime, t0 + 9);
+  expect(final_passes(e), "waiting closes in stream order");
+
+  Bench f;
+  stream(f, t0);
+  expect(throws_mismatch([&] { f.request(2, 1, kDay, 2); }), "later CLOSE overtakes a waiting one");
+
+  Bench g;
+  stream(g, t0);
+  g.request(3, 1, kTime, t0 + 6);
+  g.request(1, 1, kDay, 1);
+  expect(throws_mismatch([&] { g.request(4, 1, kTime, t0 + 9); }), "tick after both close ticks overtakes a CLOSE list");
+
+  // Close time 0 is late, and a close tick a horizon out is rejected
+  Bench h;
+  t0 = h.now_tick();
+  h.send(Event::day_order(kInsert, 1, 1, 4));
+  h.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 3)));
+  h.send(Event::close(4));
+  h.jump((t0 + 4) * kNsPerTick);
+  h.request(1, 1, kDay, 4);
+  h.request(2, 1, kTime, t0 + 3);
+  expect(final_passes(h), "late CLOSE is due at once");
+  expect_code(h, Event::close(5, (h.now_tick() + (1ull << 26)) * kNsPerTick), kErrPastHorizon,
+              "PAST_HORIZON for a close tick at cur+H");
+  expect_code(h, Event::close(4, (h.now_tick() + (1ull << 26)) * kNsPerTick), kErrPastHorizon,
+              "PAST_HORIZON before CLOSE_CLOSED");
+  expect_code(h, Event::close(4, (h.now_tick() + 10) * kNsPerTick), kErrCloseClosed, "CLOSE_CLOSED");
+  expect_code(h, Event::close(5, (h.now_tick() + (1ull << 26) - 1) * kNsPerTick), 0, "close tick at cur+H-1");
+  h.jump((h.now_tick() + 2) * kNsPerTick);
+
+  // With eight closes waiting, the ninth makes the oldest due at once
+  auto nine = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::time_order(kInsert, 100, 1, expiry_at(t0 + 50)));
+    for (unsigned i = 0; i < 9; ++i) {
+      b.send(Event::day_order(kInsert, i, 1, 0));
+      b.send(Event::close(0, close_ns(t0 + 100 + i)));
+      if (i < 8) b.send(Event::roll(b.model.date() + 1, 0));
+    }
+    b.jump((t0 + 120) * kNsPerTick);
+  };
+  Bench k;
+  nine(k, t0);
+  k.request(0, 1, kDay, 0);
+  k.request(100, 1, kTime, t0 + 50);
+  for (unsigned i = 1; i < 9; ++i) k.request(i, 1, kDay, 0);
+  expect(final_passes(k), "ninth waiting CLOSE makes the oldest due");
+
+  Bench m;
+  nine(m, t0);
+  expect(throws_mismatch([&] { m.request(100, 1, kTime, t0 + 50); }), "oldest of nine waiting closes kept waiting");
+
+  // An empty CLOSE holds its pool list until it leaves the close FIFO
+  Bench p;
+  t0 = p.now_tick();
+  p.send(Event::close(6, close_ns(t0 + 20)));
+  expect(p.model.expected_pool() == 24, "POOL while an empty CLOSE waits");
+  p.jump((t0 + 21) * kNsPerTick);
+  p.model.note_cur_at_least(t0 + 21, p.cycle);
+  expect(p.model.expected_pool() == 25, "POOL after the empty CLOSE left the FIFO");
+}
+
+void fault_close_roll() {
+  // CLOSE in FAULT takes effect and its orders come back from the snapshot
+  auto setup = [](Bench& b, bool insert) {
+    for (unsigned h = 1; h <= 3; ++h) b.send(Event::day_order(kInsert, h, 1, 3));
+    b.run(100);
+    b.model.enter_fault(b.cycle);
+    b.model.note_cur_at_least(b.model.cur_lo(), b.cycle);
+    const EventRecord* r = b.send(Event::close(3));
+    expect(r->possible == kEffect, "CLOSE in FAULT takes effect");
+    if (insert) expect_code(b, Event::day_order(kInsert, 9, 1, 2), kErrRecovering, "INSERT in FAULT");
+    b.model.rebuild_request(b.cycle);
+    b.run(1000);
+    b.model.rebuild_ready(b.cycle);
+    b.send(Event::raw(kSnapBegin));
+    for (unsigned h = 1; h <= 3; ++h) b.send(Event::order(kSnapOrder, h, 1, kDay, 0, 3, 0));
+    b.send(Event::raw(kSnapEnd));
+    b.run(100);
+  };
+  Bench a;
+  setup(a, false);
+  for (unsigned h = 1; h <= 3; ++h) a.request(h, 1, kDay, 3);
+  expect(final_passes(a), "CLOSE in FAULT drains after the rebuild");
+
+  Bench c;
+  setup(c, true);
+  expect(!final_passes(c), "orders of a CLOSE in FAULT must be requested");
+
+  // ROLL in FAULT moves the date list into its bucket
+  Bench d;
+  d.send(Event::gtd_order(kInsert, 5, 1, 1));
+  d.send(Event::close(2));
+  d.run(100);
+  d.model.enter_fault(d.cycle);
+  d.model.note_cur_at_least(d.model.cur_lo(), d.cycle);
+  const EventRecord* r = d.send(Event::roll(1, 2));
+  expect(r->possible == kEffect && d.model.date() == 1 && d.model.bucket_open(2), "ROLL in FAULT takes effect");
+  d.model.rebuild_request(d.cycle);
+  r = d.send(Event::close(2, close_ns(d.now_tick() + 4)));
+  expect(r->possible == kEffect && !d.model.bucket_open(2), "CLOSE during clearing takes effect");
+  d.run(1000);
+  d.model.rebuild_ready(d.cycle);
+  d.send(Event::raw(kSnapBegin));
+  r = d.send(Event::order(kSnapOrder, 5, 1, kGtd, 0, 2, 1));
+  expect(r->possible == kEffect, "GTD record for D filed under the bucket its ROLL named");
+  d.send(Event::raw(kSnapEnd));
+  d.run(100);
+  expect(throws_mismatch([&] { d.request(5, 1, kGtd, 1); }), "waiting CLOSE list before its close tick");
+  d.jump((d.now_tick() + 5) * kNsPerTick);
+  d.request(5, 1, kGtd, 1);
+  expect(final_passes(d), "CLOSE during the rebuild waits for its close tick");
+}
+
+void stale_defer() {
+  // A CANCEL in the reply's cycle is applied ahead of the stale-reject
+  auto sent = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::time_order(kInsert, 5, 1, expiry_at(t0 + 2)));
+    b.jump((t0 + 3) * kNsPerTick);
+    return b.request(5, 1, kTime, t0 + 2);
+  };
+  uint64_t t0;
+  Bench a;
+  uint32_t id = sent(a, t0);
+  a.send(Event::remove(kCancel, 5, 1));
+  a.reply(id, false);
+  CounterView view = a.model.counters();
+  expect(view.events.lo == 2 && view.events.hi == 2 && view.stale.hi == 0, "CANCEL ahead of its stale-reject");
+  expect(final_passes(a), "cancelled order leaves with the stale-reject");
+
+  // An event after the reply is stale
+  Bench c;
+  id = sent(c, t0);
+  c.reply(id, false);
+  c.send(Event::remove(kFill, 5, 1));
+  expect(c.model.record(c.model.events_seen() - 1).possible == kStale, "FILL after the stale-reject is stale");
+  expect_code(c, Event::time_order(kInsert, 5, 2, expiry_at(c.now_tick() + 30)), 0, "handle free after a stale-reject");
+
+  // An AMEND ahead of the stale-reject keeps the order filed
+  Bench d;
+  id = sent(d, t0);
+  d.send(Event::time_order(kAmend, 5, 1, expiry_at(t0 + 40)));
+  d.reply(id, false);
+  CounterView amended = d.model.counters();
+  expect(amended.events.lo == 2 && amended.stale.hi == 0, "AMEND ahead of its stale-reject takes effect");
+  d.jump((t0 + 41) * kNsPerTick);
+  expect(!final_passes(d), "amended order is owed at its new expiry");
+  d.request(5, 1, kTime, t0 + 40);
+  expect(final_passes(d), "amended order requested again");
+
+  // An accept in the event's cycle goes first
+  Bench e;
+  id = sent(e, t0);
+  e.send(Event::time_order(kAmend, 5, 1, expiry_at(t0 + 40)));
+  e.reply(id, true);
+  e.jump((t0 + 41) * kNsPerTick);
+  expect(final_passes(e), "accept removes the amended order");
+}
+
+void dated_records() {
+  // Yesterday's DAY orders wait in the previous list, today's in the bucket
+  auto setup = [](Bench& b, bool drained) {
+    b.send(Event::day_order(kInsert, 1, 1, 3));
+    b.send(Event::day_order(kInsert, 2, 1, 3));
+    b.send(Event::close(3));
+    if (drained) {
+      b.request(1, 1, kDay, 3);
+      b.request(2, 1, kDay, 3);
+    }
+    b.send(Event::roll(1, 3));
+    b.send(Event::day_order(kInsert, 3, 1, 3));
+    b.run(100);
+    std::vector<Event> records;
+    if (!drained) records.push_back(Event::order(kSnapOrder, 1, 1, kDay, 0, 3, 0));
+    records.push_back(Event::order(kSnapOrder, 2, 1, kDay, 0, 3, 0));
+    records.push_back(Event::order(kSnapOrder, 3, 1, kDay, 0, 3, 1));
+    rebuild_with(b, records);
+  };
+  Bench a;
+  setup(a, false);
+  a.request(1, 1, kDay, 3);
+  expect(throws_mismatch([&] { a.request(3, 1, kDay, 3); }), "today's DAY record stays in its open bucket");
+  Bench c;
+  setup(c, false);
+  c.request(1, 1, kDay, 3);
+  c.request(2, 1, kDay, 3);
+  c.send(Event::close(3));
+  c.request(3, 1, kDay, 3);
+  expect(final_passes(c), "yesterday's records in the previous list, today's at the next CLOSE");
+
+  Bench d;
+  setup(d, true);
+  expect(throws_mismatch([&] { d.request(2, 1, kDay, 3); }), "record of a drained list is not filed back");
+  Bench e;
+  setup(e, true);
+  e.request(2, 1, kDay, 3, true);
+  expect(final_passes(e), "record of a drained list is overdue");
+
+  // A GTD record at or before D goes to the bucket its ROLL named
+  Bench g;
+  g.send(Event::gtd_order(kInsert, 7, 1, 1));
+  g.send(Event::gtd_order(kInsert, 8, 1, 2));
+  g.send(Event::close(3));
+  g.send(Event::roll(1, 3));
+  g.send(Event::close(3));
+  g.run(100);
+  rebuild_with(g, {Event::order(kSnapOrder, 7, 1, kGtd, 0, 3, 1), Event::order(kSnapOrder, 8, 1, kGtd, 0, 0, 2)});
+  g.request(7, 1, kGtd, 1);
+  g.send(Event::roll(2, 3));
+  g.send(Event::close(3));
+  g.request(8, 1, kGtd, 2);
+  expect(final_passes(g), "GTD records filed by session and by date");
+
+  // Records a snapshot rejects by date
+  Bench k;
+  k.run(100);
+  k.model.enter_fault(k.cycle);
+  k.model.note_cur_at_least(k.model.cur_lo(), k.cycle);
+  k.model.rebuild_request(k.cycle);
+  k.run(1000);
+  k.model.rebuild_ready(k.cycle);
+  k.send(Event::raw(kSnapBegin));
+  expect_code(k, Event::order(kSnapOrder, 1, 1, kGtd, 0, 0, 0), kErrDateRange, "GTD record for D before any ROLL");
+  expect_code(k, Event::order(kSnapOrder, 2, 1, kDay, 0, 0, 1), kErrDateRange, "DAY record dated after D");
+  expect_code(k, Event::order(kSnapOrder, 3, 1, kDay, 0, 0, 0xFFFF), 0, "DAY record dated before D");
+  expect_code(k, Event::order(kSnapOrder, 4, 1, kGtd, 0, 0, 1), 0, "GTD record for D+1");
+}
+
+// Orders taken off a CLOSE list and not committed are filed back into it
+void kept_lists() {
+  Bench b;
+  for (unsigned h = 1; h <= 4; ++h) b.send(Event::day_order(kInsert, h, 1, 2));
+  b.send(Event::close(2));
+  b.request(1, 1, kDay, 2);
+  b.run(50);
+  std::vector<Event> records;
+  for (unsigned h = 2; h <= 4; ++h) records.push_back(Event::order(kSnapOrder, h, 1, kDay, 0, 2, 0));
+  rebuild_with(b, records);
+  expect(throws_mismatch([&] { b.request(2, 1, kDay, 2, true); }), "taken-off order sent as overdue");
+  Bench c;
+  for (unsigned h = 1; h <= 4; ++h) c.send(Event::day_order(kInsert, h, 1, 2));
+  c.send(Event::close(2));
+  c.request(1, 1, kDay, 2);
+  c.run(50);
+  rebuild_with(c, records);
+  for (unsigned h = 2; h <= 4; ++h) c.request(h, 1, kDay, 2);
+  expect(final_passes(c) && c.model.expected_pool() == 25, "CLOSE list finished after the rebuild, pool back");
 }
 
 }  // namespace
@@ -513,7 +846,9 @@ int main() {
       {"time_order", time_order}, {"error_codes", error_codes}, {"framing", framing},
       {"cancel_race", cancel_race}, {"amend_race", amend_race}, {"amend_repop", amend_repop}, {"sessions", sessions},
       {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur},
-      {"rebuild", rebuild}, {"rebuild_close", rebuild_close}};
+      {"rebuild", rebuild}, {"rebuild_close", rebuild_close}, {"close_ticks", close_ticks},
+      {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
+      {"kept_lists", kept_lists}};
   for (auto& test : tests) {
     int before = failures;
     try {
