@@ -3,7 +3,8 @@
 // and the granted operation issues at P0. The audit hold, the amend pair lock,
 // the placement bubble and the range check are applied first, then the
 // first-expiry path, the urgent front end and the front end and background
-// alternation.
+// alternation. Under the audit hold only CLOSE, ROLL and the audit unit's own
+// operations are granted.
 module mg_list_arbiter (
     clk,
     rst_n,
@@ -78,6 +79,10 @@ module mg_list_arbiter (
   wire first_ready = (te_ready & te_op_first) | (em_ready & em_op_first);
   wire background_ready = em_ready | te_ready | au_ready;
 
+  // CLOSE and ROLL change only the session state, so they go ahead in every
+  // audit state, the clear pass included.
+  wire fe_session_op = (fe_op_code == LOP_CLOSE) | (fe_op_code == LOP_ROLL);
+
   // Grant selection
   always @(*) begin
     le_fe_grant = 1'b0;
@@ -85,7 +90,8 @@ module mg_list_arbiter (
     le_em_grant = 1'b0;
     le_au_grant = 1'b0;
     if (au_hold) begin
-      le_au_grant = au_ready;
+      le_fe_grant = fe_ready & fe_session_op;
+      le_au_grant = au_ready & ~(fe_ready & fe_session_op);
     end else if (pair_lock) begin
       le_fe_grant = fe_op_valid;
     end else if (first_ready & ~fe_near_full) begin
@@ -105,7 +111,7 @@ module mg_list_arbiter (
   // Operations that move a placement boundary
   wire te_moves_placement = (te_op_code == LOP_TICK) | (te_op_code == LOP_ADVANCE) |
     (te_op_code == LOP_CHECKIN);
-  wire fe_moves_placement = (fe_op_code == LOP_CLOSE) | (fe_op_code == LOP_ROLL);
+  wire fe_moves_placement = fe_session_op;
 
   // Lock, bubble and alternation state
   always @(posedge clk or negedge rst_n) begin

@@ -48,6 +48,7 @@ module mg_list_engine (
     le_iss_code,
     le_iss_list,
     le_iss_key,
+    le_iss_class,
     le_res_valid,
     le_res_src,
     le_res_code,
@@ -175,6 +176,7 @@ module mg_list_engine (
   output [LOP_W-1:0] le_iss_code;
   output [LIST_W-1:0] le_iss_list;
   output [KEY_W-1:0] le_iss_key;
+  output [CLASS_W-1:0] le_iss_class;
 
   // result bus at P5
   output le_res_valid;
@@ -361,6 +363,7 @@ module mg_list_engine (
       .le_iss_code(le_iss_code),
       .le_iss_list(le_iss_list),
       .le_iss_key(le_iss_key),
+      .le_iss_class(le_iss_class),
       .le_move_valid_p2(le_move_valid_p2),
       .le_move_list_p2(le_move_list_p2),
       .le_res_valid(le_res_valid),

@@ -149,6 +149,7 @@ module mg_list_execute (
   wire is_move = valid_p5 & (code_p5 == LOP_MOVE);
   wire is_tick = valid_p5 & (code_p5 == LOP_TICK);
   wire is_close = valid_p5 & (code_p5 == LOP_CLOSE);
+  wire is_push = valid_p5 & (code_p5 == LOP_PUSH);
   wire is_checkout = valid_p5 & (code_p5 == LOP_CHECKOUT);
   wire is_checkin = valid_p5 & (code_p5 == LOP_CHECKIN);
   wire is_clear = valid_p5 & (code_p5 == LOP_CLEAR);
@@ -340,7 +341,7 @@ module mg_list_execute (
       result_entry = done ? drain_entry : source_entry_p5;
     end else if (is_checkin) begin
       result_entry = source_entry_p5;
-    end else if (is_link | is_unlink | is_tick | is_close | is_checkout) begin
+    end else if (is_link | is_unlink | is_tick | is_close | is_push | is_checkout) begin
       result_entry = st_en_p5 ? st_entry_p5 : entry_p5;
     end
   end
@@ -355,8 +356,10 @@ module mg_list_execute (
   assign res_class_p5 = result_info[INFO_CLASS_LSB+:CLASS_W];
   assign res_key_p5 = result_info[INFO_KEY_LSB+:KEY_W];
 
-  // Due queue and emitter side effects
-  assign due_push_p5 = is_close | (is_tick & ~fault & ~list_empty);
+  // Due queue and emitter side effects. The tick engine has already moved cur
+  // past a TICK, so a TICK whose entry is uncorrectable still pushes its slot,
+  // and the rebuild refiles the slot's orders into it.
+  assign due_push_p5 = is_push | (is_tick & (entry_dbe_p5 | ~list_empty));
   assign kill_valid_p5 = do_release;
 
 endmodule

@@ -36,6 +36,7 @@ module mg_list_pipe (
     le_iss_code,
     le_iss_list,
     le_iss_key,
+    le_iss_class,
     le_move_valid_p2,
     le_move_list_p2,
     le_res_valid,
@@ -152,6 +153,7 @@ module mg_list_pipe (
   output [LOP_W-1:0] le_iss_code;
   output [LIST_W-1:0] le_iss_list;
   output [KEY_W-1:0] le_iss_key;
+  output [CLASS_W-1:0] le_iss_class;
 
   // MOVE destination for the scoreboard
   output le_move_valid_p2;
@@ -416,6 +418,7 @@ module mg_list_pipe (
   assign le_iss_code = code_p0;
   assign le_iss_list = list_p0;
   assign le_iss_key = key_p0;
+  assign le_iss_class = class_p0;
 
   // P1 node read
 
@@ -582,7 +585,7 @@ module mg_list_pipe (
 
   assign le_st_rd_en = valid_p3 & ((code_p3 == LOP_LINK) | (code_p3 == LOP_UNLINK) |
     (code_p3 == LOP_MOVE) | (code_p3 == LOP_TICK) | (code_p3 == LOP_CLOSE) |
-    (code_p3 == LOP_CHECKOUT));
+    (code_p3 == LOP_PUSH) | (code_p3 == LOP_CHECKOUT));
   assign le_st_rd_list = entry_list_p3;
 
   // P4 slot correct

@@ -185,6 +185,10 @@ module mg_sweeper (
   wire [LOP_W-1:0] le_iss_code;
   wire [LIST_W-1:0] le_iss_list;
   wire [KEY_W-1:0] le_iss_key;
+  // read by the tick engine's close queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CLASS_W-1:0] le_iss_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire le_res_valid;
   wire [SRC_W-1:0] le_res_src;
   wire [LOP_W-1:0] le_res_code;
@@ -578,6 +582,7 @@ module mg_sweeper (
       .le_iss_code     (le_iss_code),
       .le_iss_list     (le_iss_list),
       .le_iss_key      (le_iss_key),
+      .le_iss_class    (le_iss_class),
       .le_res_valid    (le_res_valid),
       .le_res_src      (le_res_src),
       .le_res_code     (le_res_code),

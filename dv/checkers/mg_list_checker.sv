@@ -201,7 +201,10 @@ module mg_list_checker #(
   a_grant_au_valid :
   assert property (@(posedge clk) disable iff (!rst_n) le_au_grant |-> au_op_valid);
   a_hold_only_audit :
-  assert property (@(posedge clk) disable iff (!rst_n) au_hold |-> !(le_fe_grant || le_te_grant || le_em_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) au_hold |-> !(le_te_grant || le_em_grant));
+  a_hold_session_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    au_hold && le_fe_grant |-> fe_op_code inside {LOP_CLOSE, LOP_ROLL});
   a_issue_matches_grant :
   assert property (@(posedge clk) disable iff (!rst_n) le_iss_valid == (grants != 4'b0000));
 
@@ -339,7 +342,10 @@ module mg_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) le_kill_valid |-> le_res_valid && le_res_code == LOP_UNLINK);
   a_push_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    le_due_push |-> le_res_valid && le_res_code inside {LOP_TICK, LOP_CLOSE});
+    le_due_push |-> le_res_valid && le_res_code inside {LOP_TICK, LOP_PUSH});
+  a_push_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    le_res_valid && le_res_code == LOP_PUSH |-> le_due_push);
 
   // Shadow of the node words and list values, from the write ports
   logic [NODE_AW-1:0] shadow_next[NODE_COUNT];
@@ -403,7 +409,7 @@ module mg_list_checker #(
   wire [3:0] code_p5 = stage_code[4*4+:4];
   wire reads_node_p5 = stage_valid[5] && (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_POP, LOP_MOVE});
   wire reads_entry_p5 = stage_valid[5] &&
-    (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_MOVE, LOP_TICK, LOP_CLOSE, LOP_CHECKOUT});
+    (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_MOVE, LOP_TICK, LOP_CLOSE, LOP_PUSH, LOP_CHECKOUT});
   wire reads_source_p5 = stage_valid[5] && (code_p5 inside {LOP_POP, LOP_MOVE, LOP_CHECKIN});
   wire info_sure_p5 = known_info[node_p5] && !dbe_fwd_p5[NS_INFO];
 

@@ -76,8 +76,8 @@ uint32_t ListParams::compose_key(unsigned i0, unsigned i1, unsigned i2, unsigned
 
 const char* op_name(int code) {
   static const char* names[] = {"NOP", "LINK", "UNLINK", "POP", "MOVE", "TICK", "CLOSE", "ROLL",
-                                "CHECKOUT", "CHECKIN", "SCRUB", "CLEAR", "ADVANCE"};
-  return code >= 0 && code <= LOP_ADVANCE ? names[code] : "?";
+                                "CHECKOUT", "CHECKIN", "SCRUB", "CLEAR", "ADVANCE", "PUSH"};
+  return code >= 0 && code <= LOP_PUSH ? names[code] : "?";
 }
 
 const char* src_name(int src) {
@@ -254,8 +254,14 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
     if (bits == 1) x.corrected = true;
     if (bits >= 2) fault = true;
   }
+  // A TICK has moved cur at issue, so it pushes its slot even when the
+  // entry that says whether the slot holds orders is lost.
   if (fault) {
     x.status = RES_FAULT;
+    if (op.code == LOP_TICK) {
+      x.push = true;
+      x.push_list = op.list;
+    }
     return x;
   }
 
@@ -390,7 +396,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
       break;
     }
 
-    case LOP_CLOSE:
+    case LOP_PUSH:
       x.push = true;
       x.push_list = op.list;
       break;
@@ -523,7 +529,11 @@ std::string ArbModel::check(uint64_t cycle, const ArbRequest& req, int grant) {
 
   bool eligible[4];
   for (int s = 0; s < 4; s++) eligible[s] = req.valid[s];
-  if (req.hold) eligible[SRC_FE] = eligible[SRC_TE] = eligible[SRC_EM] = false;
+  bool session_op = req.op[SRC_FE].code == LOP_CLOSE || req.op[SRC_FE].code == LOP_ROLL;
+  if (req.hold) {
+    eligible[SRC_TE] = eligible[SRC_EM] = false;
+    if (!session_op) eligible[SRC_FE] = false;
+  }
   if (bubble) eligible[SRC_FE] = false;
   if (lock) eligible[SRC_TE] = eligible[SRC_EM] = eligible[SRC_AU] = false;
   int range = 0;
@@ -543,8 +553,11 @@ std::string ArbModel::check(uint64_t cycle, const ArbRequest& req, int grant) {
   }
   if (range == 2) eligible[SRC_TE] = false;
 
+  // Under the hold a CLOSE or ROLL goes ahead of the audit unit.
   int rule = 0;
-  std::set<int> allowed = choose(req, eligible, lock, &rule);
+  std::set<int> allowed;
+  if (req.hold) allowed = {eligible[SRC_FE] ? SRC_FE : eligible[SRC_AU] ? SRC_AU : -1};
+  else allowed = choose(req, eligible, lock, &rule);
   if (range == 1) {
     eligible[SRC_TE] = false;
     int other_rule = 0;

@@ -1123,6 +1123,129 @@ static void test_directed(Bench& b, Tally& t) {
   t.close(b, "pop_wrong_head");
 }
 
+// Register-only operations: the due push of PUSH and TICK, none for CLOSE,
+// CLOSE and ROLL under the audit hold, and every P5 effect kept behind an
+// operation that met an uncorrectable word.
+static void test_register_ops(Bench& b, Tally& t) {
+  Roles r(b.p);
+
+  t.open(b, "push_close_due");
+  for (int d = 1; d <= 7; d++) {
+    int before = b.test_failures;
+    b.issue(link_to(b.p, r.s[0], 0x11, r.a0));
+    b.drain();
+    uint64_t close = b.issue(make(SRC_FE, LOP_CLOSE, 0, 0, r.rlist));
+    uint64_t push = issue_at(b, close, d, make(SRC_TE, LOP_PUSH, 0, 0, r.rlist));
+    uint64_t full = b.issue(make(SRC_TE, LOP_PUSH, 0, 0, r.a0));
+    std::vector<unsigned> pushed;
+    b.on_result = [&](const Expect& x) {
+      if (x.push) pushed.push_back(x.push_list);
+    };
+    b.drain();
+    b.on_result = nullptr;
+    expect_status(b, close, RES_OK, "CLOSE");
+    expect_status(b, push, RES_OK, "PUSH of an empty list");
+    expect_status(b, full, RES_OK, "PUSH of a list with orders");
+    if (pushed != std::vector<unsigned>{r.rlist, r.a0}) b.fail("due pushes differ from the PUSH order");
+    if (b.test_failures != before && b.printed <= 10) std::printf("    (PUSH at distance %d from the CLOSE)\n", d);
+    cleanup(b, r);
+  }
+  t.close(b, "push_close_due");
+
+  // PUSH and TICK pushes keep their issue order at every distance.
+  t.open(b, "push_tick_order");
+  for (int d = 1; d <= 7; d++) {
+    int before = b.test_failures;
+    b.issue(link_to(b.p, r.s[0], 0x12, r.a0));
+    b.drain();
+    std::vector<unsigned> pushed;
+    b.on_result = [&](const Expect& x) {
+      if (x.push) pushed.push_back(x.push_list);
+    };
+    uint64_t tick = b.issue(make(SRC_TE, LOP_TICK, 0, 0, r.a0));
+    uint64_t push = issue_at(b, tick, d, make(SRC_TE, LOP_PUSH, 0, 0, r.rlist));
+    issue_at(b, push, d, make(SRC_TE, LOP_TICK, 0, 0, r.a0));
+    b.drain();
+    b.on_result = nullptr;
+    if (pushed != std::vector<unsigned>{r.a0, r.rlist, r.a0}) b.fail("TICK and PUSH pushes out of order");
+    if (b.test_failures != before && b.printed <= 10) std::printf("    (distance %d)\n", d);
+    cleanup(b, r);
+  }
+  t.close(b, "push_tick_order");
+
+  // Under the hold only CLOSE, ROLL and the audit unit are granted, the
+  // session operations first.
+  t.open(b, "arb_hold_session_ops");
+  {
+    b.clear_requests();
+    b.req.hold = true;
+    int fe_grants = 0;
+    for (int i = 0; i < 48; i++) {
+      b.clear_requests();
+      int kind = i % 4;
+      b.req.valid[SRC_FE] = kind != 3;
+      b.req.op[SRC_FE] = kind == 0 ? make(SRC_FE, LOP_CLOSE, 0, 0, r.rlist)
+                         : kind == 1 ? make(SRC_FE, LOP_ROLL, 0, 0, r.rlist)
+                                     : make(SRC_FE, LOP_UNLINK, r.f, 0x99);
+      b.req.valid[SRC_TE] = true;
+      b.req.op[SRC_TE] = make(SRC_TE, LOP_PUSH, 0, 0, r.a0);
+      b.req.valid[SRC_EM] = i % 2;
+      b.req.op[SRC_EM] = make(SRC_EM, LOP_CHECKOUT, 0, 0, r.a0);
+      b.req.valid[SRC_AU] = i % 3 != 0;
+      b.req.op[SRC_AU] = make(SRC_AU, LOP_CLEAR, r.reserved, 0, r.rlist);
+      if (b.step() == SRC_FE) fe_grants++;
+    }
+    b.req.hold = false;
+    b.drain();
+    if (fe_grants == 0) b.fail("no CLOSE or ROLL granted under the hold");
+    cleanup(b, r);
+  }
+  t.close(b, "arb_hold_session_ops");
+
+  // An older LINK meets an uncorrectable entry. TICK, PUSH, CLOSE, ROLL and
+  // ADVANCE behind it at every distance still complete, and a TICK of the
+  // bad list pushes it as well.
+  t.open(b, "register_ops_behind_fault");
+  {
+    int scenarios = 0;
+    for (int code : {LOP_TICK, LOP_PUSH, LOP_CLOSE, LOP_ROLL, LOP_ADVANCE}) {
+      for (int same = 0; same < 2; same++) {
+        if (same && code != LOP_TICK && code != LOP_PUSH) continue;
+        for (int d = 1; d <= 7; d++) {
+          int before = b.test_failures;
+          b.issue(link_to(b.p, r.s[0], 0x13, r.a0));
+          b.drain();
+          b.corrupt(WORD_ENTRY, r.blist, 0x6);
+          uint64_t dbe = b.uncorrectable_pulses;
+          std::vector<unsigned> pushed;
+          b.on_result = [&](const Expect& x) {
+            if (x.push) pushed.push_back(x.push_list);
+          };
+          uint64_t at = b.issue(link_to(b.p, r.f, 0x14, r.blist));
+          int src = code == LOP_CLOSE || code == LOP_ROLL ? SRC_FE : SRC_TE;
+          unsigned list = same ? r.blist : r.a0;
+          uint64_t later = issue_at(b, at, d, make(src, code, 0, 0, list));
+          b.drain();
+          b.on_result = nullptr;
+          expect_status(b, at, RES_FAULT, "LINK into a list with an uncorrectable entry");
+          expect_status(b, later, same && code == LOP_TICK ? RES_FAULT : RES_OK, op_name(code));
+          bool pushes = code == LOP_TICK || code == LOP_PUSH;
+          if (pushes && pushed != std::vector<unsigned>{list}) b.fail(std::string(op_name(code)) + " did not push behind the fault");
+          if (!pushes && !pushed.empty()) b.fail(std::string(op_name(code)) + " pushed a list");
+          if (b.uncorrectable_pulses == dbe) b.fail("le_uncorrectable never pulsed");
+          if (b.test_failures != before && b.printed <= 10)
+            std::printf("    (%s of %s list at distance %d)\n", op_name(code), same ? "the bad" : "another", d);
+          b.issue(make(SRC_AU, LOP_CLEAR, r.f, 0, r.blist));
+          b.drain();
+          scenarios++;
+          cleanup(b, r);
+        }
+      }
+    }
+    t.close(b, "register_ops_behind_fault", " (" + std::to_string(scenarios) + " scenarios)");
+  }
+}
+
 // Stand-in requestors for the random interleavings
 class RandomDriver {
  public:
@@ -1257,9 +1380,12 @@ class RandomDriver {
             s.op.first = chance(0.3);
             if (chance(0.5)) range_for(s.op, 0);
             s.has = true;
-          } else if (r < 0.5) {
+          } else if (r < 0.45) {
             s.op = make(SRC_TE, LOP_ADVANCE, 0, 0, any_list());
             if (chance(0.6)) range_for(s.op, roll(4));
+            s.has = true;
+          } else if (r < 0.5) {
+            s.op = make(SRC_TE, LOP_PUSH, 0, 0, chance(0.5) ? list_at(4) : any_list());
             s.has = true;
           } else if (r < 0.6) {
             int level = 1 + roll(3);
@@ -1490,7 +1616,7 @@ static void test_random(Bench& b, Tally& t, long cycles, uint64_t first_seed) {
 
 static void print_coverage(Bench& b) {
   std::printf("results seen:");
-  for (int code = 1; code <= LOP_ADVANCE; code++) {
+  for (int code = 1; code <= LOP_PUSH; code++) {
     std::string line;
     for (int s = 0; s < 8; s++)
       if (b.status_count[code][s])
@@ -1866,6 +1992,7 @@ static void run_tests(Bench& b, Tally& t, const std::string& only, long random_c
   if (want("pairs")) test_pairs(b, t, light);
   if (want("triples")) test_triples(b, t);
   if (want("directed")) test_directed(b, t);
+  if (want("register")) test_register_ops(b, t);
   if (want("errors")) test_errors(b, t);
   if (want("arbiter")) test_arbiter(b, t, random_cycles / 4);
   if (want("random")) test_random(b, t, random_cycles, seed);

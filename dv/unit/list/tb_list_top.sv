@@ -54,6 +54,7 @@ module tb_list_top #(
   le_iss_code,
   le_iss_list,
   le_iss_key,
+  le_iss_class,
   le_res_valid,
   le_res_src,
   le_res_code,
@@ -141,6 +142,7 @@ module tb_list_top #(
   output [LOP_W-1:0] le_iss_code;
   output [LIST_W-1:0] le_iss_list;
   output [KEY_W-1:0] le_iss_key;
+  output [CLASS_W-1:0] le_iss_class;
 
   output le_res_valid;
   output [SRC_W-1:0] le_res_src;
@@ -270,6 +272,7 @@ module tb_list_top #(
     .le_iss_code     (le_iss_code),
     .le_iss_list     (le_iss_list),
     .le_iss_key      (le_iss_key),
+    .le_iss_class    (le_iss_class),
     .le_res_valid    (le_res_valid),
     .le_res_src      (le_res_src),
     .le_res_code     (le_res_code),
