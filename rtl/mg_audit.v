@@ -1,8 +1,8 @@
 // Audit unit.
 // After reset we hold the list engine and issue one CLEAR per grant, each
 // writing a free node word and an empty list entry, until every node and every
-// list has been written. When the pipeline has drained we report INIT_DONE and
-// release the hold. A FAULT result from any operation holds the lists until
+// list has been written. When the pipeline has drained and now_tick has
+// converged we report INIT_DONE and release the hold. A FAULT result from any operation holds the lists until
 // software asks for a rebuild, which runs the same clear pass, waits for the
 // snapshot and keeps ticks and drains deferred until SNAP_END.
 module mg_audit (
@@ -17,6 +17,7 @@ module mg_audit (
     le_res_src,
     le_res_status,
     le_idle,
+    te_time_locked,
     rg_rebuild_req,
     rg_scrub_en,
     rg_scrub_interval,
@@ -62,6 +63,7 @@ module mg_audit (
   input [SRC_W-1:0] le_res_src;
   input [RES_W-1:0] le_res_status;
   input le_idle;
+  input te_time_locked;
 
   // control
   // The scrubber is not built yet, so its controls are accepted and not read.
@@ -192,7 +194,7 @@ module mg_audit (
         end
 
         AU_DRAIN: begin
-          if (le_idle) begin
+          if (le_idle && te_time_locked) begin
             au_init_done <= 1'b1;
             au_hold <= 1'b0;
             au_state <= AU_RUN;

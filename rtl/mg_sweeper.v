@@ -98,6 +98,7 @@ module mg_sweeper (
   // tick engine
   wire [TICK_W-1:0] te_now_tick;
   wire [TIME_W-1:0] te_edge_ns;
+  wire te_time_locked;
   wire [TICK_W-1:0] te_cur;
   wire [TICK_W-PAGE_SHIFT-1:0] te_f0;
   wire [TICK_W-SUPER_SHIFT-1:0] te_f1;
@@ -350,6 +351,7 @@ module mg_sweeper (
       .au_hold        (au_defer),
       .te_now_tick    (te_now_tick),
       .te_edge_ns     (te_edge_ns),
+      .te_time_locked (te_time_locked),
       .te_cur         (te_cur),
       .te_f0          (te_f0),
       .te_f1          (te_f1),
@@ -510,6 +512,7 @@ module mg_sweeper (
       .le_res_src           (le_res_src),
       .le_res_status        (le_res_status),
       .le_idle              (le_idle),
+      .te_time_locked       (te_time_locked),
       .rg_rebuild_req       (rg_rebuild_req),
       .rg_scrub_en          (rg_scrub_en),
       .rg_scrub_interval    (rg_scrub_interval),

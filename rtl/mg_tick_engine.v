@@ -13,6 +13,7 @@ module mg_tick_engine (
     au_hold,
     te_now_tick,
     te_edge_ns,
+    te_time_locked,
     te_cur,
     te_f0,
     te_f1,
@@ -69,6 +70,7 @@ module mg_tick_engine (
   // time and wheel state
   output [TICK_W-1:0] te_now_tick;
   output [TIME_W-1:0] te_edge_ns;
+  output te_time_locked;
   output [TICK_W-1:0] te_cur;
   output [TICK_W-PAGE_SHIFT-1:0] te_f0;
   output [TICK_W-SUPER_SHIFT-1:0] te_f1;
@@ -161,12 +163,13 @@ module mg_tick_engine (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_time_track (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .time_ns     (time_ns),
-      .te_now_tick (te_now_tick),
-      .te_edge_ns  (te_edge_ns),
-      .te_now_lower(te_now_lower)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_ns       (time_ns),
+      .te_now_tick   (te_now_tick),
+      .te_edge_ns    (te_edge_ns),
+      .te_now_lower  (te_now_lower),
+      .te_time_locked(te_time_locked)
   );
 
   // Wheel position

@@ -11,7 +11,8 @@ module mg_time_track (
     time_ns,
     te_now_tick,
     te_edge_ns,
-    te_now_lower
+    te_now_lower,
+    te_time_locked
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -56,6 +57,7 @@ module mg_time_track (
   output [TICK_W-1:0] te_now_tick;
   output [TIME_W-1:0] te_edge_ns;
   output te_now_lower;
+  output reg te_time_locked;
 
   // Add split into halves with a carry-select upper half
   function [TIME_W-1:0] time_add;
@@ -285,6 +287,15 @@ module mg_time_track (
     end else if (fast_up) begin
       edge_ns  <= edge_up_s1;
       now_tick <= tick_up_s1;
+    end
+  end
+
+  // Converged once a pass finds no step to take
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_time_locked <= 1'b0;
+    end else if (valid_s1) begin
+      te_time_locked <= ~(fast_up | general_s1);
     end
   end
 

@@ -14,6 +14,7 @@ module mg_audit_checker (
     le_res_src,
     le_res_status,
     le_idle,
+    te_time_locked,
     rg_rebuild_req,
     fe_snap_begin,
     fe_snap_end,
@@ -55,6 +56,7 @@ module mg_audit_checker (
   input logic [SRC_W-1:0] le_res_src;
   input logic [RES_W-1:0] le_res_status;
   input logic le_idle;
+  input logic te_time_locked;
   input logic rg_rebuild_req;
   input logic fe_snap_begin;
   input logic fe_snap_end;
@@ -190,7 +192,7 @@ module mg_audit_checker (
   assert_clear_bounded : assert property (@(posedge clk)
     !rst_n || !past_valid || (int'(clear_count) <= CLEAR_COUNT));
   assert_init_complete : assert property (@(posedge clk)
-    !rst_n || !past_valid || !init_rise || (pass_complete && $past(le_idle)));
+    !rst_n || !past_valid || !init_rise || (pass_complete && $past(le_idle && te_time_locked)));
 
   // Hold and init done
   assert_hold_before_init : assert property (@(posedge clk)
@@ -271,6 +273,7 @@ bind mg_audit mg_audit_checker #(
     .le_res_src           (le_res_src),
     .le_res_status        (le_res_status),
     .le_idle              (le_idle),
+    .te_time_locked       (te_time_locked),
     .rg_rebuild_req       (rg_rebuild_req),
     .fe_snap_begin        (fe_snap_begin),
     .fe_snap_end          (fe_snap_end),

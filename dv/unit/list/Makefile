@@ -1,4 +1,4 @@
-# List engine unit test, full and small size, built out of tree
+# List engine unit test, full and small size, and the initialization test, built out of tree
 
 HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT := $(abspath $(HERE)/../../..)
@@ -19,7 +19,7 @@ VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-
 	-O2 -j $(JOBS) -I$(ROOT)/rtl/include $(RTL_DIRS) --top-module tb_list_top \
 	-CFLAGS "-O2 -std=c++17 -I$(HERE)"
 
-.PHONY: all run full small clean
+.PHONY: all run full small init clean
 
 all: run
 
@@ -34,17 +34,32 @@ endef
 $(eval $(call build,full,$(FULL)))
 $(eval $(call build,small,$(SMALL)))
 
+# Whole block at the small size, for INIT_DONE against the time tracker
+INIT_TOP := $(HERE)/tb_init_top.sv
+INIT_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	-O2 -j $(JOBS) -I$(ROOT)/rtl/include $(RTL_DIRS) --top-module tb_init_top -CFLAGS "-O2 -std=c++17"
+
+$(BUILD)/init/Vtb_init_top: $(INIT_TOP) $(HERE)/tb_init.cpp $(RTL_DEPS)
+	@mkdir -p $(BUILD)/init
+	$(VERILATOR) $(INIT_FLAGS) --Mdir $(BUILD)/init $(foreach p,$(SMALL) SESS_BITS=1 DATE_BITS=2 WIN_BITS=2,-G$(p)) \
+	  $(INIT_TOP) $(HERE)/tb_init.cpp >$(BUILD)/init/build.log 2>&1 || \
+	  (tail -n 30 $(BUILD)/init/build.log; exit 1)
+
 full: $(BUILD)/full/Vtb_list_top
 	$(BUILD)/full/Vtb_list_top +verilator+rand+reset+2
 
 small: $(BUILD)/small/Vtb_list_top
 	$(BUILD)/small/Vtb_list_top +verilator+rand+reset+2
 
+init: $(BUILD)/init/Vtb_init_top
+	$(BUILD)/init/Vtb_init_top +verilator+rand+reset+2
+
 # A size that dies before its own tally counts as one failed test.
-run: $(BUILD)/small/Vtb_list_top $(BUILD)/full/Vtb_list_top
+run: $(BUILD)/small/Vtb_list_top $(BUILD)/full/Vtb_list_top $(BUILD)/init/Vtb_init_top
 	@status=0; passed=0; failed=0; \
-	for size in small full; do \
-	  $(BUILD)/$$size/Vtb_list_top +verilator+rand+reset+2 >$(BUILD)/$$size/run.log 2>&1 || status=1; \
+	for size in small full init; do \
+	  bin=$(BUILD)/$$size/Vtb_list_top; [ $$size = init ] && bin=$(BUILD)/init/Vtb_init_top; \
+	  $$bin +verilator+rand+reset+2 >$(BUILD)/$$size/run.log 2>&1 || status=1; \
 	  cat $(BUILD)/$$size/run.log; \
 	  tally=$$(sed -n 's/^\([0-9][0-9]*\) passed, \([0-9][0-9]*\) failed$$/\1 \2/p' $(BUILD)/$$size/run.log | tail -n 1); \
 	  if [ -n "$$tally" ]; then \
@@ -57,4 +72,4 @@ run: $(BUILD)/small/Vtb_list_top $(BUILD)/full/Vtb_list_top
 	[ $$status -eq 0 ] && [ $$failed -eq 0 ]
 
 clean:
-	rm -rf $(BUILD)/full $(BUILD)/small
+	rm -rf $(BUILD)/full $(BUILD)/small $(BUILD)/init
