@@ -98,6 +98,7 @@ module mg_sweeper (
   // tick engine
   wire [TICK_W-1:0] te_now_tick;
   wire [TIME_W-1:0] te_edge_ns;
+  wire te_time_locked;
   wire [TICK_W-1:0] te_cur;
   wire [TICK_W-PAGE_SHIFT-1:0] te_f0;
   wire [TICK_W-SUPER_SHIFT-1:0] te_f1;
@@ -185,6 +186,10 @@ module mg_sweeper (
   wire [LOP_W-1:0] le_iss_code;
   wire [LIST_W-1:0] le_iss_list;
   wire [KEY_W-1:0] le_iss_key;
+  // read by the tick engine's close queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CLASS_W-1:0] le_iss_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire le_res_valid;
   wire [SRC_W-1:0] le_res_src;
   wire [LOP_W-1:0] le_res_code;
@@ -346,6 +351,7 @@ module mg_sweeper (
       .au_hold        (au_defer),
       .te_now_tick    (te_now_tick),
       .te_edge_ns     (te_edge_ns),
+      .te_time_locked (te_time_locked),
       .te_cur         (te_cur),
       .te_f0          (te_f0),
       .te_f1          (te_f1),
@@ -506,6 +512,7 @@ module mg_sweeper (
       .le_res_src           (le_res_src),
       .le_res_status        (le_res_status),
       .le_idle              (le_idle),
+      .te_time_locked       (te_time_locked),
       .rg_rebuild_req       (rg_rebuild_req),
       .rg_scrub_en          (rg_scrub_en),
       .rg_scrub_interval    (rg_scrub_interval),
@@ -578,6 +585,7 @@ module mg_sweeper (
       .le_iss_code     (le_iss_code),
       .le_iss_list     (le_iss_list),
       .le_iss_key      (le_iss_key),
+      .le_iss_class    (le_iss_class),
       .le_res_valid    (le_res_valid),
       .le_res_src      (le_res_src),
       .le_res_code     (le_res_code),
