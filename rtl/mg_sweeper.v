@@ -375,7 +375,14 @@ module mg_sweeper (
       .st_fns_index   (st_fns_index),
       .st_co_entry    (st_co_entry),
       .em_l0_pending  (em_l0_pending),
-      .em_l0_room     (em_l0_room)
+      .em_l0_room     (em_l0_room),
+      .le_iss_valid   (1'b0),
+      .le_iss_src     (le_iss_src),
+      .le_iss_code    (le_iss_code),
+      .le_iss_list    (le_iss_list),
+      .le_iss_key     (le_iss_key),
+      .le_iss_class   (CLASS_TIME),
+      .ss_bucket_list (ss_bucket_list)
   );
 
   mg_emitter #(

@@ -42,7 +42,14 @@ module mg_tick_engine (
     st_fns_index,
     st_co_entry,
     em_l0_pending,
-    em_l0_room
+    em_l0_room,
+    le_iss_valid,
+    le_iss_src,
+    le_iss_code,
+    le_iss_list,
+    le_iss_key,
+    le_iss_class,
+    ss_bucket_list
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -110,6 +117,15 @@ module mg_tick_engine (
   // emitter level 0 occupancy
   input em_l0_pending;
   input em_l0_room;
+
+  // issued operations and bucket bindings for the close queue
+  input le_iss_valid;
+  input [SRC_W-1:0] le_iss_src;
+  input [LOP_W-1:0] le_iss_code;
+  input [LIST_W-1:0] le_iss_list;
+  input [KEY_W-1:0] le_iss_key;
+  input [CLASS_W-1:0] le_iss_class;
+  input [SESSIONS*LIST_W-1:0] ss_bucket_list;
 
   localparam PAGE_W = TICK_W - PAGE_SHIFT;
   localparam SUPER_W = TICK_W - SUPER_SHIFT;
@@ -204,6 +220,7 @@ module mg_tick_engine (
   reg [LIST_W-1:0] te_op_chk_lo_q;
   reg [LIST_W-1:0] te_op_chk_hi_q;
   reg te_op_tick;
+  reg te_op_push;
 
   // TICK in the bundle
   reg [TK_W-1:0] te_tick_state;
@@ -241,10 +258,19 @@ module mg_tick_engine (
   wire te_abandon = au_hold | te_res_fault;
   wire te_blocked = ~te_live | au_hold | te_fault_seen | (te_drain != {DRAIN_W{1'b0}});
 
+  // Close queue
+  wire te_close_take;
+  wire te_close_hold;
+  wire te_close_ready;
+  wire [LIST_W-1:0] te_close_list;
+  wire te_close_clip;
+  wire [L0_BITS-1:0] te_close_slot;
+
   // Grants
   wire te_grant = le_te_grant & te_op_valid_q;
   wire te_grant_tick = te_grant & te_op_tick;
-  wire te_grant_casc = te_grant & ~te_op_tick;
+  wire te_grant_push = te_grant & te_op_push;
+  wire te_grant_casc = te_grant & ~te_op_tick & ~te_op_push;
   wire te_done0 = te_casc_done & (te_casc_level == 2'd0);
   wire te_done1 = te_casc_done & (te_casc_level == 2'd1);
   wire te_done2 = te_casc_done & (te_casc_level == 2'd2);
@@ -259,10 +285,11 @@ module mg_tick_engine (
   wire te_tick_idle = (te_tick_state == TK_IDLE);
   wire te_tick_pend = (te_tick_state == TK_PEND);
   wire te_tick_stale = te_tick_pend & ~te_grant_tick & te_op_chk_q & (te_tick_age >= AGE_FRESH);
-  wire te_tick_withdraw = te_tick_pend & ~te_grant_tick & (te_tick_stale | te_tick_cancel);
+  wire te_tick_withdraw = te_tick_pend & ~te_grant_tick &
+    (te_tick_stale | te_tick_cancel | te_close_take);
   wire te_withdraw = te_tick_withdraw | te_casc_withdraw;
   wire te_port_free = ~te_op_valid_q | te_grant | te_withdraw;
-  wire te_tick_ready = ~te_blocked & ~te_tick_cancel & ~te_lower_q & em_l0_room;
+  wire te_tick_ready = ~te_blocked & ~te_tick_cancel & ~te_lower_q & em_l0_room & ~te_close_hold;
   wire te_tick_want = te_tick_idle & te_tick_ready & te_lt_q & ~te_need0_q;
   wire te_tick_launch = (te_tick_idle | te_grant_tick) & te_tick_ready & te_lt_eff &
     ~te_need0_eff & te_port_free & ~te_casc_reserve;
@@ -272,23 +299,34 @@ module mg_tick_engine (
 
   // TICK from the find-next-set result
   wire te_tick_result = (te_tick_state == TK_WAIT) & te_fns_tick_tag[FNS_LAT-1];
-  wire te_tick_load = te_tick_result & st_fns_valid & ~te_tick_cancel;
+  wire te_tick_load = te_tick_result & st_fns_valid & ~te_tick_cancel & ~te_close_hold;
   wire [L0_BITS-1:0] te_start_slot = te_cur_next[L0_BITS-1:0];
   wire [PAGE_W-1:0] te_next_page = te_cur_next[TICK_W-1:PAGE_SHIFT];
-  wire te_hit = st_fns_found & (~te_same_page_q | (st_fns_index <= te_now_slot_q));
-  wire [L0_BITS-1:0] te_final = te_hit ? st_fns_index :
-    (te_same_page_q ? te_now_slot_q : SLOT_LAST);
+
+  // A TICK stops at the now slot in now's page and at the waiting close tick
+  // in its page.
+  wire te_limit = te_same_page_q | te_close_clip;
+  wire te_limit_close = te_close_clip & (~te_same_page_q | (te_close_slot < te_now_slot_q));
+  wire [L0_BITS-1:0] te_limit_slot = te_limit_close ? te_close_slot : te_now_slot_q;
+  wire te_hit = st_fns_found & (~te_limit | (st_fns_index <= te_limit_slot));
+  wire [L0_BITS-1:0] te_final = te_hit ? st_fns_index : (te_limit ? te_limit_slot : SLOT_LAST);
 
   // A TICK that lands on a slot the find-next-set saw empty checks that slot
   // too. It then pushes nothing, so the next page can cascade at once.
   wire te_skips = ~te_hit | (te_final != te_start_slot);
   wire [L0_BITS-1:0] te_skip_last = te_hit ? (te_final - SLOT_ONE) : te_final;
 
+  // PUSH of a due close list, ahead of any later TICK and of the cascade
+  wire te_push_pend = te_op_valid_q & te_op_push;
+  wire te_push_want = te_close_ready & ~te_blocked & ~te_abandon & ~te_push_pend;
+  wire te_push_load = te_push_want & te_port_free;
+  wire te_push_busy = te_push_want | (te_push_pend & ~te_grant_push);
+
   // Cascade launch, lowest level first
   wire te_pick0 = te_need0_eff & ~te_need1_q & ~em_l0_pending & te_settled;
   wire te_pick1 = te_need1_q & ~te_need2_q;
   wire te_pick2 = te_need2_q;
-  wire te_casc_launch = te_casc_idle & ~te_blocked & ~te_abandon & ~te_tick_busy &
+  wire te_casc_launch = te_casc_idle & ~te_blocked & ~te_abandon & ~te_tick_busy & ~te_push_busy &
     te_port_free & (te_pick0 | te_pick1 | te_pick2);
   wire [L1_BITS-1:0] te_src1_slot = te_f0_q[L1_BITS-1:0] + 1'b1;
   wire [L2_BITS-1:0] te_src2_slot = te_f1_q[L2_BITS-1:0] + 1'b1;
@@ -341,7 +379,7 @@ module mg_tick_engine (
       .te_casc_fns_valid  (te_fns_casc_tag[FNS_LAT-1] & st_fns_valid),
       .st_fns_found       (st_fns_found),
       .st_fns_index       (st_fns_index),
-      .te_tick_busy       (te_tick_busy),
+      .te_tick_busy       (te_tick_busy | te_push_busy),
       .te_tick_want       (te_tick_want),
       .te_casc_grant      (te_grant_casc),
       .te_res_valid       (te_res_valid),
@@ -362,6 +400,37 @@ module mg_tick_engine (
       .te_casc_withdraw   (te_casc_withdraw),
       .te_casc_done       (te_casc_done),
       .te_casc_level      (te_casc_level)
+  );
+
+  mg_close_queue #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_close_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .le_iss_valid  (le_iss_valid),
+      .le_iss_src    (le_iss_src),
+      .le_iss_code   (le_iss_code),
+      .le_iss_list   (le_iss_list),
+      .le_iss_key    (le_iss_key),
+      .le_iss_class  (le_iss_class),
+      .ss_bucket_list(ss_bucket_list),
+      .te_cur        (te_cur_q),
+      .te_cur_next   (te_cur_next),
+      .te_push_grant (te_grant_push),
+      .te_close_take (te_close_take),
+      .te_close_hold (te_close_hold),
+      .te_close_ready(te_close_ready),
+      .te_close_list (te_close_list),
+      .te_close_clip (te_close_clip),
+      .te_close_slot (te_close_slot)
   );
 
   // Start, hold and fault
@@ -515,6 +584,7 @@ module mg_tick_engine (
       te_op_chk_lo_q <= {LIST_W{1'b0}};
       te_op_chk_hi_q <= {LIST_W{1'b0}};
       te_op_tick <= 1'b0;
+      te_op_push <= 1'b0;
     end else if (te_tick_load) begin
       te_op_valid_q <= 1'b1;
       te_op_code_q <= LOP_TICK;
@@ -526,6 +596,7 @@ module mg_tick_engine (
       te_op_chk_lo_q <= L0_BASE + {{(LIST_W - L0_BITS) {1'b0}}, te_start_slot};
       te_op_chk_hi_q <= L0_BASE + {{(LIST_W - L0_BITS) {1'b0}}, te_skip_last};
       te_op_tick <= 1'b1;
+      te_op_push <= 1'b0;
     end else if (te_casc_load) begin
       te_op_valid_q <= 1'b1;
       te_op_code_q <= te_casc_code;
@@ -537,6 +608,19 @@ module mg_tick_engine (
       te_op_chk_lo_q <= te_casc_src;
       te_op_chk_hi_q <= te_casc_src;
       te_op_tick <= 1'b0;
+      te_op_push <= 1'b0;
+    end else if (te_push_load) begin
+      te_op_valid_q <= 1'b1;
+      te_op_code_q <= LOP_PUSH;
+      te_op_node_q <= {NODE_AW{1'b0}};
+      te_op_list_q <= te_close_list;
+      te_op_chain_q <= 1'b0;
+      te_op_first_q <= 1'b1;
+      te_op_chk_q <= 1'b0;
+      te_op_chk_lo_q <= te_close_list;
+      te_op_chk_hi_q <= te_close_list;
+      te_op_tick <= 1'b0;
+      te_op_push <= 1'b1;
     end else if (te_grant | te_withdraw | te_abandon) begin
       te_op_valid_q <= 1'b0;
     end
@@ -575,7 +659,9 @@ module mg_tick_engine (
   assign te_f2 = te_f2_q;
   assign te_catching_up = te_lt_q;
 
-  assign te_op_valid = te_op_valid_q;
+  // A TICK offered in the cycle after a CLOSE issued may pass the new close
+  // tick, so it is withdrawn before the arbiter can grant it.
+  assign te_op_valid = te_op_valid_q & ~(te_op_tick & te_close_take);
   assign te_op_code = te_op_code_q;
   assign te_op_node = te_op_node_q;
   assign te_op_list = te_op_list_q;

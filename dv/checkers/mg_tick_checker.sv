@@ -20,7 +20,12 @@ module mg_tick_checker (
     le_te_grant,
     te_withdraw,
     te_abandon,
-    te_tick_target
+    te_tick_target,
+    te_close_take,
+    close_take_late,
+    close_take_key,
+    close_count,
+    close_head_entry
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -40,6 +45,12 @@ module mg_tick_checker (
   localparam PAGE_W = TICK_W - PAGE_SHIFT;
   localparam SUPER_W = TICK_W - SUPER_SHIFT;
   localparam HYPER_W = TICK_W - HYPER_SHIFT;
+
+  // Close queue sizes, as mg_close_queue derives them
+  localparam CLOSE_MAX = POOL_SIZE - DATES;
+  localparam CLOSE_AW = mg_clog2(CLOSE_MAX > SESSIONS + 1 ? CLOSE_MAX : SESSIONS + 1);
+  localparam CLOSE_T_W = WHEEL_BITS + 1;
+  localparam CLOSE_E_W = 1 + CLOSE_T_W + LIST_W;
 
   input clk;
   input rst_n;
@@ -62,6 +73,11 @@ module mg_tick_checker (
   input te_withdraw;
   input te_abandon;
   input [TICK_W-1:0] te_tick_target;
+  input te_close_take;
+  input close_take_late;
+  input [WHEEL_BITS-1:0] close_take_key;
+  input [CLOSE_AW:0] close_count;
+  input [CLOSE_E_W-1:0] close_head_entry;
 
   reg past_valid;
   always @(posedge clk or negedge rst_n) begin
@@ -87,6 +103,17 @@ module mg_tick_checker (
     te_op_chk_lo,
     te_op_chk_hi
   };
+
+  // Close queue head as it stands now, against cur
+  localparam [CLOSE_AW:0] CLOSE_FULL = 1 << CLOSE_AW;
+  localparam [CLOSE_AW:0] CLOSE_LATE_COUNT = SESSIONS;
+  wire push_grant = le_te_grant && te_op_valid && (te_op_code == LOP_PUSH);
+  wire close_valid = (close_count != 0);
+  wire close_late = close_head_entry[CLOSE_E_W-1] | (close_count > CLOSE_LATE_COUNT);
+  wire [CLOSE_T_W-1:0] close_tick = close_head_entry[LIST_W+:CLOSE_T_W];
+  wire [CLOSE_T_W-1:0] close_behind = te_cur[CLOSE_T_W-1:0] - close_tick;
+  wire close_due = close_valid & (close_late | ~close_behind[CLOSE_T_W-1]);
+  wire close_passed = (close_behind != 0) & ~close_behind[CLOSE_T_W-1];
 
   // The properties sample rst_n through disable iff, which is the usual
   // use of an asynchronous reset in a checker.
@@ -149,9 +176,32 @@ module mg_tick_checker (
   op_held :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
       te_op_valid && !le_te_grant && !te_withdraw && !te_abandon
-  ) |-> te_op_valid && (bundle == $past(
+  ) |-> (te_op_valid || (te_close_take && te_op_code == LOP_TICK)) && (bundle == $past(
       bundle
   )));
+
+  // Close queue
+  close_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) te_close_take |-> close_count < CLOSE_FULL);
+
+  close_push_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) push_grant |-> close_due);
+
+  close_tick_ahead_of_cur :
+  assert property (@(posedge clk) disable iff (!rst_n) te_close_take && !close_take_late |->
+      close_take_key != te_cur[WHEEL_BITS-1:0]);
+
+  close_cur_held_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      close_due
+  ) |-> te_cur == $past(
+      te_cur
+  ));
+
+  close_cur_within_head :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      close_valid && !close_passed && !push_grant
+  ) |-> !close_passed);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -188,5 +238,11 @@ bind mg_tick_engine mg_tick_checker #(
     .le_te_grant   (le_te_grant),
     .te_withdraw   (te_withdraw),
     .te_abandon    (te_abandon),
-    .te_tick_target(te_tick_target)
+    .te_tick_target(te_tick_target),
+    .te_close_take   (te_close_take),
+    .close_take_late (u_close_queue.take_late),
+    .close_take_key  (u_close_queue.iss_key_q),
+    .close_count     (u_close_queue.count),
+    .close_head_entry(u_close_queue.head_entry)
 );
+

@@ -2,12 +2,12 @@
 BUILD ?= ../../../build/unit/tick
 RTL = ../../../rtl
 INC = $(RTL)/include
-ENGINE = $(RTL)/mg_tick_engine.v $(RTL)/mg_time_track.v $(RTL)/mg_cascade.v \
+ENGINE = $(RTL)/mg_tick_engine.v $(RTL)/mg_time_track.v $(RTL)/mg_cascade.v $(RTL)/mg_close_queue.v \
   ../../checkers/mg_tick_checker.sv
 JOBS ?= 2
 VFLAGS = --cc --exe --build -j $(JOBS) -O2 -Wall -I$(INC) -CFLAGS "-O2 -std=c++17"
-SMALL = -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3
-SMALL_DEFS = -CFLAGS "-DL0B=2 -DL1B=2 -DL2B=2 -DL3B=2 -DNODE_BITS=4"
+SMALL = -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3 -GSESS_BITS=1 -GDATE_BITS=2 -GWIN_BITS=2
+SMALL_DEFS = -CFLAGS "-DL0B=2 -DL1B=2 -DL2B=2 -DL3B=2 -DNODE_BITS=4 -DSESS_B=1 -DPOOL_B=3 -DDATE_B=2"
 
 .PHONY: all run time engine engine_small
 

@@ -19,6 +19,11 @@
 #define L3B 6
 #define NODE_BITS 16
 #endif
+#ifndef SESS_B
+#define SESS_B 3
+#define POOL_B 6
+#define DATE_B 5
+#endif
 
 namespace {
 
@@ -37,11 +42,24 @@ constexpr uint64_t kHorizon = uint64_t{1} << kWheelBits;
 constexpr int kNodes = 1 << NODE_BITS;
 constexpr int kEntryW = 3 * NODE_BITS + 1;
 constexpr uint64_t kNsPerTick = 1000000;
+constexpr int kSessions = 1 << SESS_B;
+constexpr int kPoolLists = 1 << POOL_B;
+constexpr int kDates = 1 << DATE_B;
+
+// A waiting close holds a pool list that no ring date holds
+constexpr size_t kCloseMax = kPoolLists - kDates;
+constexpr int kListBits = [] {
+  int bits = 0;
+  while ((1 << bits) < kWheelLists + kPoolLists) bits++;
+  return bits;
+}();
 
 constexpr int kLopLink = 1;
 constexpr int kLopUnlink = 2;
 constexpr int kLopMove = 4;
 constexpr int kLopTick = 5;
+constexpr int kLopClose = 6;
+constexpr int kLopPush = 13;
 constexpr int kLopCheckout = 8;
 constexpr int kLopCheckin = 9;
 constexpr int kLopAdvance = 12;
@@ -53,6 +71,8 @@ constexpr int kResFault = 4;
 constexpr int kExecDelay = 5;
 constexpr int kSbDepth = 16;
 constexpr int kFnsLat = 2;
+constexpr int kClassTime = 0;
+constexpr int kClassDay = 1;
 
 struct Op {
   uint64_t exec;
@@ -69,6 +89,22 @@ struct Node {
   uint64_t tick = 0;
   int list = -1;
   bool live = false;
+};
+
+// A CLOSE as the tick engine must serve it
+struct Close {
+  uint64_t tick;
+  bool late;
+  int list;
+  uint64_t issued;
+};
+
+// A list pushed onto the due queue, in execute order
+struct Due {
+  bool close;
+  int list;
+  uint64_t tick;
+  uint64_t cur;
 };
 
 struct Fns {
@@ -103,6 +139,7 @@ class Bench {
     visible_.assign(kWheelLists, 0);
     nodes_.resize(kNodes);
     for (int node = kNodes - 1; node >= 0; node--) free_.push_back(node);
+    for (int bucket = 0; bucket < kSessions; bucket++) bucket_list_[bucket] = next_pool_list();
     top_->clk = 0;
     top_->rst_n = 0;
     top_->time_ns = time_ns_;
@@ -122,6 +159,10 @@ class Bench {
   bool enable = false;
   bool hold = false;
   double fault_rate = 0.0;
+  double close_share = 0.0;
+  uint64_t close_span = 64;
+  bool refuse_push = false;
+  uint64_t trace_from = getenv("TB_TRACE") ? strtoull(getenv("TB_TRACE"), nullptr, 0) : ~uint64_t{0};
 
   uint64_t time_ns_ = 0;
   uint64_t cycle = 0;
@@ -136,6 +177,12 @@ class Bench {
   uint64_t mismatches = 0;
   uint64_t faults = 0;
   uint64_t resumes = 0;
+  uint64_t closes_issued = 0;
+  uint64_t closes_late = 0;
+  uint64_t push_grants = 0;
+  uint64_t worst_push_wait = 0;
+  std::vector<Due> due_log;
+  std::vector<Due> push_log;
 
   Vmg_tick_engine* top() { return top_.get(); }
 
@@ -162,7 +209,8 @@ class Bench {
     drive_fns();
     drive_checked_out();
     drain();
-    int pending = static_cast<int>(drains_.size());
+    int pending = 0;
+    for (auto& entry : drains_) pending += entry.list < kL1Base ? 1 : 0;
     top_->em_l0_pending = pending != 0;
     top_->em_l0_room = pending < room_limit;
     if (top_->le_res_valid && top_->le_res_status == kResFault) {
@@ -175,8 +223,12 @@ class Bench {
     top_->au_init_done = 1;
     top_->time_ns = time_ns_;
 
-    // Arbitration
-    bool fe_take = !held && fe_rate > 0 && uniform() < fe_rate;
+    // Arbitration. CLOSE takes effect in every audit state.
+    bool close_wanted = open_bucket() >= 0 && (!close_requests_.empty() ||
+                        (close_share > 0 && fe_rate > 0 && closes_.size() < kCloseMax &&
+                         uniform() < close_share * fe_rate));
+    bool fe_take = close_wanted || !insert_requests_.empty() ||
+                   (!held && fe_rate > 0 && uniform() < fe_rate);
     bool te_grant = false;
     if (top_->te_op_valid && !fe_take && !held && uniform() >= refuse_rate) {
       te_grant = true;
@@ -187,8 +239,18 @@ class Bench {
           !lists_[checked_out_].empty()) {
         te_grant = false;
       }
+      if (top_->te_op_code == kLopPush && refuse_push) te_grant = false;
     }
     top_->le_te_grant = te_grant;
+    if (te_grant) {
+      top_->le_iss_valid = 1;
+      top_->le_iss_src = kSrcTe;
+      top_->le_iss_code = top_->te_op_code;
+      top_->le_iss_list = top_->te_op_list;
+    }
+    if (fe_take && close_wanted) {
+      issue_close(cur);
+    }
     top_->eval();
 
     // Samples taken at the edge
@@ -198,10 +260,17 @@ class Bench {
     if (te_grant) {
       issue_te(cur, f0);
     }
-    if (fe_take) {
+    if (cycle >= trace_from && cycle < trace_from + 200) {
+      printf("%lu: valid %d code %d list %d grant %d close %d cur %lu\n",
+             static_cast<unsigned long>(cycle), top_->te_op_valid, top_->te_op_code,
+             top_->te_op_list, te_grant, fe_take && close_wanted,
+             static_cast<unsigned long>(cur));
+    }
+    if (fe_take && !close_wanted) {
       issue_fe(cur, f0, f1, f2);
     }
 
+    context_->time(cycle);
     top_->clk = 1;
     top_->eval();
     top_->clk = 0;
@@ -212,6 +281,8 @@ class Bench {
       visible_[list] = static_cast<int>(lists_[list].size());
     }
     execute();
+    rebind();
+    track_due(top_->te_cur);
     while (!scoreboard_.empty() && scoreboard_.front().first + kSbDepth <= cycle) {
       scoreboard_.pop_front();
     }
@@ -231,6 +302,16 @@ class Bench {
 
   bool quiet() { return ops_.empty() && drains_.empty() && !top_->te_op_valid; }
 
+  // Directed stimulus, issued at the next front-end slot
+  void close_at(uint64_t tick, bool late) { close_requests_.push_back({tick, late, 0, 0}); }
+  void insert_at(uint64_t tick) { insert_requests_.push_back(tick); }
+  size_t closes_waiting() const { return closes_.size(); }
+  uint64_t max_close_tick() const {
+    uint64_t tick = 0;
+    for (auto& close : closes_) tick = std::max(tick, close.tick);
+    return tick;
+  }
+
  private:
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
 
@@ -238,6 +319,10 @@ class Bench {
   void drain() {
     while (!drains_.empty() && drains_.front().done <= cycle) {
       Drain entry = drains_.front();
+      if (entry.list >= kWheelLists) {
+        drains_.erase(drains_.begin());
+        continue;
+      }
       for (int node : lists_[entry.list]) {
         if (nodes_[node].tick != entry.target) {
           error("drained order of another tick", nodes_[node].tick, entry.target);
@@ -254,7 +339,94 @@ class Bench {
     }
   }
 
+  int next_pool_list() { return kWheelLists + static_cast<int>(pool_next_++ % kPoolLists); }
+
+  void drive_buckets() {
+    uint64_t words[8] = {};
+    for (int bucket = 0; bucket < kSessions; bucket++) {
+      for (int bit = 0; bit < kListBits; bit++) {
+        if ((bucket_list_[bucket] >> bit) & 1) {
+          int position = bucket * kListBits + bit;
+          words[position / 64] |= uint64_t{1} << (position % 64);
+        }
+      }
+    }
+#if (SESS_B == 3)
+    for (int word = 0; word < 3; word++) {
+      top_->ss_bucket_list[word] = static_cast<uint32_t>(words[word / 2] >> (32 * (word % 2)));
+    }
+#else
+    top_->ss_bucket_list = words[0];
+#endif
+  }
+
+  // The session manager rebinds a closed bucket at a ROLL, never in the cycle
+  // after its CLOSE.
+  void rebind() {
+    while (!rebinds_.empty() && rebinds_.front().first <= cycle) {
+      int bucket = rebinds_.front().second;
+      bucket_list_[bucket] = next_pool_list();
+      reopen_[bucket] = cycle + 2;
+      rebinds_.pop_front();
+    }
+  }
+
+  // A bucket closes again only after the ROLL that rebinds it, and never in
+  // the cycle right after that ROLL
+  int open_bucket() {
+    int offset = static_cast<int>(rng_() % kSessions);
+    for (int index = 0; index < kSessions; index++) {
+      int bucket = (offset + index) % kSessions;
+      if (reopen_[bucket] <= cycle) return bucket;
+    }
+    return -1;
+  }
+
+  bool head_due(uint64_t cur) const {
+    if (closes_.empty()) return false;
+    const Close& head = closes_.front();
+    return head.late || closes_.size() > static_cast<size_t>(kSessions) || head.tick <= cur;
+  }
+
+  void track_due(uint64_t cur) {
+    if (head_due(cur) && due_since_ == 0) due_since_ = cycle;
+  }
+
+  void issue_close(uint64_t cur) {
+    Close close{0, false, 0, cycle};
+    if (!close_requests_.empty()) {
+      close = close_requests_.front();
+      close_requests_.pop_front();
+      close.issued = cycle;
+    } else {
+      close.late = uniform() < 0.3;
+      close.tick = close.late ? cur - std::min<uint64_t>(cur, rng_() % 8)
+                              : cur + 1 + rng_() % std::max<uint64_t>(close_span, 1);
+    }
+    if (!close.late && close.tick <= cur) close.late = true;
+    if (close.late) closes_late++;
+    int bucket = open_bucket();
+    reopen_[bucket] = ~uint64_t{0};
+    close.list = bucket_list_[bucket];
+    closes_.push_back(close);
+    rebinds_.push_back({cycle + 2 + rng_() % 4, bucket});
+    closes_issued++;
+    top_->le_iss_valid = 1;
+    top_->le_iss_src = kSrcFe;
+    top_->le_iss_code = kLopClose;
+    top_->le_iss_list = bucket;
+    top_->le_iss_key = close.tick & (kHorizon - 1);
+    top_->le_iss_class = close.late ? kClassDay : kClassTime;
+  }
+
   void drive_idle() {
+    top_->le_iss_valid = 0;
+    top_->le_iss_src = 0;
+    top_->le_iss_code = 0;
+    top_->le_iss_list = 0;
+    top_->le_iss_key = 0;
+    top_->le_iss_class = 0;
+    drive_buckets();
     top_->le_te_grant = 0;
     top_->le_res_valid = 0;
     top_->le_res_src = 0;
@@ -357,8 +529,25 @@ class Bench {
            static_cast<int>(top_->te_op_chk_hi) < final_slot - 1)) {
         error("tick skip range not checked", start, final_slot);
       }
+      if (head_due(cur)) error("TICK while a close is due", op.target, closes_.front().tick);
+      if (!closes_.empty() && op.target > closes_.front().tick) {
+        error("TICK past a waiting close tick", op.target, closes_.front().tick);
+      }
       last_tick_grant_cycle = cycle;
       last_tick_grant_target = op.target;
+    }
+    if (op.code == kLopPush) {
+      if (closes_.empty()) {
+        error("PUSH without a waiting close", op.list);
+      } else {
+        if (!head_due(cur)) error("PUSH of a close not yet due", closes_.front().tick, cur);
+        if (op.list != closes_.front().list) error("PUSH of another list", op.list, closes_.front().list);
+        push_log.push_back({true, op.list, closes_.front().tick, cur});
+        closes_.pop_front();
+      }
+      if (due_since_ != 0) worst_push_wait = std::max(worst_push_wait, cycle - due_since_);
+      due_since_ = 0;
+      push_grants++;
     }
     if (op.code == kLopMove) {
       int level = level_of(op.list);
@@ -371,9 +560,18 @@ class Bench {
 
   void issue_fe(uint64_t cur, uint64_t f0, uint64_t f1, uint64_t f2) {
     Op op{cycle + kExecDelay, kSrcFe, 0, 0, 0, false, 0, false};
-    if (!free_.empty() && uniform() < insert_share) {
+    bool directed = !insert_requests_.empty();
+    if (!free_.empty() && (directed || uniform() < insert_share)) {
       uint64_t span = std::min<uint64_t>(insert_span, kHorizon - 1);
       uint64_t tick = cur + 1 + (rng_() % span);
+      if (directed) {
+        tick = insert_requests_.front();
+        insert_requests_.pop_front();
+        if (tick <= cur || tick - cur >= kHorizon) {
+          error("directed insert out of range", tick, cur);
+          return;
+        }
+      }
       int list;
       if ((tick >> L0B) <= f0) {
         list = static_cast<int>(tick & (kL0Slots - 1));
@@ -454,8 +652,17 @@ class Bench {
             uint64_t done = cycle + 1 + (drain_max ? rng_() % drain_max : 0);
             if (!drains_.empty()) done = std::max(done, drains_.back().done);
             drains_.push_back({done, op.list, op.target});
+            due_log.push_back({false, op.list, op.target, 0});
             last_push_cycle = cycle;
           }
+          result(op, kResOk, 0, 0);
+          break;
+        }
+        case kLopPush: {
+          uint64_t done = cycle + 1 + (drain_max ? rng_() % drain_max : 0);
+          if (!drains_.empty()) done = std::max(done, drains_.back().done);
+          drains_.push_back({done, op.list, 0});
+          due_log.push_back({true, op.list, 0, 0});
           result(op, kResOk, 0, 0);
           break;
         }
@@ -546,6 +753,14 @@ class Bench {
   uint64_t fault_hold_end_ = 0;
   int chain_next_ = -2;
   uint64_t last_expired_ = 0;
+  int bucket_list_[kSessions] = {};
+  uint64_t reopen_[kSessions] = {};
+  uint64_t pool_next_ = 0;
+  std::deque<Close> closes_;
+  std::deque<Close> close_requests_;
+  std::deque<uint64_t> insert_requests_;
+  std::deque<std::pair<uint64_t, int>> rebinds_;
+  uint64_t due_since_ = 0;
 };
 
 int passed = 0;
@@ -634,6 +849,152 @@ void catch_up(uint64_t seed) {
   check(bench.errors == 0, "catch-up model errors");
 }
 
+constexpr uint64_t kBaseTick = uint64_t{1765000000000} >> (L0B + L1B) << (L0B + L1B);
+
+void run(Bench& bench, int cycles) {
+  for (int cycle = 0; cycle < cycles; cycle++) bench.step();
+}
+
+// Start with cur at a given tick, mid-tick in time
+uint64_t start_at(Bench& bench, uint64_t tick) {
+  start(bench, tick * kNsPerTick + 400000);
+  return bench.top()->te_cur;
+}
+
+// A CLOSE with its close tick ahead holds cur there until its PUSH issues
+void close_hold(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 100);
+  uint64_t close = cur + 5;
+  bench.refuse_push = true;
+  bench.close_at(close, false);
+  run(bench, 20);
+  bench.time_ns_ = (cur + 20) * kNsPerTick;
+  run(bench, 3000);
+  check(bench.top()->te_cur == close, "a waiting close holds cur at its close tick");
+  check(bench.closes_waiting() == 1, "the held close is still waiting");
+  bench.refuse_push = false;
+  settle(bench, 10000);
+  check(bench.top()->te_cur == cur + 20, "cur moves on after the PUSH");
+  check(bench.push_log.size() == 1 && bench.push_log[0].cur == close,
+        "the PUSH issues with cur at the close tick");
+  check(bench.errors == 0, "close hold model errors");
+}
+
+// A late CLOSE pushes at once, and so does a close time of 0
+void close_late(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 300);
+  bench.close_at(cur - 2, true);
+  run(bench, 100);
+  bench.close_at(0, true);
+  run(bench, 100);
+  printf("late close: due to PUSH grant at most %lu cycles\n",
+         static_cast<unsigned long>(bench.worst_push_wait));
+  check(bench.push_grants == 2, "late closes push");
+  check(bench.worst_push_wait <= 12, "late close pushes at once");
+  check(bench.top()->te_cur == cur, "late closes leave cur alone");
+  check(bench.errors == 0, "late close model errors");
+}
+
+// Waiting closes leave in stream order, each no earlier than its close tick
+void close_order(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 600);
+  bench.close_at(cur + 50, false);
+  bench.close_at(cur + 20, false);
+  bench.close_at(cur - 1, true);
+  bench.close_at(cur + 60, false);
+  run(bench, 100);
+  check(bench.push_grants == 0, "a late close waits behind a waiting one");
+  bench.time_ns_ = (cur + 100) * kNsPerTick;
+  settle(bench, 20000);
+  const uint64_t ticks[4] = {cur + 50, cur + 20, cur - 1, cur + 60};
+  const uint64_t at[4] = {cur + 50, cur + 50, cur + 50, cur + 60};
+  bool ok = bench.push_log.size() == 4;
+  for (size_t index = 0; ok && index < 4; index++) {
+    ok = bench.push_log[index].tick == ticks[index] && bench.push_log[index].cur == at[index];
+  }
+  check(ok, "close FIFO order and close ticks");
+  check(bench.errors == 0, "close order model errors");
+}
+
+// Past 2^SESS_BITS waiting closes the oldest counts as late
+void close_full(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 900);
+  for (int index = 0; index < kSessions; index++) bench.close_at(cur + 1000 + index, false);
+  run(bench, 100);
+  check(bench.push_grants == 0, "2^SESS_BITS closes wait");
+  bench.close_at(cur + 2000, false);
+  run(bench, 100);
+  check(bench.push_grants == 1 && bench.push_log[0].tick == cur + 1000,
+        "one close more pushes the oldest");
+  bench.close_at(cur + 2001, false);
+  run(bench, 100);
+  check(bench.push_grants == 2 && bench.push_log[1].tick == cur + 1001,
+        "and the next one the next oldest");
+  check(bench.top()->te_cur == cur, "forced closes leave cur alone");
+  bench.time_ns_ = (cur + 2100) * kNsPerTick;
+  settle(bench, 100000);
+  check(bench.closes_waiting() == 0, "every close pushed in the end");
+  check(bench.errors == 0, "close full model errors");
+}
+
+// A TICK that skips empty slots stops at the close tick
+void close_skip(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 10);
+  uint64_t close = cur + 30;
+  bench.refuse_push = true;
+  bench.close_at(close, false);
+  run(bench, 20);
+  uint64_t ticks = bench.code_count[kLopTick];
+  bench.time_ns_ = (cur + 100) * kNsPerTick + 1000;
+  run(bench, 500);
+  check(bench.top()->te_cur == close, "the skip stops at the close tick");
+  check(bench.code_count[kLopTick] == ticks + 1, "one TICK skips to the close tick");
+  bench.refuse_push = false;
+  settle(bench, 10000);
+  check(bench.top()->te_cur == cur + 100, "the rest of the skip follows");
+  check(bench.errors == 0, "close skip model errors");
+}
+
+// Catch-up from cur 1000 to now 2000 with a close at 1950
+void close_catch_up(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t base = kBaseTick;
+  uint64_t cur = start_at(bench, base + 1000);
+  const uint64_t orders[] = {1001, 1500, 1949, 1950, 1951, 1990, 2000};
+  for (uint64_t tick : orders) bench.insert_at(base + tick);
+  bench.close_at(base + 1950, false);
+  run(bench, 50);
+  bench.time_ns_ = (base + 2000) * kNsPerTick + 1000;
+  settle(bench, 50000);
+  size_t close_index = bench.due_log.size();
+  for (size_t index = 0; index < bench.due_log.size(); index++) {
+    if (bench.due_log[index].close) close_index = index;
+  }
+  bool ok = close_index == 4 && bench.due_log.size() == 8;
+  for (size_t index = 0; ok && index < bench.due_log.size(); index++) {
+    if (index == close_index) continue;
+    uint64_t tick = bench.due_log[index].tick - base;
+    ok = index < close_index ? tick <= 1950 : tick > 1950;
+  }
+  printf("catch-up with a close:");
+  for (auto& due : bench.due_log) {
+    if (due.close) {
+      printf(" close");
+    } else {
+      printf(" %lu", static_cast<unsigned long>(due.tick - base));
+    }
+  }
+  printf("\n");
+  check(cur == base + 1000 && ok, "slots up to the close tick, the close, then the rest");
+  check(bench.top()->te_cur == base + 2000, "catch-up with a close reaches now_tick");
+  check(bench.errors == 0, "close catch-up model errors");
+}
+
 // Random traffic, time steps, refusals, holds and faults
 void random_traffic(uint64_t seed, uint64_t cycles) {
   Bench bench(seed);
@@ -645,6 +1006,8 @@ void random_traffic(uint64_t seed, uint64_t cycles) {
   bench.drain_max = 60;
   bench.room_limit = 3;
   bench.fault_rate = 0.002;
+  bench.close_share = 0.02;
+  bench.close_span = std::min<uint64_t>(64, kHorizon / 2);
   bench.insert_span = kHorizon / 2;
   uint64_t hold_until = 0;
   uint64_t span_change = 0;
@@ -674,6 +1037,12 @@ void random_traffic(uint64_t seed, uint64_t cycles) {
   bench.refuse_rate = 0;
   bench.fault_rate = 0;
   uint64_t tail = settle(bench, 4 * kHorizon + 100000);
+  if (bench.errors) printf("  cycle %lu\n", static_cast<unsigned long>(bench.cycle));
+  if (bench.closes_waiting() != 0) {
+    uint64_t last = std::max(bench.max_close_tick(), bench.top()->te_cur) + 1;
+    bench.time_ns_ = std::max(bench.time_ns_, last * kNsPerTick);
+    tail += settle(bench, 4 * kHorizon + 100000);
+  }
   printf("random traffic seed %lu: %lu inserted, %lu expired, settled in %lu cycles\n",
          static_cast<unsigned long>(seed), static_cast<unsigned long>(bench.inserted),
          static_cast<unsigned long>(bench.expired), static_cast<unsigned long>(tail));
@@ -700,6 +1069,12 @@ void random_traffic(uint64_t seed, uint64_t cycles) {
   check(bench.stranded() == 0, "no order left at or before cur");
   check(bench.errors == 0, "random traffic model errors");
   check(bench.expired > 0, "random traffic expired orders");
+  printf("  CLOSE %lu (%lu late), PUSH %lu, worst due to PUSH grant %lu cycles\n",
+         static_cast<unsigned long>(bench.closes_issued),
+         static_cast<unsigned long>(bench.closes_late),
+         static_cast<unsigned long>(bench.push_grants),
+         static_cast<unsigned long>(bench.worst_push_wait));
+  check(bench.closes_issued > 0 && bench.closes_waiting() == 0, "random traffic pushes every close");
 }
 
 }  // namespace
@@ -717,6 +1092,14 @@ int main(int argc, char** argv) {
   }
   idle_latency(seed);
   catch_up(seed);
+  if (kWheelBits >= 20) {
+    close_hold(seed);
+    close_late(seed);
+    close_order(seed);
+    close_full(seed);
+    close_skip(seed);
+    close_catch_up(seed);
+  }
   for (int run = 0; run < seeds; run++) random_traffic(seed + run, cycles);
   printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

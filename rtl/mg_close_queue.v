@@ -1,0 +1,202 @@
+// Close queue of the tick engine.
+// We keep every issued CLOSE in stream order with its bucket's list, its close
+// tick and a late flag. The head decides what the tick engine may do: no TICK
+// while the head is due, no TICK target past the head's close tick, and a PUSH
+// of the head list once it is due. Close ticks are kept to WHEEL_BITS + 1 bits,
+// which is exact because every waiting close tick lies within H of cur.
+module mg_close_queue (
+    clk,
+    rst_n,
+    le_iss_valid,
+    le_iss_src,
+    le_iss_code,
+    le_iss_list,
+    le_iss_key,
+    le_iss_class,
+    ss_bucket_list,
+    te_cur,
+    te_cur_next,
+    te_push_grant,
+    te_close_take,
+    te_close_hold,
+    te_close_ready,
+    te_close_list,
+    te_close_clip,
+    te_close_slot
+);
+  parameter NODE_AW = 16;
+  parameter L0_BITS = 8;
+  parameter L1_BITS = 6;
+  parameter L2_BITS = 6;
+  parameter L3_BITS = 6;
+  parameter POOL_BITS = 6;
+  parameter SESS_BITS = 3;
+  parameter DATE_BITS = 5;
+  parameter WIN_BITS = 5;
+
+  // Every unit includes the whole shared set and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // A list waits here only while it is bound to a closed bucket or unbound
+  // after a ROLL, and the ring always holds DATES lists, so the pool bounds
+  // the number of waiting closes.
+  localparam CLOSE_MAX = POOL_SIZE - DATES;
+  localparam CLOSE_AW = mg_clog2(CLOSE_MAX > SESSIONS + 1 ? CLOSE_MAX : SESSIONS + 1);
+  localparam CLOSE_DEPTH = 1 << CLOSE_AW;
+  localparam CLOSE_T_W = WHEEL_BITS + 1;
+  localparam CLOSE_E_W = 1 + CLOSE_T_W + LIST_W;
+  localparam [CLOSE_AW:0] CLOSE_LATE_COUNT = SESSIONS;
+  localparam [CLOSE_AW:0] COUNT_ONE = 1;
+  localparam [CLOSE_AW-1:0] PTR_ONE = 1;
+
+  // Cycles after an enqueue or a pop until the head flags are current
+  localparam SETTLE_W = 2;
+  localparam [SETTLE_W-1:0] HEAD_SETTLE = 2'd3;
+
+  input clk;
+  input rst_n;
+
+  // issued operations
+  /* verilator lint_off UNUSEDSIGNAL */
+  input le_iss_valid;
+  input [SRC_W-1:0] le_iss_src;
+  input [LOP_W-1:0] le_iss_code;
+  input [LIST_W-1:0] le_iss_list;
+  input [KEY_W-1:0] le_iss_key;
+  input [CLASS_W-1:0] le_iss_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [SESSIONS*LIST_W-1:0] ss_bucket_list;
+
+  // wheel position
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [TICK_W-1:0] te_cur;
+  input [TICK_W-1:0] te_cur_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input te_push_grant;
+
+  output te_close_take;
+  output te_close_hold;
+  output te_close_ready;
+  output [LIST_W-1:0] te_close_list;
+  output te_close_clip;
+  output [L0_BITS-1:0] te_close_slot;
+
+  // Issue bus, registered as it comes
+  reg iss_valid_q;
+  reg [SRC_W-1:0] iss_src_q;
+  reg [LOP_W-1:0] iss_code_q;
+  reg [SESS_BITS-1:0] iss_bucket_q;
+  reg [WHEEL_BITS-1:0] iss_key_q;
+  reg [CLASS_W-1:0] iss_class_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid_q <= 1'b0;
+      iss_src_q <= SRC_FE;
+      iss_code_q <= LOP_NOP;
+      iss_bucket_q <= {SESS_BITS{1'b0}};
+      iss_key_q <= {WHEEL_BITS{1'b0}};
+      iss_class_q <= CLASS_TIME;
+    end else begin
+      iss_valid_q <= le_iss_valid;
+      iss_src_q <= le_iss_src;
+      iss_code_q <= le_iss_code;
+      iss_bucket_q <= le_iss_list[SESS_BITS-1:0];
+      iss_key_q <= le_iss_key[WHEEL_BITS-1:0];
+      iss_class_q <= le_iss_class;
+    end
+  end
+
+  // New entry
+  // A CLOSE issues in a cycle without a TICK grant and the front end is never
+  // granted right after it, so cur and the bucket binding still hold the
+  // values the CLOSE was placed against.
+  wire take = iss_valid_q & (iss_src_q == SRC_FE) & (iss_code_q == LOP_CLOSE);
+  wire take_late = (iss_class_q != CLASS_TIME);
+  wire take_wrap = (iss_key_q <= te_cur[WHEEL_BITS-1:0]);
+  wire [CLOSE_T_W-1:0] take_tick = {te_cur[WHEEL_BITS] ^ take_wrap, iss_key_q};
+  wire [LIST_W-1:0] take_list = ss_bucket_list[iss_bucket_q*LIST_W+:LIST_W];
+
+  // Queue
+  reg [CLOSE_E_W-1:0] entries[0:CLOSE_DEPTH-1];
+  reg [CLOSE_AW-1:0] head;
+  reg [CLOSE_AW-1:0] tail;
+  reg [CLOSE_AW:0] count;
+
+  always @(posedge clk) begin
+    if (take) begin
+      entries[tail] <= {take_late, take_tick, take_list};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head  <= {CLOSE_AW{1'b0}};
+      tail  <= {CLOSE_AW{1'b0}};
+      count <= {(CLOSE_AW + 1) {1'b0}};
+    end else begin
+      if (take) begin
+        tail <= tail + PTR_ONE;
+      end
+      if (te_push_grant) begin
+        head <= head + PTR_ONE;
+      end
+      if (take & ~te_push_grant) begin
+        count <= count + COUNT_ONE;
+      end else if (te_push_grant & ~take) begin
+        count <= count - COUNT_ONE;
+      end
+    end
+  end
+
+  // Head copy and its flags
+  reg head_valid_q;
+  reg head_late_q;
+  reg [CLOSE_T_W-1:0] head_tick_q;
+  reg [LIST_W-1:0] head_list_q;
+  reg due_q;
+  reg clip_q;
+  reg [L0_BITS-1:0] slot_q;
+  reg [SETTLE_W-1:0] settle;
+
+  wire [CLOSE_E_W-1:0] head_entry = entries[head];
+  wire [CLOSE_T_W-1:0] head_behind = te_cur[CLOSE_T_W-1:0] - head_tick_q;
+  wire head_reached = ~head_behind[CLOSE_T_W-1];
+  wire head_in_page = (head_tick_q[CLOSE_T_W-1:PAGE_SHIFT] == te_cur_next[CLOSE_T_W-1:PAGE_SHIFT]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_late_q <= 1'b0;
+      head_tick_q <= {CLOSE_T_W{1'b0}};
+      head_list_q <= {LIST_W{1'b0}};
+      due_q <= 1'b0;
+      clip_q <= 1'b0;
+      slot_q <= {L0_BITS{1'b0}};
+      settle <= {SETTLE_W{1'b0}};
+    end else begin
+      head_valid_q <= (count != {(CLOSE_AW + 1) {1'b0}});
+      head_late_q <= head_entry[CLOSE_E_W-1] | (count > CLOSE_LATE_COUNT);
+      head_tick_q <= head_entry[LIST_W+:CLOSE_T_W];
+      head_list_q <= head_entry[LIST_W-1:0];
+      due_q <= head_valid_q & (head_late_q | head_reached);
+      clip_q <= head_valid_q & ~head_late_q & head_in_page;
+      slot_q <= head_tick_q[L0_BITS-1:0];
+      if (take | te_push_grant) begin
+        settle <= HEAD_SETTLE;
+      end else if (settle != {SETTLE_W{1'b0}}) begin
+        settle <= settle - 1'b1;
+      end
+    end
+  end
+
+  assign te_close_take = take;
+  assign te_close_hold = take | (settle != {SETTLE_W{1'b0}}) | due_q;
+  assign te_close_ready = due_q & (settle == {SETTLE_W{1'b0}});
+  assign te_close_list = head_list_q;
+  assign te_close_clip = clip_q;
+  assign te_close_slot = slot_q;
+
+endmodule
