@@ -4,6 +4,8 @@
 // chain on the previous MOVE's next pointer, and checked back in. MOVE results
 // keep a running count of the nodes not yet covered, so inserts into the
 // checked-out source and cancels out of it are followed without a stall.
+// Grants and results arrive one cycle late, so the next MOVE is decided from
+// the counts as they stand after the grant being taken in.
 module mg_cascade (
     clk,
     rst_n,
@@ -17,7 +19,7 @@ module mg_cascade (
     st_fns_index,
     te_tick_busy,
     te_tick_want,
-    te_casc_grant,
+    te_casc_granted,
     te_res_valid,
     le_res_code,
     le_res_status,
@@ -34,7 +36,6 @@ module mg_cascade (
     te_casc_chk,
     te_casc_src,
     te_casc_withdraw,
-    te_casc_done,
     te_casc_level
 );
   parameter NODE_AW = 16;
@@ -90,7 +91,7 @@ module mg_cascade (
   input [L0_BITS-1:0] st_fns_index;
   input te_tick_busy;
   input te_tick_want;
-  input te_casc_grant;
+  input te_casc_granted;
   input te_res_valid;
   input [LOP_W-1:0] le_res_code;
   input [RES_W-1:0] le_res_status;
@@ -107,7 +108,6 @@ module mg_cascade (
   output te_casc_chk;
   output [LIST_W-1:0] te_casc_src;
   output te_casc_withdraw;
-  output te_casc_done;
   output [1:0] te_casc_level;
 
   reg [CS_W-1:0] state;
@@ -131,7 +131,7 @@ module mg_cascade (
   wire checkout_result = te_res_valid & in_move & checkout_wait & (le_res_code == LOP_CHECKOUT);
   wire move_result = te_res_valid & in_move & (moves_out != 0) & (le_res_code == LOP_MOVE);
   wire move_ok = (le_res_status == RES_OK);
-  wire move_grant = te_casc_grant & in_move;
+  wire move_grant = te_casc_granted & in_move;
 
   // Nodes left after a MOVE result, less the MOVEs still in flight behind it
   wire [FLIGHT_W-1:0] flight_after = moves_out - FLIGHT_ONE + {{(FLIGHT_W - 1) {1'b0}}, move_grant};
@@ -139,28 +139,33 @@ module mg_cascade (
     {{(COUNT_W + 1 - FLIGHT_W) {1'b0}}, flight_after};
   wire [COUNT_W-1:0] uncovered_after = left_after[COUNT_W] ? {COUNT_W{1'b0}} :
     left_after[COUNT_W-1:0];
-  wire [COUNT_W-1:0] uncovered_now = (move_result & move_ok & ~resync) ? uncovered_after :
-    uncovered;
+  wire chain_now = chain_ok | move_grant;
+
+  // Whether a node is left uncovered after this cycle, without the subtract
+  wire result_left = (|le_res_count[COUNT_W-1:FLIGHT_W]) |
+    (le_res_count[FLIGHT_W-1:0] > flight_after);
+  wire taken_left = (uncovered != 0) & ~(move_grant & (uncovered == COUNT_ONE));
+  wire left_now = (move_result & move_ok & ~resync) ? result_left : taken_left;
 
   // Source occupancy from the find-next-set
   wire occupied = st_fns_found & (st_fns_index == slot);
   wire check_result = (state == CS_CHECK) & te_casc_fns_valid;
 
   // Operation loads
-  wire can_load = ~pending & ~te_tick_busy & ~te_abandon;
-  wire move_phase_ready = in_move & ~checkout_wait & ~resync & ~move_result;
-  wire load_move = in_move & ~checkout_wait & ~resync & can_load & (uncovered_now != 0) &
+  wire can_load = ~(pending & ~te_casc_granted) & ~te_tick_busy & ~te_abandon;
+  wire move_phase_ready = in_move & ~checkout_wait & ~resync & ~move_result & ~move_grant;
+  wire load_move = in_move & ~checkout_wait & ~resync & can_load & left_now &
     ~(move_result & ~move_ok);
   wire load_checkin_from_move = move_phase_ready & can_load & (uncovered == 0) & (moves_out == 0);
-  wire load_checkin_again = (state == CS_CHECKIN) & can_load;
+  wire load_checkin_again = (state == CS_CHECKIN) & can_load & ~te_casc_granted;
   wire load_advance = check_result & can_load & ~occupied;
   wire load_checkout = check_result & can_load & occupied;
   wire load_checkin = load_checkin_from_move | load_checkin_again;
 
   // Withdrawals: a stale ADVANCE, or a CHECKIN that a late LINK or a
   // waiting TICK keeps from its grant
-  wire advance_stale = (state == CS_ADVANCE) & pending & ~te_casc_grant & (age >= AGE_FRESH);
-  wire checkin_blocked = (state == CS_CHECKIN) & pending & ~te_casc_grant &
+  wire advance_stale = (state == CS_ADVANCE) & pending & ~te_casc_granted & (age >= AGE_FRESH);
+  wire checkin_blocked = (state == CS_CHECKIN) & pending & ~te_casc_granted &
     (checkin_wait == CHECKIN_SETTLE);
   wire checkin_resume = checkin_blocked & (te_co_count != 0);
   wire checkin_yield = checkin_blocked & ~checkin_resume & te_tick_want;
@@ -234,14 +239,14 @@ module mg_cascade (
         end
 
         CS_ADVANCE: begin
-          if (te_casc_grant | advance_stale) begin
+          if (te_casc_granted | advance_stale) begin
             state   <= CS_IDLE;
             pending <= 1'b0;
           end
         end
 
         CS_CHECKOUT: begin
-          if (te_casc_grant) begin
+          if (te_casc_granted) begin
             state <= CS_MOVE;
             pending <= 1'b0;
             checkout_wait <= 1'b1;
@@ -286,11 +291,12 @@ module mg_cascade (
             uncovered <= last_count;
           end
 
-          if (move_grant) begin
+          if (load_move) begin
+            pending  <= 1'b1;
+            chain_ok <= chain_now;
+          end else if (move_grant) begin
             pending  <= 1'b0;
             chain_ok <= 1'b1;
-          end else if (load_move) begin
-            pending <= 1'b1;
           end else if (load_checkin_from_move) begin
             state <= CS_CHECKIN;
             pending <= 1'b1;
@@ -303,7 +309,7 @@ module mg_cascade (
             checkin_wait <= checkin_wait + 1'b1;
           end
 
-          if (te_casc_grant) begin
+          if (te_casc_granted) begin
             state   <= CS_IDLE;
             pending <= 1'b0;
           end else if (checkin_resume) begin
@@ -331,12 +337,11 @@ module mg_cascade (
   assign te_casc_reserve = (state == CS_CHECK);
   assign te_casc_load = load_advance | load_checkout | load_checkin | load_move;
   assign te_casc_code = load_code;
-  assign te_casc_node = chain_ok ? {NODE_AW{1'b0}} : next_head;
-  assign te_casc_chain = chain_ok;
+  assign te_casc_node = chain_now ? {NODE_AW{1'b0}} : next_head;
+  assign te_casc_chain = chain_now;
   assign te_casc_chk = load_advance | load_checkin;
   assign te_casc_src = src;
   assign te_casc_withdraw = advance_stale | checkin_resume | checkin_yield;
-  assign te_casc_done = te_casc_grant & ((state == CS_ADVANCE) | (state == CS_CHECKIN));
   assign te_casc_level = level;
 
 endmodule

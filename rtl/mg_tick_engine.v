@@ -1,9 +1,10 @@
 // Tick and cascade engine.
 // We track now_tick from time_ns, advance cur toward it with TICKs that skip
-// runs of empty level 0 slots, and keep the wheel frontiers ahead of cur with
-// cascades. Frontiers and cur change only in the cycle a TICK, ADVANCE or
-// CHECKIN is granted, and the decision flags behind every launch are
-// registered, with the exact next value forced in at each grant.
+// runs of empty level 0 slots, keep the wheel frontiers ahead of cur with
+// cascades and push due close lists. The grant only selects: cur, the
+// frontiers and the launch flags take precomputed values in the grant cycle,
+// and everything else sees a registered copy of the grant one cycle later.
+// Results, emitter occupancy and find-next-set results are registered too.
 module mg_tick_engine (
     clk,
     rst_n,
@@ -143,7 +144,8 @@ module mg_tick_engine (
   localparam TK_W = 2;
   localparam [TK_W-1:0] TK_IDLE = 2'd0;
   localparam [TK_W-1:0] TK_WAIT = 2'd1;
-  localparam [TK_W-1:0] TK_PEND = 2'd2;
+  localparam [TK_W-1:0] TK_SCAN = 2'd2;
+  localparam [TK_W-1:0] TK_PEND = 2'd3;
 
   // The slot bitmaps lag a LINK by 7 issue cycles and the scoreboard covers
   // 16, so a TICK that skips slots must issue within 8 cycles of its
@@ -152,16 +154,16 @@ module mg_tick_engine (
   localparam AGE_W = 4;
   localparam [AGE_W-1:0] AGE_FRESH = FNS_FRESH;
 
-  // A TICK pushes its slot at P5 and the emitter shows it on em_l0_pending a
-  // cycle later, so a level 1 cascade waits this long after a TICK that can
-  // push.
+  // A TICK pushes its slot at P5, the emitter shows it on em_l0_pending a
+  // cycle later and we register that, so a level 1 cascade waits this long
+  // after the registered grant of a TICK that can push.
   localparam SETTLE_W = 3;
   localparam [SETTLE_W-1:0] TICK_SETTLE = 3'd7;
 
   // Results of abandoned operations drain out of the pipeline before a
   // cascade starts again.
   localparam DRAIN_W = 4;
-  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 4'd8;
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 4'd9;
 
   // Time
   wire te_now_lower;
@@ -185,14 +187,18 @@ module mg_tick_engine (
       .te_now_lower(te_now_lower)
   );
 
-  // Wheel position
+  // Wheel position and its increments
   reg te_started;
   reg te_live;
   reg [TICK_W-1:0] te_cur_q;
   reg [TICK_W-1:0] te_cur_next;
+  reg [PAGE_W-1:0] te_page_plus;
   reg [PAGE_W-1:0] te_f0_q;
   reg [SUPER_W-1:0] te_f1_q;
   reg [HYPER_W-1:0] te_f2_q;
+  reg [PAGE_W-1:0] te_f0_plus;
+  reg [SUPER_W-1:0] te_f1_plus;
+  reg [HYPER_W-1:0] te_f2_plus;
 
   // Launch flags
   reg te_lt_q;
@@ -204,12 +210,22 @@ module mg_tick_engine (
   reg te_lower_q;
   reg [SETTLE_W-1:0] te_settle;
 
+  // Registered inputs
+  reg te_l0_pending_q;
+  reg te_l0_room_q;
+  reg te_res_valid_q;
+  reg [SRC_W-1:0] te_res_src_q;
+  reg [LOP_W-1:0] te_res_code_q;
+  reg [RES_W-1:0] te_res_status_q;
+  reg [NODE_AW-1:0] te_res_head_q;
+  reg [COUNT_W-1:0] te_res_count_q;
+
   // Hold and fault
   reg te_hold_q;
   reg te_fault_seen;
   reg [DRAIN_W-1:0] te_drain;
 
-  // Operation bundle
+  // Operation bundle and its grant
   reg te_op_valid_q;
   reg [LOP_W-1:0] te_op_code_q;
   reg [NODE_AW-1:0] te_op_node_q;
@@ -221,8 +237,12 @@ module mg_tick_engine (
   reg [LIST_W-1:0] te_op_chk_hi_q;
   reg te_op_tick;
   reg te_op_push;
+  reg [2:0] te_op_done;
+  reg te_granted_q;
+  reg te_granted_tick_q;
+  reg te_granted_push_q;
 
-  // TICK in the bundle
+  // TICK in flight
   reg [TK_W-1:0] te_tick_state;
   reg [AGE_W-1:0] te_tick_age;
   reg [TICK_W-1:0] te_tick_target;
@@ -230,6 +250,27 @@ module mg_tick_engine (
   reg te_tick_end;
   reg te_tick_lt_after;
   reg te_tick_push;
+
+  // TICK limit: the now slot in now's page and the waiting close tick
+  reg te_limit_q;
+  reg [L0_BITS-1:0] te_limit_slot_q;
+  reg [L0_BITS-1:0] te_limit_plus_q;
+  reg te_limit_last_q;
+  reg te_limit_start_q;
+  reg te_limit_below_q;
+  reg te_limit_same_q;
+  reg [L0_BITS-1:0] te_limit_now_q;
+  reg te_start_last_q;
+
+  // Find-next-set result of the TICK and its comparisons
+  reg te_scan_found_q;
+  reg [L0_BITS-1:0] te_scan_index_q;
+  reg [L0_BITS-1:0] te_scan_plus_q;
+  reg [L0_BITS-1:0] te_scan_minus_q;
+  reg te_scan_within_q;
+  reg te_scan_last_q;
+  reg te_scan_start_q;
+  reg te_scan_below_q;
 
   // Find-next-set request and owner tags
   reg te_fns_req_q;
@@ -249,14 +290,7 @@ module mg_tick_engine (
   wire te_casc_chk;
   wire [LIST_W-1:0] te_casc_src;
   wire te_casc_withdraw;
-  wire te_casc_done;
   wire [1:0] te_casc_level;
-
-  // Results and abandon
-  wire te_res_valid = le_res_valid & (le_res_src == SRC_TE);
-  wire te_res_fault = te_res_valid & (le_res_status == RES_FAULT);
-  wire te_abandon = au_hold | te_res_fault;
-  wire te_blocked = ~te_live | au_hold | te_fault_seen | (te_drain != {DRAIN_W{1'b0}});
 
   // Close queue
   wire te_close_take;
@@ -266,64 +300,61 @@ module mg_tick_engine (
   wire te_close_clip;
   wire [L0_BITS-1:0] te_close_slot;
 
-  // Grants
-  wire te_grant = le_te_grant & te_op_valid_q;
-  wire te_grant_tick = te_grant & te_op_tick;
-  wire te_grant_push = te_grant & te_op_push;
-  wire te_grant_casc = te_grant & ~te_op_tick & ~te_op_push;
-  wire te_done0 = te_casc_done & (te_casc_level == 2'd0);
-  wire te_done1 = te_casc_done & (te_casc_level == 2'd1);
-  wire te_done2 = te_casc_done & (te_casc_level == 2'd2);
+  // Results and abandon
+  wire te_res_mine = te_res_valid_q & (te_res_src_q == SRC_TE);
+  wire te_res_fault = te_res_mine & (te_res_status_q == RES_FAULT);
+  wire te_abandon = au_hold | te_res_fault;
+  wire te_blocked = ~te_live | au_hold | te_fault_seen | (te_drain != {DRAIN_W{1'b0}});
 
-  // Flags as they stand after this edge
-  wire te_lt_eff = te_grant_tick ? te_tick_lt_after : te_lt_q;
-  wire te_need0_eff = te_grant_tick ? te_tick_end : (te_need0_q & ~te_done0);
-  wire te_settled = (te_settle == {SETTLE_W{1'b0}}) & ~(te_grant_tick & te_tick_push);
+  // Grants. The arbiter grants only an offered operation, so the grant is
+  // used as it comes.
+  wire te_grant_tick = le_te_grant & te_op_tick;
+  wire te_grant_done0 = le_te_grant & te_op_done[0];
+  wire te_grant_done1 = le_te_grant & te_op_done[1];
+  wire te_grant_done2 = le_te_grant & te_op_done[2];
+  wire te_granted_casc = te_granted_q & ~te_granted_tick_q & ~te_granted_push_q;
+  wire te_settled = (te_settle == {SETTLE_W{1'b0}}) & ~(te_granted_tick_q & te_tick_push);
 
   // TICK launch
   wire te_tick_cancel = te_now_lower | te_abandon;
-  wire te_tick_idle = (te_tick_state == TK_IDLE);
-  wire te_tick_pend = (te_tick_state == TK_PEND);
-  wire te_tick_stale = te_tick_pend & ~te_grant_tick & te_op_chk_q & (te_tick_age >= AGE_FRESH);
-  wire te_tick_withdraw = te_tick_pend & ~te_grant_tick &
-    (te_tick_stale | te_tick_cancel | te_close_take);
+  wire te_tick_pend = (te_tick_state == TK_PEND) & ~te_granted_tick_q;
+  wire te_tick_idle = (te_tick_state == TK_IDLE) | ((te_tick_state == TK_PEND) & te_granted_tick_q);
+  wire te_tick_stale = te_tick_pend & te_op_chk_q & (te_tick_age >= AGE_FRESH);
+  wire te_tick_withdraw = te_tick_pend & te_op_valid_q & (te_tick_stale | te_tick_cancel | te_close_take);
   wire te_withdraw = te_tick_withdraw | te_casc_withdraw;
-  wire te_port_free = ~te_op_valid_q | te_grant | te_withdraw;
-  wire te_tick_ready = ~te_blocked & ~te_tick_cancel & ~te_lower_q & em_l0_room & ~te_close_hold;
+  wire te_port_free = ~te_op_valid_q | te_withdraw;
+  wire te_tick_ready = ~te_blocked & ~te_tick_cancel & ~te_lower_q & te_l0_room_q & ~te_close_hold;
   wire te_tick_want = te_tick_idle & te_tick_ready & te_lt_q & ~te_need0_q;
-  wire te_tick_launch = (te_tick_idle | te_grant_tick) & te_tick_ready & te_lt_eff &
-    ~te_need0_eff & te_port_free & ~te_casc_reserve;
-  wire te_tick_busy = (~te_tick_idle & ~te_grant_tick & ~te_tick_withdraw) | te_tick_launch;
-  wire [L0_BITS-1:0] te_tick_start = te_grant_tick ? te_tick_target_next[L0_BITS-1:0] :
-    te_cur_next[L0_BITS-1:0];
+  wire te_tick_launch = te_tick_want & te_port_free & ~te_casc_reserve;
+  wire te_tick_busy = ~te_tick_idle | te_tick_launch;
 
-  // TICK from the find-next-set result
+  // Find-next-set result, registered with its comparisons
   wire te_tick_result = (te_tick_state == TK_WAIT) & te_fns_tick_tag[FNS_LAT-1];
-  wire te_tick_load = te_tick_result & st_fns_valid & ~te_tick_cancel & ~te_close_hold;
+  wire te_tick_scan = te_tick_result & st_fns_valid & ~te_tick_cancel & ~te_close_hold;
   wire [L0_BITS-1:0] te_start_slot = te_cur_next[L0_BITS-1:0];
   wire [PAGE_W-1:0] te_next_page = te_cur_next[TICK_W-1:PAGE_SHIFT];
 
-  // A TICK stops at the now slot in now's page and at the waiting close tick
-  // in its page.
-  wire te_limit = te_same_page_q | te_close_clip;
-  wire te_limit_close = te_close_clip & (~te_same_page_q | (te_close_slot < te_now_slot_q));
-  wire [L0_BITS-1:0] te_limit_slot = te_limit_close ? te_close_slot : te_now_slot_q;
-  wire te_hit = st_fns_found & (~te_limit | (st_fns_index <= te_limit_slot));
-  wire [L0_BITS-1:0] te_final = te_hit ? st_fns_index : (te_limit ? te_limit_slot : SLOT_LAST);
-
-  // A TICK that lands on a slot the find-next-set saw empty checks that slot
-  // too. It then pushes nothing, so the next page can cascade at once.
-  wire te_skips = ~te_hit | (te_final != te_start_slot);
-  wire [L0_BITS-1:0] te_skip_last = te_hit ? (te_final - SLOT_ONE) : te_final;
+  // Select stage. A TICK that lands on a slot the find-next-set saw empty
+  // checks that slot too. It then pushes nothing, so the next page can
+  // cascade at once.
+  wire te_tick_load = (te_tick_state == TK_SCAN) & ~te_tick_cancel & ~te_close_hold;
+  wire te_hit = te_scan_found_q & (~te_limit_q | te_scan_within_q);
+  wire [L0_BITS-1:0] te_final = te_hit ? te_scan_index_q : (te_limit_q ? te_limit_slot_q : SLOT_LAST);
+  wire te_final_last = te_hit ? te_scan_last_q : (~te_limit_q | te_limit_last_q);
+  wire [L0_BITS-1:0] te_final_plus = te_hit ? te_scan_plus_q : te_limit_plus_q;
+  wire te_final_below = te_hit ? te_scan_below_q : (te_limit_q & te_limit_below_q);
+  wire te_final_start = te_hit ? te_scan_start_q : (te_limit_q ? te_limit_start_q : te_start_last_q);
+  wire te_skips = ~te_hit | ~te_final_start;
+  wire [L0_BITS-1:0] te_skip_last = te_hit ? te_scan_minus_q : te_final;
 
   // PUSH of a due close list, ahead of any later TICK and of the cascade
   wire te_push_pend = te_op_valid_q & te_op_push;
-  wire te_push_want = te_close_ready & ~te_blocked & ~te_abandon & ~te_push_pend;
+  wire te_push_want = te_close_ready & ~te_blocked & ~te_abandon & ~te_push_pend & ~te_granted_push_q;
   wire te_push_load = te_push_want & te_port_free;
-  wire te_push_busy = te_push_want | (te_push_pend & ~te_grant_push);
+  wire te_push_busy = te_push_want | te_push_pend;
 
   // Cascade launch, lowest level first
-  wire te_pick0 = te_need0_eff & ~te_need1_q & ~em_l0_pending & te_settled;
+  wire te_pick0 = te_need0_q & ~te_need1_q & ~te_l0_pending_q & te_settled;
   wire te_pick1 = te_need1_q & ~te_need2_q;
   wire te_pick2 = te_need2_q;
   wire te_casc_launch = te_casc_idle & ~te_blocked & ~te_abandon & ~te_tick_busy & ~te_push_busy &
@@ -381,12 +412,12 @@ module mg_tick_engine (
       .st_fns_index       (st_fns_index),
       .te_tick_busy       (te_tick_busy | te_push_busy),
       .te_tick_want       (te_tick_want),
-      .te_casc_grant      (te_grant_casc),
-      .te_res_valid       (te_res_valid),
-      .le_res_code        (le_res_code),
-      .le_res_status      (le_res_status),
-      .le_res_head        (le_res_head),
-      .le_res_count       (le_res_count),
+      .te_casc_granted    (te_granted_casc),
+      .te_res_valid       (te_res_mine),
+      .le_res_code        (te_res_code_q),
+      .le_res_status      (te_res_status_q),
+      .le_res_head        (te_res_head_q),
+      .le_res_count       (te_res_count_q),
       .te_co_head         (te_co_head),
       .te_co_count        (te_co_count),
       .te_casc_idle       (te_casc_idle),
@@ -398,9 +429,15 @@ module mg_tick_engine (
       .te_casc_chk        (te_casc_chk),
       .te_casc_src        (te_casc_src),
       .te_casc_withdraw   (te_casc_withdraw),
-      .te_casc_done       (te_casc_done),
       .te_casc_level      (te_casc_level)
   );
+
+  wire te_casc_done_op = (te_casc_code == LOP_ADVANCE) | (te_casc_code == LOP_CHECKIN);
+  wire [2:0] te_casc_done = {
+    te_casc_done_op & (te_casc_level == 2'd2),
+    te_casc_done_op & (te_casc_level == 2'd1),
+    te_casc_done_op & (te_casc_level == 2'd0)
+  };
 
   mg_close_queue #(
       .NODE_AW  (NODE_AW),
@@ -424,7 +461,7 @@ module mg_tick_engine (
       .ss_bucket_list(ss_bucket_list),
       .te_cur        (te_cur_q),
       .te_cur_next   (te_cur_next),
-      .te_push_grant (te_grant_push),
+      .te_push_grant (te_granted_push_q),
       .te_close_take (te_close_take),
       .te_close_hold (te_close_hold),
       .te_close_ready(te_close_ready),
@@ -432,6 +469,29 @@ module mg_tick_engine (
       .te_close_clip (te_close_clip),
       .te_close_slot (te_close_slot)
   );
+
+  // Registered inputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_l0_pending_q <= 1'b0;
+      te_l0_room_q <= 1'b0;
+      te_res_valid_q <= 1'b0;
+      te_res_src_q <= SRC_FE;
+      te_res_code_q <= LOP_NOP;
+      te_res_status_q <= RES_OK;
+      te_res_head_q <= {NODE_AW{1'b0}};
+      te_res_count_q <= {COUNT_W{1'b0}};
+    end else begin
+      te_l0_pending_q <= em_l0_pending;
+      te_l0_room_q <= em_l0_room;
+      te_res_valid_q <= le_res_valid;
+      te_res_src_q <= le_res_src;
+      te_res_code_q <= le_res_code;
+      te_res_status_q <= le_res_status;
+      te_res_head_q <= le_res_head;
+      te_res_count_q <= le_res_count;
+    end
+  end
 
   // Start, hold and fault
   always @(posedge clk or negedge rst_n) begin
@@ -477,15 +537,31 @@ module mg_tick_engine (
         te_cur_q <= te_tick_target;
         te_cur_next <= te_tick_target_next;
       end
-      if (te_done0) begin
-        te_f0_q <= te_f0_q + 1'b1;
+      if (te_grant_done0) begin
+        te_f0_q <= te_f0_plus;
       end
-      if (te_done1) begin
-        te_f1_q <= te_f1_q + 1'b1;
+      if (te_grant_done1) begin
+        te_f1_q <= te_f1_plus;
       end
-      if (te_done2) begin
-        te_f2_q <= te_f2_q + 1'b1;
+      if (te_grant_done2) begin
+        te_f2_q <= te_f2_plus;
       end
+    end
+  end
+
+  // Increments one cycle behind their registers, which change at most once
+  // in any few cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_page_plus <= {PAGE_W{1'b0}};
+      te_f0_plus <= {PAGE_W{1'b0}};
+      te_f1_plus <= {SUPER_W{1'b0}};
+      te_f2_plus <= {HYPER_W{1'b0}};
+    end else begin
+      te_page_plus <= te_next_page + 1'b1;
+      te_f0_plus <= te_f0_q + 1'b1;
+      te_f1_plus <= te_f1_q + 1'b1;
+      te_f2_plus <= te_f2_q + 1'b1;
     end
   end
 
@@ -508,29 +584,59 @@ module mg_tick_engine (
 
       if (te_grant_tick) begin
         te_need0_q <= te_tick_end;
-      end else if (te_done0) begin
+      end else if (te_grant_done0) begin
         te_need0_q <= 1'b0;
       end else begin
         te_need0_q <= te_cur_next[TICK_W-1:PAGE_SHIFT] != te_f0_q;
       end
 
-      if (te_done1) begin
+      if (te_grant_done1) begin
         te_need1_q <= 1'b0;
       end else begin
         te_need1_q <= (te_f1_q == te_f0_q[PAGE_W-1:L1_BITS]) & (&te_f0_q[L1_BITS-1:0]);
       end
 
-      if (te_done2) begin
+      if (te_grant_done2) begin
         te_need2_q <= 1'b0;
       end else begin
         te_need2_q <= (te_f2_q == te_f1_q[SUPER_W-1:L2_BITS]) & (&te_f1_q[L2_BITS-1:0]);
       end
 
-      if (te_grant_tick & te_tick_push) begin
+      if (te_granted_tick_q & te_tick_push) begin
         te_settle <= TICK_SETTLE;
       end else if (te_settle != {SETTLE_W{1'b0}}) begin
         te_settle <= te_settle - 1'b1;
       end
+    end
+  end
+
+  // TICK limit, one cycle behind the flags it combines. It holds still while
+  // a find-next-set result is compared with it, so the select stage after
+  // sees the same limit.
+  wire te_limit_close = te_close_clip & (~te_same_page_q | (te_close_slot < te_now_slot_q));
+  wire [L0_BITS-1:0] te_limit_slot = te_limit_close ? te_close_slot : te_now_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_limit_q <= 1'b0;
+      te_limit_slot_q <= {L0_BITS{1'b0}};
+      te_limit_plus_q <= {L0_BITS{1'b0}};
+      te_limit_last_q <= 1'b0;
+      te_limit_start_q <= 1'b0;
+      te_limit_below_q <= 1'b0;
+      te_limit_same_q <= 1'b0;
+      te_limit_now_q <= {L0_BITS{1'b0}};
+      te_start_last_q <= 1'b0;
+    end else if (!te_tick_scan) begin
+      te_limit_q <= te_same_page_q | te_close_clip;
+      te_limit_slot_q <= te_limit_slot;
+      te_limit_plus_q <= te_limit_slot + SLOT_ONE;
+      te_limit_last_q <= (te_limit_slot == SLOT_LAST);
+      te_limit_start_q <= (te_limit_slot == te_start_slot);
+      te_limit_below_q <= te_same_page_q & (te_limit_slot < te_now_slot_q);
+      te_limit_same_q <= te_same_page_q;
+      te_limit_now_q <= te_now_slot_q;
+      te_start_last_q <= (te_start_slot == SLOT_LAST);
     end
   end
 
@@ -539,6 +645,14 @@ module mg_tick_engine (
     if (!rst_n) begin
       te_tick_state <= TK_IDLE;
       te_tick_age <= {AGE_W{1'b0}};
+      te_scan_found_q <= 1'b0;
+      te_scan_index_q <= {L0_BITS{1'b0}};
+      te_scan_plus_q <= {L0_BITS{1'b0}};
+      te_scan_minus_q <= {L0_BITS{1'b0}};
+      te_scan_within_q <= 1'b0;
+      te_scan_last_q <= 1'b0;
+      te_scan_start_q <= 1'b0;
+      te_scan_below_q <= 1'b0;
       te_tick_target <= {TICK_W{1'b0}};
       te_tick_target_next <= {TICK_W{1'b0}};
       te_tick_end <= 1'b0;
@@ -552,20 +666,35 @@ module mg_tick_engine (
       if (te_tick_launch) begin
         te_tick_state <= TK_WAIT;
         te_tick_age   <= {AGE_W{1'b0}};
-      end else if (te_grant_tick | te_tick_withdraw) begin
+      end else if (te_tick_withdraw | te_tick_idle) begin
         te_tick_state <= TK_IDLE;
-      end else if (te_tick_load) begin
-        te_tick_state <= TK_PEND;
-      end else if ((te_tick_state == TK_WAIT) & (te_tick_result | te_tick_cancel)) begin
-        te_tick_state <= TK_IDLE;
+      end else if (te_tick_state == TK_WAIT) begin
+        if (te_tick_scan) begin
+          te_tick_state <= TK_SCAN;
+        end else if (te_tick_result | te_tick_cancel) begin
+          te_tick_state <= TK_IDLE;
+        end
+      end else if (te_tick_state == TK_SCAN) begin
+        te_tick_state <= te_tick_load ? TK_PEND : TK_IDLE;
+      end
+
+      if (te_tick_scan) begin
+        te_scan_found_q  <= st_fns_found;
+        te_scan_index_q  <= st_fns_index;
+        te_scan_plus_q   <= st_fns_index + SLOT_ONE;
+        te_scan_minus_q  <= st_fns_index - SLOT_ONE;
+        te_scan_within_q <= (st_fns_index <= te_limit_slot_q);
+        te_scan_last_q   <= (st_fns_index == SLOT_LAST);
+        te_scan_start_q  <= (st_fns_index == te_start_slot);
+        te_scan_below_q  <= te_limit_same_q & (st_fns_index < te_limit_now_q);
       end
 
       if (te_tick_load) begin
         te_tick_target <= {te_next_page, te_final};
-        te_tick_target_next <= (te_final == SLOT_LAST) ? {te_next_page + 1'b1, {L0_BITS{1'b0}}} :
-          {te_next_page, te_final + SLOT_ONE};
-        te_tick_end <= (te_final == SLOT_LAST);
-        te_tick_lt_after <= ~te_same_page_q | (te_final < te_now_slot_q);
+        te_tick_target_next <= te_final_last ? {te_page_plus, {L0_BITS{1'b0}}} :
+          {te_next_page, te_final_plus};
+        te_tick_end <= te_final_last;
+        te_tick_lt_after <= ~te_limit_same_q | te_final_below;
         te_tick_push <= te_hit;
       end
     end
@@ -574,7 +703,6 @@ module mg_tick_engine (
   // Operation bundle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      te_op_valid_q <= 1'b0;
       te_op_code_q <= LOP_NOP;
       te_op_node_q <= {NODE_AW{1'b0}};
       te_op_list_q <= {LIST_W{1'b0}};
@@ -585,8 +713,8 @@ module mg_tick_engine (
       te_op_chk_hi_q <= {LIST_W{1'b0}};
       te_op_tick <= 1'b0;
       te_op_push <= 1'b0;
+      te_op_done <= 3'b000;
     end else if (te_tick_load) begin
-      te_op_valid_q <= 1'b1;
       te_op_code_q <= LOP_TICK;
       te_op_node_q <= {NODE_AW{1'b0}};
       te_op_list_q <= L0_BASE + {{(LIST_W - L0_BITS) {1'b0}}, te_final};
@@ -597,8 +725,8 @@ module mg_tick_engine (
       te_op_chk_hi_q <= L0_BASE + {{(LIST_W - L0_BITS) {1'b0}}, te_skip_last};
       te_op_tick <= 1'b1;
       te_op_push <= 1'b0;
+      te_op_done <= 3'b000;
     end else if (te_casc_load) begin
-      te_op_valid_q <= 1'b1;
       te_op_code_q <= te_casc_code;
       te_op_node_q <= te_casc_node;
       te_op_list_q <= te_casc_src;
@@ -609,8 +737,8 @@ module mg_tick_engine (
       te_op_chk_hi_q <= te_casc_src;
       te_op_tick <= 1'b0;
       te_op_push <= 1'b0;
+      te_op_done <= te_casc_done;
     end else if (te_push_load) begin
-      te_op_valid_q <= 1'b1;
       te_op_code_q <= LOP_PUSH;
       te_op_node_q <= {NODE_AW{1'b0}};
       te_op_list_q <= te_close_list;
@@ -621,8 +749,32 @@ module mg_tick_engine (
       te_op_chk_hi_q <= te_close_list;
       te_op_tick <= 1'b0;
       te_op_push <= 1'b1;
-    end else if (te_grant | te_withdraw | te_abandon) begin
+      te_op_done <= 3'b000;
+    end
+  end
+
+  // No load meets an abandon, and only a load that a withdraw made room for
+  // meets a grant, so the grant selects last.
+  wire te_load_any = te_tick_load | te_casc_load | te_push_load;
+  wire te_valid_kept = te_load_any | (te_op_valid_q & ~te_withdraw & ~te_abandon);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       te_op_valid_q <= 1'b0;
+    end else begin
+      te_op_valid_q <= le_te_grant ? te_load_any : te_valid_kept;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_granted_q <= 1'b0;
+      te_granted_tick_q <= 1'b0;
+      te_granted_push_q <= 1'b0;
+    end else begin
+      te_granted_q <= le_te_grant;
+      te_granted_tick_q <= te_grant_tick;
+      te_granted_push_q <= le_te_grant & te_op_push;
     end
   end
 
@@ -640,7 +792,7 @@ module mg_tick_engine (
       te_fns_tick  <= te_tick_launch;
       if (te_tick_launch) begin
         te_fns_level_q <= FNS_LEVEL0;
-        te_fns_start_q <= te_tick_start;
+        te_fns_start_q <= te_start_slot;
       end else if (te_casc_launch) begin
         te_fns_level_q <= te_casc_pick_fns;
         te_fns_start_q <= te_casc_pick_slot;

@@ -25,6 +25,7 @@ module mg_tick_checker (
     close_take_late,
     close_take_key,
     close_count,
+    close_pop,
     close_head_entry
 );
   parameter NODE_AW = 16;
@@ -77,6 +78,7 @@ module mg_tick_checker (
   input close_take_late;
   input [WHEEL_BITS-1:0] close_take_key;
   input [CLOSE_AW:0] close_count;
+  input close_pop;
   input [CLOSE_E_W-1:0] close_head_entry;
 
   reg past_valid;
@@ -180,6 +182,9 @@ module mg_tick_checker (
       bundle
   )));
 
+  grant_only_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) le_te_grant |-> te_op_valid);
+
   // Close queue
   close_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n) te_close_take |-> close_count < CLOSE_FULL);
@@ -200,8 +205,8 @@ module mg_tick_checker (
 
   close_cur_within_head :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
-      close_valid && !close_passed && !push_grant
-  ) |-> !close_passed);
+      close_valid && !close_passed && !close_pop
+  ) |-> !close_valid || !close_passed);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -243,6 +248,7 @@ bind mg_tick_engine mg_tick_checker #(
     .close_take_late (u_close_queue.take_late),
     .close_take_key  (u_close_queue.iss_key_q),
     .close_count     (u_close_queue.count),
+    .close_pop       (u_close_queue.te_push_grant),
     .close_head_entry(u_close_queue.head_entry)
 );
 
