@@ -50,7 +50,7 @@ ABS_BUILD := $(abspath $(BUILD))
 
 unit: $(addprefix unit-,$(UNITS))
 
-unit-%:
+$(addprefix unit-,$(UNITS)): unit-%:
 	@mkdir -p $(ABS_BUILD)/unit/$*
 	$(MAKE) -C dv/unit/$* BUILD=$(ABS_BUILD)/unit/$* run
 
