@@ -1,4 +1,6 @@
 // Due-list FIFO of the expiry emitter
+// A list checked out from the head stays in the storage until the emitter
+// retires it, so a rewind can put every unretired list back at the front.
 module mg_due_queue (
     clk,
     rst_n,
@@ -9,7 +11,14 @@ module mg_due_queue (
     em_due_pop,
     em_due_valid,
     em_due_head,
+    em_due_head_index,
+    em_due_retire,
+    em_due_rewind,
+    em_due_taken,
+    em_due_oldest,
+    em_due_oldest_list,
     em_due_count,
+    em_due_held,
     em_due_l0_count,
     em_due_l0_queued
 );
@@ -31,7 +40,7 @@ module mg_due_queue (
   input clk;
   input rst_n;
 
-  // back push at P5, front push of an abandoned list
+  // back push at P5, front push of the overdue list
   input le_due_push;
   input [LIST_W-1:0] le_due_list;
   input em_due_front;
@@ -41,48 +50,55 @@ module mg_due_queue (
   input em_due_pop;
   output em_due_valid;
   output [LIST_W-1:0] em_due_head;
+  output [DUE_AW-1:0] em_due_head_index;
+
+  // retirement and rewind
+  input em_due_retire;
+  input em_due_rewind;
+  output em_due_taken;
+  output [DUE_AW-1:0] em_due_oldest;
+  output [LIST_W-1:0] em_due_oldest_list;
 
   // occupancy
   output reg [DUE_AW:0] em_due_count;
+  output reg [DUE_AW:0] em_due_held;
   output reg [DUE_AW:0] em_due_l0_count;
   output reg [L0_SLOTS-1:0] em_due_l0_queued;
 
   reg [LIST_W-1:0] em_due_mem[0:DUE_DEPTH-1];
+  reg [DUE_AW-1:0] em_due_ret;
   reg [DUE_AW-1:0] em_due_rd;
   reg [DUE_AW-1:0] em_due_wr;
 
   wire em_due_empty = (em_due_count == {(DUE_AW + 1) {1'b0}});
-  wire [DUE_AW-1:0] em_due_before = em_due_rd - 1'b1;
+  wire [DUE_AW-1:0] em_due_before = em_due_ret - 1'b1;
 
   // An empty queue passes a push straight to the head, so a list pushed at P5
   // can be checked out in the same cycle.
   assign em_due_valid = !em_due_empty || le_due_push;
-  assign em_due_head  = em_due_empty ? le_due_list : em_due_mem[em_due_rd];
+  assign em_due_head = em_due_empty ? le_due_list : em_due_mem[em_due_rd];
+  assign em_due_head_index = em_due_rd;
 
-  // Level 0 lists
+  // Checked-out lists lie between the retire and the read pointer
+  assign em_due_taken = (em_due_held != em_due_count);
+  assign em_due_oldest = em_due_ret;
+  assign em_due_oldest_list = em_due_mem[em_due_ret];
+
+  // Level 0 lists, from the push until the retirement
   wire em_push_l0 = le_due_push && (le_due_list < LIST_L1_BASE);
-  wire em_front_l0 = em_due_front && (em_due_front_list < LIST_L1_BASE);
-  wire em_pop_l0 = em_due_pop && (em_due_head < LIST_L1_BASE);
-
-  // Level 0 lists on the queue, by slot
-  // A list pushed into an empty queue can leave in the same cycle, so the
-  // pop clears after the push sets.
+  wire em_retire_l0 = em_due_retire && (em_due_oldest_list < LIST_L1_BASE);
   wire [L0_BITS-1:0] em_push_slot = le_due_list[L0_BITS-1:0];
-  wire [L0_BITS-1:0] em_front_slot = em_due_front_list[L0_BITS-1:0];
-  wire [L0_BITS-1:0] em_pop_slot = em_due_head[L0_BITS-1:0];
+  wire [L0_BITS-1:0] em_retire_slot = em_due_oldest_list[L0_BITS-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_due_l0_queued <= {L0_SLOTS{1'b0}};
     end else begin
+      if (em_retire_l0) begin
+        em_due_l0_queued[em_retire_slot] <= 1'b0;
+      end
       if (em_push_l0) begin
         em_due_l0_queued[em_push_slot] <= 1'b1;
-      end
-      if (em_front_l0) begin
-        em_due_l0_queued[em_front_slot] <= 1'b1;
-      end
-      if (em_pop_l0) begin
-        em_due_l0_queued[em_pop_slot] <= 1'b0;
       end
     end
   end
@@ -97,26 +113,40 @@ module mg_due_queue (
     end
   end
 
-  // Pointers and counts
+  // Pointers
+  // The overdue list goes ahead of every unretired list. It comes only while
+  // the emitter is rewound, so the read pointer moves with it.
+  wire [DUE_AW-1:0] em_due_ret_next = em_due_front ? em_due_before :
+    em_due_retire ? em_due_ret + 1'b1 : em_due_ret;
+  wire [DUE_AW:0] em_due_held_next = em_due_held + {{DUE_AW{1'b0}}, le_due_push} +
+    {{DUE_AW{1'b0}}, em_due_front} - {{DUE_AW{1'b0}}, em_due_retire};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      em_due_ret <= {DUE_AW{1'b0}};
       em_due_rd <= {DUE_AW{1'b0}};
       em_due_wr <= {DUE_AW{1'b0}};
       em_due_count <= {(DUE_AW + 1) {1'b0}};
+      em_due_held <= {(DUE_AW + 1) {1'b0}};
       em_due_l0_count <= {(DUE_AW + 1) {1'b0}};
     end else begin
+      em_due_ret  <= em_due_ret_next;
+      em_due_held <= em_due_held_next;
       if (le_due_push) begin
         em_due_wr <= em_due_wr + 1'b1;
       end
-      if (em_due_front) begin
-        em_due_rd <= em_due_before;
-      end else if (em_due_pop) begin
-        em_due_rd <= em_due_rd + 1'b1;
+      if (em_due_rewind || em_due_front) begin
+        em_due_rd <= em_due_ret_next;
+        em_due_count <= em_due_held_next;
+      end else begin
+        if (em_due_pop) begin
+          em_due_rd <= em_due_rd + 1'b1;
+        end
+        em_due_count <= em_due_count + {{DUE_AW{1'b0}}, le_due_push} -
+          {{DUE_AW{1'b0}}, em_due_pop};
       end
-      em_due_count <= em_due_count + {{DUE_AW{1'b0}}, le_due_push} +
-        {{DUE_AW{1'b0}}, em_due_front} - {{DUE_AW{1'b0}}, em_due_pop};
-      em_due_l0_count <= em_due_l0_count + {{DUE_AW{1'b0}}, em_push_l0} +
-        {{DUE_AW{1'b0}}, em_front_l0} - {{DUE_AW{1'b0}}, em_pop_l0};
+      em_due_l0_count <= em_due_l0_count + {{DUE_AW{1'b0}}, em_push_l0} -
+        {{DUE_AW{1'b0}}, em_retire_l0};
     end
   end
 

@@ -199,7 +199,6 @@ module mg_emitter (
   localparam [SEQ_W-1:0] SEQ_DRAIN = 2'd2;
   localparam [SEQ_W-1:0] SEQ_CLOSE = 2'd3;
 
-  localparam [LIST_W-1:0] L1_FIRST = LIST_L1_BASE;
   localparam [LIST_W-1:0] POOL_FIRST = LIST_POOL_BASE;
 
   // Reply register
@@ -301,15 +300,26 @@ module mg_emitter (
   // Submodule wires
   wire em_due_valid;
   wire [LIST_W-1:0] em_due_head;
+  wire [DUE_AW-1:0] em_due_head_index;
+  wire em_due_taken;
+  wire [DUE_AW-1:0] em_due_oldest;
+  wire [LIST_W-1:0] em_due_oldest_list;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DUE_AW:0] em_due_held;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [DUE_AW:0] em_due_l0_count;
   wire em_due_pop;
   wire em_due_front;
+  wire em_due_retire;
   wire em_pf_ready;
   wire [NODE_AW-1:0] em_pf_head_node;
   wire [GEN_W-1:0] em_pf_head_gen;
   wire [CLASS_W-1:0] em_pf_head_class;
   wire [REQ_KEY_W-1:0] em_pf_head_key;
+  wire [DUE_AW-1:0] em_pf_head_index;
   wire [PF_AW:0] em_pf_used;
+  wire em_pf_oldest;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire em_pf_remove;
@@ -338,6 +348,7 @@ module mg_emitter (
   reg em_out_killed;
   reg em_out_amended;
   reg em_out_overdue;
+  reg [DUE_AW-1:0] em_out_index;
   reg [TAG_W-1:0] em_send_count;
 
   // Prefetch credits
@@ -348,6 +359,7 @@ module mg_emitter (
   // Drained-list sequencer
   reg [SEQ_W-1:0] em_seq_state;
   reg [LIST_W-1:0] em_seq_list;
+  reg [DUE_AW-1:0] em_seq_index;
   reg [NODE_AW-1:0] em_seq_head;
   reg [COUNT_W-1:0] em_seq_count;
   reg [COUNT_W-1:0] em_seq_left;
@@ -355,7 +367,7 @@ module mg_emitter (
   reg em_seq_first;
   reg em_stall;
   reg em_ret_valid;
-  reg [LIST_W-1:0] em_ret_list;
+  reg [DUE_AW-1:0] em_ret_index;
 
   // The CHECKOUT result starts the drain in the cycle it arrives, and every
   // POP result is seen in its own cycle, so the next operation loads at once.
@@ -400,14 +412,10 @@ module mg_emitter (
 
   assign em_due_pop = em_load_checkout;
 
-  // A hold abandons the drained list, which goes back to the front of the
-  // queue. SNAP_END puts the overdue list in front of everything, while the
-  // hold still keeps the sequencer idle.
-  wire em_abandon_front = au_hold && (em_seq_state != SEQ_IDLE);
-  wire em_overdue_front = fe_snap_end && ss_overdue_valid;
-  wire [LIST_W-1:0] em_front_list = em_overdue_front ? ss_overdue_list : em_seq_list;
-
-  assign em_due_front = em_abandon_front || em_overdue_front;
+  // A hold rewinds the due queue to its oldest unretired list. SNAP_END puts
+  // the overdue list in front of everything, while the hold still keeps the
+  // sequencer idle.
+  assign em_due_front = fe_snap_end && ss_overdue_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,6 +471,7 @@ module mg_emitter (
     if (!rst_n) begin
       em_seq_state <= SEQ_IDLE;
       em_seq_list <= {LIST_W{1'b0}};
+      em_seq_index <= {DUE_AW{1'b0}};
       em_seq_head <= {NODE_AW{1'b0}};
       em_seq_count <= {COUNT_W{1'b0}};
       em_seq_left <= {COUNT_W{1'b0}};
@@ -511,37 +520,55 @@ module mg_emitter (
       if (em_load_checkout) begin
         em_seq_state <= SEQ_OPEN;
         em_seq_list  <= em_due_head;
+        em_seq_index <= em_due_head_index;
       end
     end
   end
 
-  // CHECKIN in flight, then the pool return
+  // CHECKIN in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_ret_valid <= 1'b0;
-      em_ret_list <= {LIST_W{1'b0}};
-      em_pool_ret_valid <= 1'b0;
-      em_pool_ret_list <= {LIST_W{1'b0}};
+      em_ret_index <= {DUE_AW{1'b0}};
     end else begin
-      em_pool_ret_valid <= em_res_checkin && em_ret_valid && (em_ret_list >= POOL_FIRST);
       if (em_res_checkin) begin
         em_ret_valid <= 1'b0;
-        em_pool_ret_list <= em_ret_list;
       end
       if (em_grant_checkin) begin
         em_ret_valid <= 1'b1;
-        em_ret_list  <= em_seq_list;
+        em_ret_index <= em_seq_index;
       end
     end
   end
 
-  // Level 0 lists on the queue or held here
-  wire em_seq_l0 = (em_seq_state != SEQ_IDLE) && (em_seq_list < L1_FIRST);
-  wire em_ret_l0 = em_ret_valid && (em_ret_list < L1_FIRST);
-  wire [DUE_AW:0] em_l0_held = em_due_l0_count + {{DUE_AW{1'b0}}, em_seq_l0};
+  // Retirement
+  // The oldest checked-out list retires once its drain is over and none of
+  // its orders waits uncommitted in the prefetch queue or the request
+  // register. Until then a fault can still put it back, so it keeps its
+  // level 0 slot and its pool binding. Nothing retires in a hold, which keeps
+  // the rewound queue as it was at the fault.
+  wire em_oldest_seq = (em_seq_state != SEQ_IDLE) && (em_seq_index == em_due_oldest);
+  wire em_oldest_ret = em_ret_valid && (em_ret_index == em_due_oldest);
+  wire em_oldest_out = em_out_full && !m_exp_tvalid && (em_out_index == em_due_oldest);
 
-  assign em_l0_pending = (em_due_l0_count != {(DUE_AW + 1) {1'b0}}) || em_seq_l0 || em_ret_l0;
-  assign em_l0_room = (em_l0_held + L0_MARGIN <= DUE_L0_LIMIT);
+  assign em_due_retire = em_due_taken && !au_hold && !em_oldest_seq && !em_oldest_ret &&
+    !em_pf_oldest && !em_oldest_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_pool_ret_valid <= 1'b0;
+      em_pool_ret_list  <= {LIST_W{1'b0}};
+    end else begin
+      em_pool_ret_valid <= em_due_retire && (em_due_oldest_list >= POOL_FIRST);
+      if (em_due_retire) begin
+        em_pool_ret_list <= em_due_oldest_list;
+      end
+    end
+  end
+
+  // Level 0 lists on the queue, checked out or not yet retired
+  assign em_l0_pending = (em_due_l0_count != {(DUE_AW + 1) {1'b0}});
+  assign em_l0_room = (em_due_l0_count + L0_MARGIN <= DUE_L0_LIMIT);
 
   // Prefetch writes. Popped orders are kept through a hold and dropped by the
   // snapshot, like the rest of the queue.
@@ -598,6 +625,7 @@ module mg_emitter (
       em_out_class <= em_pf_head_class;
       em_out_key <= em_pf_head_key;
       em_out_overdue <= em_pf_overdue;
+      em_out_index <= em_pf_head_index;
     end
   end
 
@@ -654,11 +682,18 @@ module mg_emitter (
       .le_due_push      (le_due_push),
       .le_due_list      (le_due_list),
       .em_due_front     (em_due_front),
-      .em_due_front_list(em_front_list),
+      .em_due_front_list(ss_overdue_list),
       .em_due_pop       (em_due_pop),
       .em_due_valid     (em_due_valid),
       .em_due_head      (em_due_head),
+      .em_due_head_index(em_due_head_index),
+      .em_due_retire    (em_due_retire),
+      .em_due_rewind    (au_hold),
+      .em_due_taken     (em_due_taken),
+      .em_due_oldest    (em_due_oldest),
+      .em_due_oldest_list(em_due_oldest_list),
       .em_due_count     (em_due_level),
+      .em_due_held      (em_due_held),
       .em_due_l0_count  (em_due_l0_count),
       .em_due_l0_queued (em_l0_queued)
   );
@@ -681,6 +716,7 @@ module mg_emitter (
       .em_pf_write_gen  (le_res_gen),
       .em_pf_write_class(le_res_class),
       .em_pf_write_key  (em_res_req_key),
+      .em_pf_write_index(em_seq_index),
       .em_pf_take       (em_pf_take),
       .em_pf_abandon    (fe_snap_begin),
       .em_pf_ready      (em_pf_ready),
@@ -688,6 +724,9 @@ module mg_emitter (
       .em_pf_head_gen   (em_pf_head_gen),
       .em_pf_head_class (em_pf_head_class),
       .em_pf_head_key   (em_pf_head_key),
+      .em_pf_head_index (em_pf_head_index),
+      .em_pf_oldest_index(em_due_oldest),
+      .em_pf_oldest     (em_pf_oldest),
       .em_pf_used       (em_pf_used),
       .em_pf_remove     (em_pf_remove),
       .le_q_node        (le_q_node),

@@ -7,6 +7,7 @@ module mg_prefetch (
     em_pf_write_gen,
     em_pf_write_class,
     em_pf_write_key,
+    em_pf_write_index,
     em_pf_take,
     em_pf_abandon,
     em_pf_ready,
@@ -14,6 +15,9 @@ module mg_prefetch (
     em_pf_head_gen,
     em_pf_head_class,
     em_pf_head_key,
+    em_pf_head_index,
+    em_pf_oldest_index,
+    em_pf_oldest,
     em_pf_used,
     em_pf_remove,
     le_q_node,
@@ -51,6 +55,7 @@ module mg_prefetch (
   input [GEN_W-1:0] em_pf_write_gen;
   input [CLASS_W-1:0] em_pf_write_class;
   input [REQ_KEY_W-1:0] em_pf_write_key;
+  input [DUE_AW-1:0] em_pf_write_index;
 
   // head
   input em_pf_take;
@@ -60,8 +65,13 @@ module mg_prefetch (
   output [GEN_W-1:0] em_pf_head_gen;
   output [CLASS_W-1:0] em_pf_head_class;
   output [REQ_KEY_W-1:0] em_pf_head_key;
+  output [DUE_AW-1:0] em_pf_head_index;
   output reg [PF_AW:0] em_pf_used;
   output em_pf_remove;
+
+  // orders of the oldest unretired due list
+  input [DUE_AW-1:0] em_pf_oldest_index;
+  output em_pf_oldest;
 
   // liveness lookup and kill
   input [NODE_AW-1:0] le_q_node;
@@ -78,12 +88,14 @@ module mg_prefetch (
   reg [GEN_W-1:0] em_pf_gen[0:PREFETCH_DEPTH-1];
   reg [CLASS_W-1:0] em_pf_class[0:PREFETCH_DEPTH-1];
   reg [REQ_KEY_W-1:0] em_pf_key[0:PREFETCH_DEPTH-1];
+  reg [DUE_AW-1:0] em_pf_index[0:PREFETCH_DEPTH-1];
   reg [PF_AW-1:0] em_pf_rd;
   reg [PF_AW-1:0] em_pf_wr;
 
   // Lookup and kill compares
   reg [PREFETCH_DEPTH-1:0] em_pf_q_hit;
   reg [PREFETCH_DEPTH-1:0] em_pf_kill_hit;
+  reg [PREFETCH_DEPTH-1:0] em_pf_oldest_hit;
   integer i;
   integer k;
 
@@ -93,11 +105,13 @@ module mg_prefetch (
         (le_q_any_gen || (em_pf_gen[i] == le_q_gen));
       em_pf_kill_hit[i] = le_kill_valid && em_pf_valid[i] && (em_pf_node[i] == le_kill_node) &&
         (em_pf_gen[i] == le_kill_gen);
+      em_pf_oldest_hit[i] = em_pf_valid[i] && (em_pf_index[i] == em_pf_oldest_index);
     end
   end
 
   assign em_pf_live   = |em_pf_q_hit;
   assign em_pf_killed = |em_pf_kill_hit;
+  assign em_pf_oldest = |em_pf_oldest_hit;
 
   // Head. A killed head leaves in the same cycle so that the queue always
   // moves when the request register is empty, which the credit count needs.
@@ -109,6 +123,7 @@ module mg_prefetch (
   assign em_pf_head_gen = em_pf_gen[em_pf_rd];
   assign em_pf_head_class = em_pf_class[em_pf_rd];
   assign em_pf_head_key = em_pf_key[em_pf_rd];
+  assign em_pf_head_index = em_pf_index[em_pf_rd];
 
   // Entry data
   always @(posedge clk) begin
@@ -117,6 +132,7 @@ module mg_prefetch (
       em_pf_gen[em_pf_wr]   <= em_pf_write_gen;
       em_pf_class[em_pf_wr] <= em_pf_write_class;
       em_pf_key[em_pf_wr]   <= em_pf_write_key;
+      em_pf_index[em_pf_wr] <= em_pf_write_index;
     end
   end
 

@@ -26,6 +26,8 @@ module mg_emitter_checker (
     em_due_pop,
     em_due_front,
     em_due_level,
+    em_due_held,
+    em_due_retire,
     em_pf_write,
     em_pf_remove,
     em_pf_used,
@@ -75,6 +77,8 @@ module mg_emitter_checker (
   input em_due_pop;
   input em_due_front;
   input [DUE_AW:0] em_due_level;
+  input [DUE_AW:0] em_due_held;
+  input em_due_retire;
   input em_pf_write;
   input em_pf_remove;
   input [PF_AW:0] em_pf_used;
@@ -181,9 +185,26 @@ module mg_emitter_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) em_win_level <= WINDOW);
 
   // Due queue
+  // Checked-out lists keep their entries until they retire, so the bound is
+  // on every list that has not retired.
   due_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !(em_due_level == DUE_DEPTH && (le_due_push || em_due_front) && !em_due_pop));
+    !(em_due_held == DUE_DEPTH && (le_due_push || em_due_front) && !em_due_retire));
+
+  due_waiting_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) em_due_level <= em_due_held);
+
+  due_front_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) em_due_front |-> au_hold);
+
+  due_no_retire_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) au_hold |-> !em_due_retire);
+
+  // A hold rewinds every checked-out list onto the queue
+  due_rewound :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid && $past(
+      au_hold
+  ) |-> em_due_level == em_due_held);
 
   due_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
@@ -265,6 +286,8 @@ bind mg_emitter mg_emitter_checker #(
     .em_due_pop   (em_due_pop),
     .em_due_front (em_due_front),
     .em_due_level (em_due_level),
+    .em_due_held  (em_due_held),
+    .em_due_retire(em_due_retire),
     .em_pf_write  (em_pf_write),
     .em_pf_remove (em_pf_remove),
     .em_pf_used   (em_pf_used),

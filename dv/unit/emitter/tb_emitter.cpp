@@ -40,6 +40,16 @@ static uint64_t mask(int bits) { return bits >= 64 ? ~0ull : ((1ull << bits) - 1
 
 static bool trace = std::getenv("TB_TRACE") != nullptr;
 
+// One bit of a port, narrow or wide
+template <class T>
+static bool port_bit(const T& value, int i) {
+  return (value >> i) & 1;
+}
+template <std::size_t N>
+static bool port_bit(const VlWide<N>& value, int i) {
+  return (value[i / 32] >> (i % 32)) & 1;
+}
+
 struct Node {
   int next = -1;
   int prev = -1;
@@ -130,7 +140,11 @@ class Bench {
   std::map<int, bool> amended_popped;
   std::vector<std::pair<int, int>> unlinks;
   std::vector<int> checkouts;
+  std::vector<std::pair<int, int>> pop_log;
+  std::set<int> killed_log;
   std::vector<int> pool_returns;
+  std::vector<uint64_t> pool_return_cycles;
+  std::map<int, uint64_t> committed_at;
   std::set<std::pair<int, int>> expect_unlink;
   int expected_drops = 0;
   int expected_protocol = 0;
@@ -331,6 +345,7 @@ class Bench {
     top->le_kill_gen = gen;
     top->le_kill_amend = amend_kill;
     bool found = false;
+    killed_log.insert(node);
     for (auto& p : pops) {
       if (p.node == node && p.gen == gen && !p.killed) {
         p.killed = true;
@@ -410,6 +425,7 @@ class Bench {
         top->le_res_key = n.key;
         list_result(op.list);
         pops.push_back({node, n.gen, false, false});
+        pop_log.push_back({node, op.list});
         break;
       }
       case LOP_UNLINK:
@@ -510,6 +526,21 @@ class Bench {
     last_handshake = cyc;
   }
 
+  // Lists that the specification keeps on the due queue: from the oldest
+  // checked-out list that is still out or has a popped order neither
+  // committed nor killed, every later checkout
+  std::vector<int> unretired() {
+    std::vector<int> keep;
+    for (int list : checkouts) {
+      bool open = lists[list].out;
+      for (auto& p : pop_log)
+        if (p.second == list && !committed_at.count(p.first) && !killed_log.count(p.first))
+          open = true;
+      if (open || !keep.empty()) keep.push_back(list);
+    }
+    return keep;
+  }
+
   void bogus_reply(int tag, int handle, int gen, uint64_t delay = 0) {
     replies.push_back({cyc + delay, tag, handle, gen, true, true});
     expected_protocol++;
@@ -580,8 +611,15 @@ class Bench {
                     (int)((top->m_exp_tdata >> 8) & 0xffff));
     }
     if (top->m_exp_tvalid && first_tvalid == 0) first_tvalid = cyc;
+    if (top->m_exp_tvalid) {
+      int handle = (int)((top->m_exp_tdata >> 8) & 0xffff);
+      if (!committed_at.count(handle)) committed_at[handle] = cyc;
+    }
     if (top->m_exp_tvalid && top->m_exp_tready) on_request();
-    if (top->em_pool_ret_valid) pool_returns.push_back(top->em_pool_ret_list);
+    if (top->em_pool_ret_valid) {
+      pool_returns.push_back(top->em_pool_ret_list);
+      pool_return_cycles.push_back(cyc);
+    }
     cnt_request += top->em_cnt_request;
     cnt_accept += top->em_cnt_accept;
     cnt_stale += top->em_cnt_stale_reject;
@@ -852,12 +890,14 @@ static void test_fault() {
   b.amend(amended, 6, LIST_L1_BASE + 2, 30);
   b.run(36);
   int due_before = b.top->em_due_level;
-  int held = b.checkouts.back();
-  b.expect(b.lists[held].out, "a list is being drained at the fault");
+  std::vector<int> keep = b.unretired();
+  b.expect(!keep.empty() && b.lists[b.checkouts.back()].out, "a list is being drained at the fault");
+  int held = keep.empty() ? -1 : keep.front();
 
   b.hold = true;
   b.run(2);
-  b.expect((int)b.top->em_due_level == due_before + 1, "drained list back on the queue");
+  b.expect((int)b.top->em_due_level == due_before + (int)keep.size(),
+           "unretired lists back on the queue");
   b.run(30);
   b.book_paused = true;
   b.run(60);
@@ -881,7 +921,7 @@ static void test_fault() {
   size_t co_before = b.checkouts.size();
   b.run_until([&] { return b.quiet() && b.pool_returns.size() == 1; }, 5000);
   b.expect(b.checkouts.size() > co_before && b.checkouts[co_before] == held,
-           "drained list checked out first after the rebuild");
+           "oldest unretired list checked out first after the rebuild");
   b.expect(b.lists[pool].count == 0 && b.lists[l0].count == 0, "both lists drained");
   b.expect((int)b.sent.size() > sent_in_hold, "requests resume");
   for (auto& u : b.unlinks)
@@ -944,8 +984,153 @@ static void test_lookup_and_room() {
     if (room != (held + 7 <= DUE_L0_LIMIT)) b.fail("room %d with %d level 0 lists", room, held);
   }
   b.grant_ok = [](uint64_t) { return true; };
-  b.run_until([&] { return b.quiet(); }, 3000);
+  b.run_until([&] { return b.quiet() && !b.top->em_l0_pending; }, 3000);
   b.expect(!b.top->em_l0_pending && b.top->em_l0_room, "queue empty again");
+  b.finish();
+  report(b);
+}
+
+// Drop the prefetched orders at SNAP_BEGIN, as the emitter does, and keep
+// the committed request, which still leaves
+static void snapshot(Bench& b) {
+  b.snap = true;
+  b.step();
+  b.snap = false;
+  while (b.pops.size() > 1) b.pops.pop_back();
+  if (!b.pops.empty() && !b.committed_or_sent(b.pops.front().node, b.pops.front().gen))
+    b.pops.clear();
+  for (auto& l : b.lists) l.out = false;
+}
+
+// A pool list drained into the prefetch queue while TREADY is low stays on
+// the due queue, so a fault puts it back and its snapshot records are sent
+static void test_retire_day() {
+  Bench b("retire_day");
+  int pool = LIST_POOL_BASE + 6 % POOL_SIZE;
+  bool ready = false;
+  b.tready = [&ready](uint64_t) { return ready; };
+  for (int i = 0; i < 4; i++) b.add_day(h(i), 3, pool, 1);
+  b.push_due(pool);
+  b.run_until([&] { return b.pops.size() == 4 && !b.lists[pool].out; }, 500);
+  b.run(10);
+  b.expect(b.pops.size() == 4 && !b.lists[pool].out, "list drained and checked in");
+  b.expect(b.top->m_exp_tvalid, "first request committed");
+  b.expect(b.pool_returns.empty(), "no pool return while requests wait uncommitted");
+
+  // Fault: the committed request still leaves, the other three are dropped
+  b.hold = true;
+  b.run(2);
+  b.expect(b.top->em_due_level == 1, "list back on the due queue");
+  ready = true;
+  b.run(20);
+  b.expect(b.sent.size() == 1, "committed request left in the hold");
+  snapshot(b);
+  b.run(5);
+  b.expect(b.pool_returns.empty(), "no pool return in the hold");
+  for (int i = 1; i < 4; i++) b.add_day(h(i), 3, pool, 1);
+  size_t co = b.checkouts.size();
+  b.hold = false;
+  b.run_until([&] { return b.quiet() && b.pool_returns.size() == 1; }, 2000);
+  b.expect(b.checkouts.size() == co + 1 && b.checkouts[co] == pool, "list checked out again");
+  b.expect(b.sent.size() == 4, "snapshot records requested");
+  for (size_t i = 1; i < b.sent.size(); i++)
+    if (b.sent[i].first != h((int)i)) b.fail("request %zu is handle %d", i, b.sent[i].first);
+  b.expect(b.pool_returns == std::vector<int>({pool}), "one pool return");
+  b.finish();
+  report(b);
+}
+
+// Orders for ticks 9 to 12, one per level 0 list. Tick 9 is committed and
+// ticks 10 to 12 wait in the prefetch queue at the fault. The snapshot lists
+// them in reverse insertion order, and they still leave as 10, 11, 12.
+static void test_retire_time() {
+  Bench b("retire_time");
+  b.cur = 12;
+  bool ready = false;
+  b.tready = [&ready](uint64_t) { return ready; };
+  int slot[4];
+  for (int i = 0; i < 4; i++) {
+    slot[i] = (9 + i) % L0_SLOTS;
+    b.add_time(h(i), 5, slot[i], 9 + i);
+  }
+  b.run(2);
+  for (int i = 0; i < 4; i++) b.push_due(slot[i], i);
+  b.run_until([&] { return b.pops.size() == 4 && !b.lists[slot[3]].out; }, 500);
+  b.run(10);
+  b.expect(b.top->m_exp_tvalid, "tick 9 committed");
+  b.expect(b.top->em_l0_pending, "unretired level 0 lists are pending");
+  auto queued = [&] {
+    int bits = 0;
+    for (int s = 0; s < L0_SLOTS; s++) bits += port_bit(b.top->em_l0_queued, s);
+    for (int i = 1; i < 4; i++)
+      if (!port_bit(b.top->em_l0_queued, slot[i])) return false;
+    return bits == 3;
+  };
+  b.expect(queued(), "ticks 10 to 12 not retired");
+
+  b.hold = true;
+  b.run(2);
+  b.expect(b.top->em_due_level == 3, "three lists back on the due queue");
+  ready = true;
+  b.run(20);
+  snapshot(b);
+  b.run(5);
+  b.expect(queued(), "slots still queued for the snapshot");
+  for (int i = 3; i >= 1; i--) b.add_time(h(i), 5, slot[i], 9 + i);
+  size_t co = b.checkouts.size();
+  b.hold = false;
+  b.run_until([&] { return b.quiet() && !b.top->em_l0_pending; }, 2000);
+  b.expect(b.checkouts.size() == co + 3, "three checkouts after the rebuild");
+  for (int i = 1; i < 4 && co + i - 1 < b.checkouts.size(); i++)
+    if (b.checkouts[co + i - 1] != slot[i]) b.fail("checkout %d is list %d", i, b.checkouts[co + i - 1]);
+  b.expect(b.sent.size() == 4, "four requests");
+  for (size_t i = 0; i < b.sent.size(); i++)
+    if (b.sent[i].first != h((int)i)) b.fail("request %zu is handle %d", i, b.sent[i].first);
+  bool any = false;
+  for (int s = 0; s < L0_SLOTS; s++) any |= port_bit(b.top->em_l0_queued, s);
+  b.expect(!b.top->em_l0_pending && !any, "level 0 lists retired");
+  b.finish();
+  report(b);
+}
+
+// A pool list returns once the request of its last order has risen, and an
+// empty one once its drain is over
+static void test_pool_return() {
+  Bench b("pool_return");
+  int pool = LIST_POOL_BASE + 7 % POOL_SIZE;
+  int empty = LIST_POOL_BASE + 1 % POOL_SIZE;
+  uint64_t open_at = ~0ull;
+  b.tready = [&open_at](uint64_t c) { return c >= open_at; };
+  for (int i = 0; i < 5; i++) b.add_day(h(i), 2, pool, 0);
+  b.push_due(pool);
+  b.run_until([&] { return b.pops.size() == 5 && !b.lists[pool].out; }, 500);
+  b.run(50);
+  b.expect(b.pops.size() == 5 && !b.lists[pool].out, "drained into the prefetch queue");
+  b.expect(b.pool_returns.empty(), "no return with four requests uncommitted");
+  open_at = b.cyc + 3;
+  b.run_until([&] { return b.pool_returns.size() == 1; }, 500);
+  b.expect(b.pool_returns.size() == 1 && b.pool_returns[0] == pool, "pool list returned");
+  if (b.committed_at.count(h(4)) && !b.pool_return_cycles.empty()) {
+    uint64_t rise = b.committed_at[h(4)];
+    uint64_t back = b.pool_return_cycles[0];
+    std::printf("  last request rose at %llu, pool return at %llu\n", (unsigned long long)rise,
+                (unsigned long long)back);
+    b.expect(back > rise, "return after the last request rose");
+    b.expect(back <= rise + 4, "return within 4 cycles of the rise");
+  } else {
+    b.fail("last request never rose");
+  }
+  b.run_until([&] { return b.quiet(); }, 1000);
+
+  // An empty list, TREADY low
+  open_at = ~0ull;
+  uint64_t pushed = b.cyc;
+  b.push_due(empty);
+  b.run_until([&] { return b.pool_returns.size() == 2; }, 200);
+  b.expect(b.pool_returns.size() == 2 && b.pool_returns[1] == empty, "empty list returned");
+  if (b.pool_return_cycles.size() == 2)
+    std::printf("  empty list returned %llu cycles after the push\n",
+                (unsigned long long)(b.pool_return_cycles[1] - pushed));
   b.finish();
   report(b);
 }
@@ -964,6 +1149,9 @@ int main(int argc, char** argv) {
   test_fault();
   test_fault_result();
   test_lookup_and_room();
+  test_retire_day();
+  test_retire_time();
+  test_pool_return();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
