@@ -61,7 +61,8 @@ module mg_frontend (
     fe_cnt_event,
     fe_cnt_reject,
     fe_cnt_stale,
-    fe_skid_level
+    fe_skid_level,
+    fe_evt_settled
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -153,10 +154,16 @@ module mg_frontend (
   output fe_cnt_stale;
   output [4:0] fe_skid_level;
 
+  // one pulse per TLAST beat, once its event has taken effect
+  output fe_evt_settled;
+
   // Framing states
   localparam [1:0] FRAME_BEAT0 = 2'd0;
   localparam [1:0] FRAME_BEAT1 = 2'd1;
   localparam [1:0] FRAME_DISCARD = 2'd2;
+
+  // TLAST beats are counted modulo 2^SETTLE_W, well above the beats in flight
+  localparam SETTLE_W = 8;
 
   // Queued event fields
   localparam E_FRAMING = 0;
@@ -170,14 +177,16 @@ module mg_frontend (
   localparam E_SESS_LSB = E_GEN_LSB + GEN_W;
   localparam E_DATE_LSB = E_SESS_LSB + SESS_W;
   localparam E_INDEX_LSB = E_DATE_LSB + DATE_W;
-  localparam PAYLOAD_W = E_INDEX_LSB + 32;
+  localparam E_OWN_LAST = E_INDEX_LSB + 32;
+  localparam E_ARRIVED_LSB = E_OWN_LAST + 1;
+  localparam PAYLOAD_W = E_ARRIVED_LSB + SETTLE_W;
   localparam E_TICK_LSB = PAYLOAD_W;
   localparam E_FAR_POS = E_TICK_LSB + TICK_W;
   localparam E_FAR_NEG = E_FAR_POS + 1;
   localparam QUEUE_W = E_FAR_NEG + 1;
 
   // Log fields of an event, opcode to index, in entry order
-  localparam FIELDS_W = PAYLOAD_W - E_OPCODE_LSB;
+  localparam FIELDS_W = E_OWN_LAST - E_OPCODE_LSB;
   localparam F_OPCODE_LSB = 0;
   localparam F_CLASS_LSB = E_CLASS_LSB - E_OPCODE_LSB;
   localparam F_HANDLE_LSB = E_HANDLE_LSB - E_OPCODE_LSB;
@@ -192,7 +201,7 @@ module mg_frontend (
   localparam [KIND_W-1:0] KIND_PLAIN = 2'd0;
   localparam [KIND_W-1:0] KIND_AMEND_FIRST = 2'd1;
   localparam [KIND_W-1:0] KIND_AMEND_SECOND = 2'd2;
-  localparam PEND_W = KIND_W + FIELDS_W;
+  localparam PEND_W = KIND_W + SETTLE_W + FIELDS_W;
 
   localparam BEAT0_W = OPC_W + CLASS_W + HANDLE_W + GEN_W + SESS_W + DATE_W;
   localparam [31:0] HANDLE_LIMIT = 1 << NODE_AW;
@@ -233,11 +242,13 @@ module mg_frontend (
   reg [1:0] fe_frame_state;
   reg [BEAT0_W-1:0] fe_beat0_q;
   reg [31:0] fe_index_q;
+  reg [SETTLE_W-1:0] fe_arrived_q;
 
   wire fe_beat = s_evt_tvalid & fe_ready_q;
   wire fe_at_beat0 = fe_frame_state == FRAME_BEAT0;
   wire fe_at_beat1 = fe_frame_state == FRAME_BEAT1;
   wire fe_entry_new = fe_beat & (fe_at_beat0 & s_evt_tlast | fe_at_beat1);
+  wire fe_arrival = fe_beat & s_evt_tlast;
   // Valid only with fe_entry_new, where it marks a lone beat 0 or a beat 1
   // without TLAST.
   wire fe_framing = fe_at_beat0 | ~s_evt_tlast;
@@ -259,8 +270,12 @@ module mg_frontend (
       fe_ready_q <= 1'b0;
       fe_frame_state <= FRAME_BEAT0;
       fe_index_q <= 32'd0;
+      fe_arrived_q <= {SETTLE_W{1'b0}};
     end else begin
       fe_ready_q <= fe_ready_q | au_init_done;
+      if (fe_arrival) begin
+        fe_arrived_q <= fe_arrived_q + 1'b1;
+      end
       if (fe_entry_new) begin
         fe_index_q <= fe_index_q + 32'd1;
       end
@@ -302,7 +317,14 @@ module mg_frontend (
   always @(posedge clk) begin
     if (fe_entry_new) begin
       fe_payload_s0 <= {
-        fe_index_q, fe_beat0, fe_class_bad, fe_handle_bad, fe_opcode_bad, fe_framing
+        fe_arrived_q,
+        s_evt_tlast,
+        fe_index_q,
+        fe_beat0,
+        fe_class_bad,
+        fe_handle_bad,
+        fe_opcode_bad,
+        fe_framing
       };
       fe_expiry_s0 <= s_evt_tdata;
       fe_now_s0 <= te_now_tick;
@@ -571,7 +593,7 @@ module mg_frontend (
     fe_op_amend_q ? KIND_AMEND_SECOND : KIND_PLAIN;
   wire fe_res_mine = le_res_valid & le_res_src == SRC_FE;
   wire [PEND_W-1:0] fe_pend_head = fe_pend_mem[fe_pend_rd_ptr];
-  wire [KIND_W-1:0] fe_res_kind = fe_pend_head[FIELDS_W+:KIND_W];
+  wire [KIND_W-1:0] fe_res_kind = fe_pend_head[FIELDS_W+SETTLE_W+:KIND_W];
   wire fe_res_counts = fe_res_mine & (fe_res_kind == KIND_PLAIN ||
     fe_res_kind == KIND_AMEND_FIRST && le_res_status != RES_OK ||
     fe_res_kind == KIND_AMEND_SECOND && fe_amend_ok_q);
@@ -583,7 +605,9 @@ module mg_frontend (
 
   always @(posedge clk) begin
     if (fe_granted) begin
-      fe_pend_mem[fe_pend_wr_ptr] <= {fe_issue_kind, fe_r_entry[E_OPCODE_LSB+:FIELDS_W]};
+      fe_pend_mem[fe_pend_wr_ptr] <= {
+        fe_issue_kind, fe_r_entry[E_ARRIVED_LSB+:SETTLE_W], fe_r_entry[E_OPCODE_LSB+:FIELDS_W]
+      };
     end
   end
 
@@ -696,6 +720,50 @@ module mg_frontend (
     end
   end
 
+  // Settle pulses
+  // Every TLAST beat before the oldest event that has not taken effect can
+  // settle, and that event carries the count of TLAST beats ahead of it. An
+  // event that has left the op register is finished unless its result is
+  // pending. While the oldest one is still in conversion we only know the
+  // beats up to the last event that left, which delays the beat that ends a
+  // framing discard by a few cycles at most.
+  reg [SETTLE_W-1:0] fe_settle_limit;
+  reg [SETTLE_W-1:0] fe_departed_q;
+  reg [SETTLE_W-1:0] fe_settled_q;
+  reg fe_settled_pulse;
+
+  wire [SETTLE_W-1:0] fe_settle_gap = fe_settle_limit - fe_settled_q;
+  wire fe_settle_step = fe_settle_gap != {SETTLE_W{1'b0}} & ~fe_settle_gap[SETTLE_W-1];
+  wire [SETTLE_W-1:0] fe_r_arrived = fe_r_entry[E_ARRIVED_LSB+:SETTLE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_settle_limit <= {SETTLE_W{1'b0}};
+      fe_departed_q <= {SETTLE_W{1'b0}};
+      fe_settled_q <= {SETTLE_W{1'b0}};
+      fe_settled_pulse <= 1'b0;
+    end else begin
+      if (fe_pend_count != {(INFLIGHT_AW + 1) {1'b0}}) begin
+        fe_settle_limit <= fe_pend_head[FIELDS_W+:SETTLE_W];
+      end else if (fe_r_valid) begin
+        fe_settle_limit <= fe_r_arrived;
+      end else if (fe_next_valid) begin
+        fe_settle_limit <= fe_next_entry[E_ARRIVED_LSB+:SETTLE_W];
+      end else if (fe_held != {HELD_W{1'b0}}) begin
+        fe_settle_limit <= fe_departed_q;
+      end else begin
+        fe_settle_limit <= fe_arrived_q;
+      end
+      if (fe_r_valid & fe_head_done) begin
+        fe_departed_q <= fe_r_arrived + {{(SETTLE_W - 1) {1'b0}}, fe_r_entry[E_OWN_LAST]};
+      end
+      if (fe_settle_step) begin
+        fe_settled_q <= fe_settled_q + 1'b1;
+      end
+      fe_settled_pulse <= fe_settle_step;
+    end
+  end
+
   // Outputs
   assign s_evt_tready = fe_ready_q;
   assign fe_op_valid = fe_r_issue;
@@ -724,5 +792,6 @@ module mg_frontend (
   assign fe_cnt_reject = fe_log_valid_q;
   assign fe_cnt_stale = fe_cnt_stale_q;
   assign fe_skid_level = fe_queue_level;
+  assign fe_evt_settled = fe_settled_pulse;
 
 endmodule

@@ -94,6 +94,10 @@ module mg_sweeper (
   wire fe_cnt_reject;
   wire fe_cnt_stale;
   wire [4:0] fe_skid_level;
+  // Read by the emitter, whose input is connected on its own branch
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fe_evt_settled;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // tick engine
   wire [TICK_W-1:0] te_now_tick;
@@ -324,7 +328,8 @@ module mg_sweeper (
       .fe_cnt_event        (fe_cnt_event),
       .fe_cnt_reject       (fe_cnt_reject),
       .fe_cnt_stale        (fe_cnt_stale),
-      .fe_skid_level       (fe_skid_level)
+      .fe_skid_level       (fe_skid_level),
+      .fe_evt_settled      (fe_evt_settled)
   );
 
   mg_tick_engine #(

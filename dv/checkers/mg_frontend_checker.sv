@@ -26,12 +26,20 @@ module mg_frontend_checker (
     fe_skid_write,
     fe_skid_full,
     fe_skid_pop,
-    fe_skid_head_valid
+    fe_skid_head_valid,
+    s_evt_tvalid,
+    s_evt_tlast,
+    fe_evt_settled,
+    fe_left_index,
+    fe_left_done,
+    fe_final_index,
+    fe_final_done
 );
   parameter QUEUE_LIMIT = 16;
   parameter HELD_LIMIT = 25;
   parameter INFLIGHT_LIMIT = 8;
   parameter LOG_LIMIT = 8;
+  parameter SETTLE_LAG = 24;
 
   input clk;
   input rst_n;
@@ -57,6 +65,13 @@ module mg_frontend_checker (
   input fe_skid_full;
   input fe_skid_pop;
   input fe_skid_head_valid;
+  input s_evt_tvalid;
+  input s_evt_tlast;
+  input fe_evt_settled;
+  input [31:0] fe_left_index;
+  input fe_left_done;
+  input [31:0] fe_final_index;
+  input fe_final_done;
 
   // The checks are enabled from the first cycle after reset, which also
   // keeps every $past inside a valid history.
@@ -115,6 +130,83 @@ module mg_frontend_checker (
   reject_counts_log :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_cnt_reject == fe_log_valid);
 
+  // Settle pulses against our own framing and finish records
+  // An event is finished when it leaves the op register without a list
+  // operation, or when its last result returns. Every TLAST beat records how
+  // many events had been framed by then, and its settle is due once all of
+  // them have finished in order.
+  localparam RING = 64;
+  localparam BEATS = 256;
+
+  int unsigned framed;
+  int unsigned frontier;
+  int unsigned arrivals;
+  int unsigned settles;
+  int unsigned framed_at[BEATS];
+  logic [RING-1:0] finished;
+  logic [1:0] frame;
+  int unsigned overdue_cycles;
+
+  wire beat = s_evt_tvalid && s_evt_tready;
+  wire frames = beat && (frame == 2'd0 && s_evt_tlast || frame == 2'd1);
+  wire [31:0] framed_now = framed + (frames ? 32'd1 : 32'd0);
+
+  int unsigned frontier_next;
+  always_comb begin
+    logic [RING-1:0] done;
+    done = finished;
+    if (fe_left_done) done[fe_left_index%RING] = 1'b1;
+    if (fe_final_done) done[fe_final_index%RING] = 1'b1;
+    frontier_next = frontier;
+    for (int step = 0; step < RING; step++) begin
+      if (frontier_next < framed && done[frontier_next%RING]) frontier_next++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framed <= 0;
+      frontier <= 0;
+      arrivals <= 0;
+      settles <= 0;
+      finished <= '0;
+      frame <= 2'd0;
+      overdue_cycles <= 0;
+    end else begin
+      if (beat) begin
+        case (frame)
+          2'd0: frame <= s_evt_tlast ? 2'd0 : 2'd1;
+          default: frame <= s_evt_tlast ? 2'd0 : 2'd2;
+        endcase
+      end
+      framed <= framed_now;
+      if (beat && s_evt_tlast) begin
+        framed_at[arrivals%BEATS] <= framed_now;
+        arrivals <= arrivals + 1;
+      end
+      for (int index = frontier; index < frontier_next; index++) finished[index%RING] <= 1'b0;
+      if (fe_left_done && !(fe_left_index < frontier_next)) finished[fe_left_index%RING] <= 1'b1;
+      if (fe_final_done && !(fe_final_index < frontier_next))
+        finished[fe_final_index%RING] <= 1'b1;
+      frontier <= frontier_next;
+      if (fe_evt_settled) settles <= settles + 1;
+      if (settles < arrivals && framed_at[settles%BEATS] <= frontier && !fe_evt_settled)
+        overdue_cycles <= overdue_cycles + 1;
+      else overdue_cycles <= 0;
+    end
+  end
+
+  settle_has_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_evt_settled |-> settles < arrivals);
+  settle_after_effect :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    fe_evt_settled |-> framed_at[settles%BEATS] <= frontier);
+  settle_not_withheld :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) overdue_cycles < SETTLE_LAG);
+  finish_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    framed - frontier < RING && arrivals - settles < BEATS);
+
 endmodule
 
 bind mg_frontend mg_frontend_checker #(
@@ -146,5 +238,12 @@ bind mg_frontend mg_frontend_checker #(
     .fe_skid_write     (u_skid_queue.fe_mem_write),
     .fe_skid_full      (u_skid_queue.fe_mem_count == SKID_DEPTH - 2),
     .fe_skid_pop       (fe_next_take),
-    .fe_skid_head_valid(fe_next_valid)
+    .fe_skid_head_valid(fe_next_valid),
+    .s_evt_tvalid      (s_evt_tvalid),
+    .s_evt_tlast       (s_evt_tlast),
+    .fe_evt_settled    (fe_evt_settled),
+    .fe_left_index     (fe_r_entry[E_INDEX_LSB+:32]),
+    .fe_left_done      (fe_r_valid && fe_head_done && !fe_granted),
+    .fe_final_index    (fe_pend_head[F_INDEX_LSB+:32]),
+    .fe_final_done     (fe_res_mine && fe_res_kind != KIND_AMEND_FIRST)
 );
