@@ -14,6 +14,10 @@ module mg_emitter (
     s_rsp_tvalid,
     s_rsp_tready,
     s_rsp_tdata,
+    s_evt_tvalid,
+    s_evt_tready,
+    s_evt_tlast,
+    fe_evt_settled,
     em_op_valid,
     em_op_code,
     em_op_node,
@@ -91,6 +95,12 @@ module mg_emitter (
   input s_rsp_tvalid;
   output s_rsp_tready;
   input [RSP_W-1:0] s_rsp_tdata;
+
+  // event arrivals and settles, for deferred stale-rejects
+  input s_evt_tvalid;
+  input s_evt_tready;
+  input s_evt_tlast;
+  input fe_evt_settled;
 
   // list engine requests
   output em_op_valid;
@@ -201,17 +211,20 @@ module mg_emitter (
 
   localparam [LIST_W-1:0] POOL_FIRST = LIST_POOL_BASE;
 
-  // Reply register
+  // Reply register and event arrival
   reg em_rsp_valid;
   reg [RSP_W-1:0] em_rsp_data;
+  reg em_evt_arrived;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_rsp_tready <= 1'b0;
       em_rsp_valid <= 1'b0;
+      em_evt_arrived <= 1'b0;
     end else begin
       s_rsp_tready <= 1'b1;
       em_rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+      em_evt_arrived <= s_evt_tvalid && s_evt_tready && s_evt_tlast;
     end
   end
 
@@ -338,6 +351,11 @@ module mg_emitter (
   wire em_win_accept;
   wire em_win_stale;
   wire em_win_protocol;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WIN_BITS:0] em_win_held_count;
+  wire [EVT_COUNT_W-1:0] em_win_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output request register
   reg em_out_full;
@@ -763,6 +781,8 @@ module mg_emitter (
       .em_rsp_accept      (em_rsp_data[RSP_ACCEPT_BIT]),
       .em_rsp_handle      (em_rsp_data[RSP_HANDLE_LSB+:HANDLE_W]),
       .em_rsp_gen         (em_rsp_data[RSP_GEN_LSB+:GEN_W]),
+      .em_evt_arrived     (em_evt_arrived),
+      .fe_evt_settled     (fe_evt_settled),
       .au_hold            (au_hold),
       .em_win_abandon     (fe_snap_begin),
       .le_q_node          (le_q_node),
@@ -787,7 +807,9 @@ module mg_emitter (
       .em_win_accept      (em_win_accept),
       .em_win_stale       (em_win_stale),
       .em_win_protocol    (em_win_protocol),
-      .em_win_level       (em_win_level)
+      .em_win_level       (em_win_level),
+      .em_win_held_count  (em_win_held_count),
+      .em_win_pending     (em_win_pending)
   );
 
 endmodule

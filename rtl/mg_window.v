@@ -1,7 +1,9 @@
 // Request window of the expiry emitter, one entry per tag.
 // An entry opens when its request is handed to the book and closes with the
 // matching reply. A kill marks the entry killed or amended, and an accept of
-// an amended entry keeps the tag busy until its UNLINK has been issued.
+// an amended entry keeps the tag busy until its UNLINK has been issued. A
+// stale-reject waits in a FIFO, entry open and order live, until every event
+// whose last beat came no later than the reply has settled.
 module mg_window (
     clk,
     rst_n,
@@ -16,6 +18,8 @@ module mg_window (
     em_rsp_accept,
     em_rsp_handle,
     em_rsp_gen,
+    em_evt_arrived,
+    fe_evt_settled,
     au_hold,
     em_win_abandon,
     le_q_node,
@@ -40,7 +44,9 @@ module mg_window (
     em_win_accept,
     em_win_stale,
     em_win_protocol,
-    em_win_level
+    em_win_level,
+    em_win_held_count,
+    em_win_pending
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -75,6 +81,10 @@ module mg_window (
   input [HANDLE_W-1:0] em_rsp_handle;
   input [GEN_W-1:0] em_rsp_gen;
 
+  // event arrivals, one cycle late, and settle pulses
+  input em_evt_arrived;
+  input fe_evt_settled;
+
   input au_hold;
   input em_win_abandon;
 
@@ -108,12 +118,15 @@ module mg_window (
   output em_win_stale;
   output em_win_protocol;
   output reg [WIN_BITS:0] em_win_level;
+  output reg [WIN_BITS:0] em_win_held_count;
+  output [EVT_COUNT_W-1:0] em_win_pending;
 
   reg [WINDOW-1:0] em_win_open;
   reg [WINDOW-1:0] em_win_unlink;
   reg [WINDOW-1:0] em_win_killed;
   reg [WINDOW-1:0] em_win_amended;
   reg [WINDOW-1:0] em_win_abandoned;
+  reg [WINDOW-1:0] em_win_held;
   reg [NODE_AW-1:0] em_win_node[0:WINDOW-1];
   reg [GEN_W-1:0] em_win_gen[0:WINDOW-1];
 
@@ -160,15 +173,84 @@ module mg_window (
   wire em_rsp_same_order = em_rsp_handle_fits &&
     (em_win_node[em_rsp_slot] == em_rsp_handle[NODE_AW-1:0]) &&
     (em_win_gen[em_rsp_slot] == em_rsp_gen);
-  wire em_rsp_hit = em_rsp_valid && em_win_open[em_rsp_slot] && em_rsp_same_tag &&
-    em_rsp_same_order;
+  // A held entry has had its reply, so a second one is a protocol error
+  wire em_rsp_hit = em_rsp_valid && em_win_open[em_rsp_slot] && !em_win_held[em_rsp_slot] &&
+    em_rsp_same_tag && em_rsp_same_order;
   wire em_rsp_abandoned = em_rsp_valid && !em_win_open[em_rsp_slot] &&
     em_win_abandoned[em_rsp_slot] && em_rsp_same_tag;
   wire em_rsp_to_unlink = em_rsp_hit && em_rsp_accept && em_win_amended[em_rsp_slot] && !au_hold;
 
+  // Event arrivals and settles
+  // The reply is registered, so arrivals up to its own handshake cycle are
+  // em_evt_count plus the registered arrival pulse.
+  reg [EVT_COUNT_W-1:0] em_evt_count;
+  reg [EVT_COUNT_W-1:0] em_settle_count;
+  wire [EVT_COUNT_W-1:0] em_evt_target = em_evt_count + {{(EVT_COUNT_W - 1) {1'b0}}, em_evt_arrived};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_evt_count <= {EVT_COUNT_W{1'b0}};
+      em_settle_count <= {EVT_COUNT_W{1'b0}};
+    end else begin
+      em_evt_count <= em_evt_target;
+      if (fe_evt_settled) begin
+        em_settle_count <= em_settle_count + 1'b1;
+      end
+    end
+  end
+
+  assign em_win_pending = em_evt_count - em_settle_count;
+
+  // Held stale-rejects, oldest first
+  reg [WIN_BITS-1:0] em_held_slot[0:WINDOW-1];
+  reg [EVT_COUNT_W-1:0] em_held_target[0:WINDOW-1];
+  reg [WIN_BITS-1:0] em_held_rd;
+  reg [WIN_BITS-1:0] em_held_wr;
+
+  wire em_held_any = (em_win_held_count != {(WIN_BITS + 1) {1'b0}});
+  wire [WIN_BITS-1:0] em_release_slot = em_held_slot[em_held_rd];
+  wire [EVT_COUNT_W-1:0] em_release_past = em_settle_count - em_held_target[em_held_rd];
+  wire em_release = em_held_any && !em_release_past[EVT_COUNT_W-1];
+
+  // With nothing held and every earlier event settled, a stale-reject closes
+  // at once.
+  wire [EVT_COUNT_W-1:0] em_rsp_wait = em_evt_target - em_settle_count;
+  wire em_rsp_settled = !em_held_any && (em_rsp_wait == {EVT_COUNT_W{1'b0}});
+  wire em_rsp_now = em_rsp_accept || em_rsp_settled;
+  wire em_rsp_close = em_rsp_hit && em_rsp_now;
+  wire em_rsp_hold = em_rsp_hit && !em_rsp_now && !em_win_abandon;
+
   assign em_win_accept = em_rsp_hit && em_rsp_accept;
-  assign em_win_stale = em_rsp_hit && !em_rsp_accept;
+  assign em_win_stale = (em_rsp_hit && !em_rsp_accept && em_rsp_settled) || em_release;
   assign em_win_protocol = em_rsp_valid && !em_rsp_hit && !em_rsp_abandoned;
+
+  always @(posedge clk) begin
+    if (em_rsp_hold) begin
+      em_held_slot[em_held_wr]   <= em_rsp_slot;
+      em_held_target[em_held_wr] <= em_evt_target;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_held_rd <= {WIN_BITS{1'b0}};
+      em_held_wr <= {WIN_BITS{1'b0}};
+      em_win_held_count <= {(WIN_BITS + 1) {1'b0}};
+    end else if (em_win_abandon) begin
+      em_held_rd <= {WIN_BITS{1'b0}};
+      em_held_wr <= {WIN_BITS{1'b0}};
+      em_win_held_count <= {(WIN_BITS + 1) {1'b0}};
+    end else begin
+      if (em_rsp_hold) begin
+        em_held_wr <= em_held_wr + 1'b1;
+      end
+      if (em_release) begin
+        em_held_rd <= em_held_rd + 1'b1;
+      end
+      em_win_held_count <= em_win_held_count + {{WIN_BITS{1'b0}}, em_rsp_hold} -
+        {{WIN_BITS{1'b0}}, em_release};
+    end
+  end
 
   // Per-entry compares
   reg [WINDOW-1:0] em_win_close;
@@ -180,14 +262,16 @@ module mg_window (
 
   always @(*) begin
     for (i = 0; i < WINDOW; i = i + 1) begin
-      em_win_close[i] = em_rsp_hit && (em_rsp_slot == i[WIN_BITS-1:0]);
+      em_win_close[i] = (em_rsp_close && (em_rsp_slot == i[WIN_BITS-1:0])) ||
+        (em_release && (em_release_slot == i[WIN_BITS-1:0]));
 
       // The liveness lookup feeds the list engine's P5, so each entry repeats
       // the reply match on its own fields instead of waiting for the muxed
       // em_rsp_hit. In an open entry it equals em_win_close.
-      em_win_close_local[i] = em_rsp_valid && (em_rsp_slot == i[WIN_BITS-1:0]) &&
-        em_win_tag_match[i] && em_rsp_handle_fits &&
-        (em_win_node[i] == em_rsp_handle[NODE_AW-1:0]) && (em_win_gen[i] == em_rsp_gen);
+      em_win_close_local[i] = (em_rsp_valid && (em_rsp_slot == i[WIN_BITS-1:0]) &&
+        !em_win_held[i] && em_rsp_now && em_win_tag_match[i] && em_rsp_handle_fits &&
+        (em_win_node[i] == em_rsp_handle[NODE_AW-1:0]) && (em_win_gen[i] == em_rsp_gen)) ||
+        (em_release && (em_release_slot == i[WIN_BITS-1:0]));
       em_win_q_hit[i] = em_win_open[i] && !em_win_killed[i] && !em_win_amended[i] &&
         !em_win_close_local[i] && (em_win_node[i] == le_q_node) &&
         (le_q_any_gen || (em_win_gen[i] == le_q_gen));
@@ -236,11 +320,16 @@ module mg_window (
       em_win_killed <= {WINDOW{1'b0}};
       em_win_amended <= {WINDOW{1'b0}};
       em_win_abandoned <= {WINDOW{1'b0}};
+      em_win_held <= {WINDOW{1'b0}};
     end else begin
       for (k = 0; k < WINDOW; k = k + 1) begin
         if (em_win_close[k]) begin
           em_win_open[k]   <= 1'b0;
-          em_win_unlink[k] <= em_rsp_to_unlink;
+          em_win_held[k]   <= 1'b0;
+          em_win_unlink[k] <= em_rsp_to_unlink && (em_rsp_slot == k[WIN_BITS-1:0]);
+        end
+        if (em_rsp_hold && (em_rsp_slot == k[WIN_BITS-1:0])) begin
+          em_win_held[k] <= 1'b1;
         end
         if (em_win_kill_hit[k]) begin
           em_win_killed[k]  <= !le_kill_amend;
@@ -260,9 +349,10 @@ module mg_window (
       end
 
       if (em_win_abandon) begin
-        em_win_abandoned <= em_win_abandoned | (em_win_open & ~em_win_close);
+        em_win_abandoned <= em_win_abandoned | (em_win_open & ~em_win_close & ~em_win_held);
         em_win_open <= {WINDOW{1'b0}};
         em_win_unlink <= {WINDOW{1'b0}};
+        em_win_held <= {WINDOW{1'b0}};
       end
 
       if (em_win_bind) begin
@@ -271,6 +361,7 @@ module mg_window (
         em_win_killed[em_bind_slot] <= em_win_bind_killed;
         em_win_amended[em_bind_slot] <= em_win_bind_amended;
         em_win_abandoned[em_bind_slot] <= 1'b0;
+        em_win_held[em_bind_slot] <= 1'b0;
       end
     end
   end
@@ -283,7 +374,7 @@ module mg_window (
       em_win_level <= {{WIN_BITS{1'b0}}, em_win_bind};
     end else begin
       em_win_level <= em_win_level + {{WIN_BITS{1'b0}}, em_win_bind} -
-        {{WIN_BITS{1'b0}}, em_rsp_hit};
+        {{WIN_BITS{1'b0}}, em_rsp_close} - {{WIN_BITS{1'b0}}, em_release};
     end
   end
 

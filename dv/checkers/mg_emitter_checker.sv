@@ -12,6 +12,12 @@ module mg_emitter_checker (
     s_rsp_tvalid,
     s_rsp_tready,
     s_rsp_tdata,
+    s_evt_tvalid,
+    s_evt_tready,
+    s_evt_tlast,
+    fe_evt_settled,
+    em_win_open,
+    em_win_pending,
     em_op_valid,
     em_op_code,
     em_op_node,
@@ -59,10 +65,13 @@ module mg_emitter_checker (
   input m_exp_tlast;
   input s_rsp_tvalid;
   input s_rsp_tready;
-  // The verdict does not change which tags are outstanding.
-  /* verilator lint_off UNUSEDSIGNAL */
   input [RSP_W-1:0] s_rsp_tdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input s_evt_tvalid;
+  input s_evt_tready;
+  input s_evt_tlast;
+  input fe_evt_settled;
+  input [WINDOW-1:0] em_win_open;
+  input [EVT_COUNT_W-1:0] em_win_pending;
   input em_op_valid;
   input [LOP_W-1:0] em_op_code;
   input [NODE_AW-1:0] em_op_node;
@@ -113,34 +122,91 @@ module mg_emitter_checker (
   rsp_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid |-> s_rsp_tready);
 
+  // Event arrivals and settles, counted without wrapping
+  int unsigned arrivals;
+  int unsigned arrivals_q;
+  int unsigned settles;
+  int unsigned settles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrivals  <= 0;
+      arrivals_q <= 0;
+      settles   <= 0;
+      settles_q <= 0;
+    end else begin
+      if (s_evt_tvalid && s_evt_tready && s_evt_tlast) arrivals <= arrivals + 1;
+      if (fe_evt_settled) settles <= settles + 1;
+      settles_q <= settles;
+      arrivals_q <= arrivals;
+    end
+  end
+
+  settle_after_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) settles <= arrivals);
+
+  events_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    arrivals - settles < (1 << (EVT_COUNT_W - 1)) &&
+    EVT_COUNT_W'(arrivals_q - settles) == em_win_pending);
+
   // Our own view of the outstanding tags, with the reply registered before
-  // it is applied exactly as in the emitter
+  // it is applied exactly as in the emitter. A stale-reject holds its tag
+  // until the emitter closes the entry, which it may do only once every event
+  // up to the reply's cycle has settled.
   logic [TAG_W-1:0] sent;
   logic [TAGS-1:0] open;
+  logic [TAGS-1:0] held;
+  int unsigned held_target[TAGS];
   logic [HANDLE_W-1:0] open_handle[TAGS];
   logic [GEN_W-1:0] open_gen[TAGS];
   logic rsp_valid;
   logic [TAG_W-1:0] rsp_tag;
+  logic rsp_accept;
   logic [HANDLE_W-1:0] rsp_handle;
   logic [GEN_W-1:0] rsp_gen;
   logic [TAG_W:0] open_count;
   logic open_dup;
+  logic [TAGS-1:0] held_closed;
+  logic held_early;
+  logic held_ready;
+  int unsigned ready_cycles;
 
-  wire rsp_match = rsp_valid && open[rsp_tag] && (open_handle[rsp_tag] == rsp_handle) &&
-    (open_gen[rsp_tag] == rsp_gen);
+  wire rsp_match = rsp_valid && open[rsp_tag] && !held[rsp_tag] &&
+    (open_handle[rsp_tag] == rsp_handle) && (open_gen[rsp_tag] == rsp_gen);
+
+  always_comb begin
+    held_early = 1'b0;
+    held_ready = 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      held_closed[t] = held[t] && !em_win_open[t%WINDOW];
+      held_early = held_early || (held_closed[t] && settles_q < held_target[t]);
+      held_ready = held_ready || (held[t] && !held_closed[t] && settles >= held_target[t]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent <= '0;
       open <= '0;
+      held <= '0;
       rsp_valid <= 1'b0;
+      ready_cycles <= 0;
     end else begin
       rsp_valid <= s_rsp_tvalid && s_rsp_tready;
-      if (rsp_match) begin
+      open <= open & ~held_closed;
+      held <= held & ~held_closed;
+      if (rsp_match && rsp_accept) begin
         open[rsp_tag] <= 1'b0;
       end
+      if (rsp_match && !rsp_accept) begin
+        held[rsp_tag] <= 1'b1;
+        held_target[rsp_tag] <= arrivals;
+      end
+      ready_cycles <= (held_ready && held_closed == '0) ? ready_cycles + 1 : 0;
       if (fe_snap_begin) begin
         open <= '0;
+        held <= '0;
       end
       if (handshake) begin
         sent <= sent + 1'b1;
@@ -154,6 +220,7 @@ module mg_emitter_checker (
   always_ff @(posedge clk) begin
     if (s_rsp_tvalid && s_rsp_tready) begin
       rsp_tag <= s_rsp_tdata[RSP_TAG_LSB+:TAG_W];
+      rsp_accept <= s_rsp_tdata[RSP_ACCEPT_BIT];
       rsp_handle <= s_rsp_tdata[RSP_HANDLE_LSB+:HANDLE_W];
       rsp_gen <= s_rsp_tdata[RSP_GEN_LSB+:GEN_W];
     end
@@ -163,8 +230,9 @@ module mg_emitter_checker (
     open_count = '0;
     open_dup   = 1'b0;
     for (int t = 0; t < TAGS; t++) begin
-      open_count = open_count + (TAG_W + 1)'(open[t]);
-      open_dup = open_dup || (open[t] && (open_handle[t] == req_handle) && (open_gen[t] == req_gen));
+      open_count = open_count + (TAG_W + 1)'(open[t] && !held_closed[t]);
+      open_dup = open_dup || (open[t] && !held_closed[t] && (open_handle[t] == req_handle) &&
+        (open_gen[t] == req_gen));
     end
   end
 
@@ -172,7 +240,7 @@ module mg_emitter_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) handshake |-> req_tag == sent);
 
   tag_not_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) m_exp_tvalid |-> !open[req_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) m_exp_tvalid |-> !open[req_tag] || held_closed[req_tag]);
 
   order_not_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) m_exp_tvalid |-> !open_dup);
@@ -180,6 +248,14 @@ module mg_emitter_checker (
   // The emitter's in-flight count and ours must agree every cycle
   in_flight_tied :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (TAG_W + 1)'(em_win_level) == open_count);
+
+  stale_reject_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !held_early);
+
+  // The held stale-rejects leave one per cycle, so none waits longer than
+  // the window once its events have settled
+  stale_reject_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ready_cycles <= WINDOW + 2);
 
   window_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) em_win_level <= WINDOW);
@@ -272,6 +348,12 @@ bind mg_emitter mg_emitter_checker #(
     .s_rsp_tvalid (s_rsp_tvalid),
     .s_rsp_tready (s_rsp_tready),
     .s_rsp_tdata  (s_rsp_tdata),
+    .s_evt_tvalid (s_evt_tvalid),
+    .s_evt_tready (s_evt_tready),
+    .s_evt_tlast  (s_evt_tlast),
+    .fe_evt_settled(fe_evt_settled),
+    .em_win_open  (u_window.em_win_open),
+    .em_win_pending(em_win_pending),
     .em_op_valid  (em_op_valid),
     .em_op_code   (em_op_code),
     .em_op_node   (em_op_node),

@@ -33,6 +33,9 @@ localparam SESSIONS = 1 << SESS_BITS;
 localparam DATES = 1 << DATE_BITS;
 localparam WINDOW = 1 << WIN_BITS;
 localparam PREFETCH_DEPTH = 4;
+// Events between their last beat and their settle pulse, counted modulo
+// 2^EVT_COUNT_W. Far fewer than 2^(EVT_COUNT_W-1) are ever in flight.
+localparam EVT_COUNT_W = 8;
 localparam SKID_DEPTH = 16;
 localparam SKID_URGENT = 8;
 localparam SKID_NEAR_FULL = 12;

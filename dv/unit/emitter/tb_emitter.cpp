@@ -81,6 +81,17 @@ struct Op {
   uint64_t ready = 0;
   uint64_t issue = 0;
   bool fault = false;
+  int event = -1;
+};
+
+// A book event: last beat, P5 of its operation, settle pulse
+struct Event {
+  uint64_t arrived = 0;
+  bool driven = false;
+  bool executed = false;
+  uint64_t executed_at = 0;
+  uint64_t settled_at = 0;
+  int status = -1;
 };
 
 struct Reply {
@@ -125,6 +136,18 @@ class Bench {
   int latency = 10;
   bool random_latency = false;
   bool book_paused = false;
+
+  // Book events. Each last beat is driven in its own cycle, and the settle
+  // pulses follow in order, settle_lag cycles after P5 at the earliest.
+  std::vector<Event> events;
+  size_t next_arrival = 0;
+  size_t next_settle = 0;
+  uint64_t settle_lag = 1;
+
+  int new_event() {
+    events.push_back(Event());
+    return (int)events.size() - 1;
+  }
 
   // Environment
   std::function<bool(uint64_t)> tready = [](uint64_t) { return true; };
@@ -264,6 +287,7 @@ class Bench {
     op.node = node;
     op.gen = gen;
     op.ready = cyc + delay;
+    op.event = new_event();
     side.push_back(op);
     return true;
   }
@@ -278,8 +302,34 @@ class Bench {
     op.gen = gen;
     op.new_list = new_list;
     op.ready = cyc + delay;
+    op.event = new_event();
     side.push_back(op);
     return true;
+  }
+
+  // An event as the block sees it, whatever the book holds
+  int raw_event(int code, int node, int gen, int new_list, uint64_t delay) {
+    Op op;
+    op.src = SRC_FE;
+    op.code = code;
+    op.node = node;
+    op.gen = gen;
+    op.new_list = new_list;
+    op.ready = cyc + delay;
+    op.event = new_event();
+    side.push_back(op);
+    return op.event;
+  }
+
+  // Answer the waiting request of a handle in the next cycle
+  bool answer_now(int handle, bool accept) {
+    for (auto& r : replies)
+      if (r.handle == handle && !r.bogus) {
+        r.due = cyc;
+        r.accept = accept;
+        return true;
+      }
+    return false;
   }
 
   // Ports
@@ -312,6 +362,10 @@ class Bench {
     top->te_cur = cur;
     top->au_hold = hold;
     top->fe_snap_begin = snap;
+    top->s_evt_tvalid = 0;
+    top->s_evt_tready = 1;
+    top->s_evt_tlast = 0;
+    top->fe_evt_settled = 0;
   }
 
   void clock() {
@@ -376,6 +430,16 @@ class Bench {
 
   // P5 of one operation
   void execute(const Op& op) {
+    execute_op(op);
+    if (op.event >= 0) {
+      Event& e = events[op.event];
+      e.executed = true;
+      e.executed_at = cyc;
+      e.status = top->le_res_status;
+    }
+  }
+
+  void execute_op(const Op& op) {
     if (op.fault) {
       result(op, RES_FAULT);
       return;
@@ -558,6 +622,23 @@ class Bench {
       pipe.pop_front();
       execute(op);
     }
+
+    // Event beats and settles
+    if (next_arrival < events.size()) {
+      top->s_evt_tvalid = 1;
+      top->s_evt_tlast = 1;
+      events[next_arrival].arrived = cyc;
+      events[next_arrival].driven = true;
+      next_arrival++;
+    }
+    if (next_settle < next_arrival) {
+      Event& e = events[next_settle];
+      if (e.executed && e.executed_at + settle_lag <= cyc && e.arrived < cyc) {
+        top->fe_evt_settled = 1;
+        e.settled_at = cyc;
+        next_settle++;
+      }
+    }
     top->eval();
 
     // Arbiter: waiting book events first, then the emitter
@@ -648,7 +729,8 @@ class Bench {
   }
 
   bool quiet() {
-    return pipe.empty() && side.empty() && replies.empty() && !top->m_exp_tvalid &&
+    return pipe.empty() && side.empty() && replies.empty() && next_settle == events.size() &&
+           !top->m_exp_tvalid &&
            top->em_win_level == 0 && top->em_due_level == 0 && !top->em_op_valid;
   }
 
@@ -1135,6 +1217,135 @@ static void test_pool_return() {
   report(b);
 }
 
+// One request for handle 5, generation 1, sent and not yet answered
+static void send_one(Bench& b, int l0) {
+  b.latency = 1000000;
+  b.add_time(h(5), 1, l0, b.cur);
+  b.push_due(l0);
+  b.run_until([&] { return b.sent.size() == 1; }, 300);
+  b.run(4);
+  b.expect(b.sent.size() == 1 && b.top->em_win_level == 1, "request outstanding");
+}
+
+// The book executes a CANCEL, FILL or AMEND of the order, then stale-rejects
+// the request in the same cycle as the event's last beat. The event waits
+// behind 15 others, so its operation issues long after the reply.
+static void test_stale_behind_event(const char* name, int code) {
+  Bench b(name);
+  int l0 = 2 % L0_SLOTS;
+  int relink = LIST_L1_BASE + 3;
+  send_one(b, l0);
+  for (int i = 0; i < 15; i++) b.raw_event(LOP_INSERT_FE, h(20 + i), 1, -1, 40 + 2 * i);
+  b.run(15);
+  int ev = b.raw_event(code, h(5), 1, relink, 80);
+  b.resting.erase(h(5));
+  b.expect(b.answer_now(h(5), false), "reply queued");
+  b.step();
+  b.expect(b.events[ev].arrived == b.cyc - 1, "reply in the cycle of the event's last beat");
+  b.run(20);
+  b.expect(b.top->em_win_level == 1, "tag outstanding while the event waits");
+  b.expect(b.cnt_stale == 0, "stale-reject not yet counted");
+  b.expect(b.query(h(5), 1, false), "order live while the event waits");
+  b.run_until([&] { return b.events[ev].executed; }, 200);
+  b.expect(b.events[ev].status == RES_OK, "event applied to the live order");
+  b.run_until([&] { return b.quiet(); }, 300);
+  b.run(2);
+  if (b.cnt_stale != 1) b.fail("%d stale-rejects counted", b.cnt_stale);
+  b.expect(b.top->em_win_level == 0, "tag closed");
+  if (code == LOP_AMEND_FE) {
+    b.expect(b.nodes[h(5)].state == NODE_LINKED && b.nodes[h(5)].list == relink,
+             "amended order stays filed");
+    for (auto& u : b.unlinks)
+      if (u.first == h(5)) b.fail("UNLINK after a stale-reject");
+  }
+  b.expect(!b.query(h(5), 1, false) || code == LOP_AMEND_FE, "request closed");
+  b.finish();
+  report(b);
+}
+
+// The event's settle comes in the cycle of its P5, the earliest the front end
+// may send it, and the reply is taken in the cycle of its last beat
+static void test_stale_same_cycle() {
+  Bench b("stale_same_cycle");
+  int l0 = 3 % L0_SLOTS;
+  send_one(b, l0);
+  b.settle_lag = 0;
+  int ev = b.raw_event(LOP_CANCEL_FE, h(5), 1, -1, 4);
+  b.resting.erase(h(5));
+  b.answer_now(h(5), false);
+  b.run_until([&] { return b.events[ev].executed; }, 100);
+  b.expect(b.events[ev].status == RES_OK, "cancel applied before the stale-reject");
+  b.run_until([&] { return b.quiet(); }, 300);
+  b.run(2);
+  b.expect(b.cnt_stale == 1 && b.top->em_win_level == 0, "stale-reject closes the request");
+  b.finish();
+  report(b);
+}
+
+// An event whose last beat comes one cycle after the reply is stale
+static void test_stale_then_event() {
+  Bench b("stale_then_event");
+  int l0 = 1 % L0_SLOTS;
+  send_one(b, l0);
+  b.resting.erase(h(5));
+  b.answer_now(h(5), false);
+  b.step();
+  int ev = b.raw_event(LOP_AMEND_FE, h(5), 1, LIST_L1_BASE, 6);
+  b.run_until([&] { return b.events[ev].executed; }, 100);
+  b.expect(b.events[ev].status == RES_STALE, "later event finds the order gone");
+  b.run_until([&] { return b.quiet(); }, 300);
+  b.run(2);
+  b.expect(b.cnt_stale == 1 && b.top->em_win_level == 0, "request closed");
+  b.finish();
+  report(b);
+}
+
+// No event for the order: the stale-reject waits for the events ahead of it
+// and for none after it, and an accept never waits
+static void test_stale_no_event() {
+  Bench b("stale_no_event");
+  int l0 = 0;
+  send_one(b, l0);
+  int last = -1;
+  for (int i = 0; i < 3; i++) last = b.raw_event(LOP_INSERT_FE, h(30 + i), 1, -1, 20 + 2 * i);
+  b.run(3);
+  b.resting.erase(h(5));
+  b.answer_now(h(5), false);
+  b.step();
+  for (int i = 0; i < 4; i++) b.raw_event(LOP_INSERT_FE, h(40 + i), 1, -1, 200);
+  uint64_t closed = 0;
+  b.run_until([&] {
+    if (b.top->em_win_level == 0 && closed == 0) closed = b.cyc;
+    return closed != 0;
+  }, 150);
+  b.expect(closed != 0, "stale-reject closed before the later events settle");
+  b.expect(b.events[last].settled_at != 0 && closed > b.events[last].settled_at,
+           "stale-reject closed after the events ahead of it settled");
+  if (closed != 0 && b.events[last].settled_at != 0)
+    std::printf("  closed %llu cycles after the last settle\n",
+                (unsigned long long)(closed - b.events[last].settled_at));
+  b.expect(closed <= b.events[last].settled_at + 2, "closed within 2 cycles of the settle");
+  b.run_until([&] { return b.quiet(); }, 400);
+
+  // With nothing in flight it closes at once, and so does an accept
+  b.add_time(h(6), 1, l0, b.cur);
+  b.add_time(h(7), 1, l0, b.cur);
+  b.push_due(l0);
+  b.run_until([&] { return b.sent.size() == 3; }, 300);
+  b.run(4);
+  b.raw_event(LOP_INSERT_FE, h(50), 1, -1, 60);
+  b.resting.erase(h(6));
+  b.answer_now(h(6), false);
+  b.answer_now(h(7), true);
+  b.run(4);
+  b.expect(b.top->em_win_level == 1, "accept closed at once, stale-reject held");
+  b.run_until([&] { return b.quiet(); }, 400);
+  b.run(2);
+  b.expect(b.cnt_stale == 2 && b.cnt_accept == 1, "verdicts counted");
+  b.finish();
+  report(b);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::printf("emitter unit test, NODE_AW=%d WIN_BITS=%d\n", TB_NODE_AW, TB_WIN_BITS);
@@ -1152,6 +1363,12 @@ int main(int argc, char** argv) {
   test_retire_day();
   test_retire_time();
   test_pool_return();
+  test_stale_behind_event("stale_behind_amend", LOP_AMEND_FE);
+  test_stale_behind_event("stale_behind_cancel", LOP_CANCEL_FE);
+  test_stale_behind_event("stale_behind_fill", LOP_CANCEL_FE);
+  test_stale_same_cycle();
+  test_stale_then_event();
+  test_stale_no_event();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
