@@ -176,6 +176,8 @@ class Bench {
   int em_grants = 0;
   uint64_t last_handshake = 0;
   uint64_t first_tvalid = 0;
+  bool held_valid = false;
+  uint64_t held_data = 0;
 
   explicit Bench(const std::string& test_name, uint64_t seed = 1) : rng(seed), name(test_name) {
     ctx.reset(new VerilatedContext);
@@ -692,6 +694,12 @@ class Bench {
                     (int)((top->m_exp_tdata >> 8) & 0xffff));
     }
     if (top->m_exp_tvalid && first_tvalid == 0) first_tvalid = cyc;
+
+    // A request, once valid, stays valid and unchanged until its handshake
+    if (held_valid && (!top->m_exp_tvalid || (uint64_t)top->m_exp_tdata != held_data))
+      fail("committed request withdrawn or changed");
+    held_valid = top->m_exp_tvalid && !top->m_exp_tready;
+    held_data = top->m_exp_tdata;
     if (top->m_exp_tvalid) {
       int handle = (int)((top->m_exp_tdata >> 8) & 0xffff);
       if (!committed_at.count(handle)) committed_at[handle] = cyc;
@@ -1346,6 +1354,63 @@ static void test_stale_no_event() {
   report(b);
 }
 
+// CANCEL, FILL or AMEND of an order whose request rises around the event's
+// P5. Each run moves the event by one cycle. Before the POP the order is
+// simply removed, before the rise its request is dropped, and from the rise
+// on the request stays on the port until the handshake.
+static void test_committed_event(const char* name, int code) {
+  int removed = 0, dropped = 0, marked = 0, broken = 0;
+  for (int offset = 0; offset < 16; offset++) {
+    Bench b(std::string(name) + "_" + std::to_string(offset));
+    int l0 = 2 % L0_SLOTS;
+    uint64_t open_at = ~0ull;
+    b.tready = [&open_at](uint64_t c) { return c >= open_at; };
+    b.add_time(h(9), 4, l0, b.cur);
+    b.push_due(l0);
+    b.run(4 + offset);
+    if (code == LOP_AMEND_FE) b.amend(h(9), 4, LIST_L1_BASE + 1);
+    else b.cancel(h(9), 4);
+    int ev = (int)b.events.size() - 1;
+    b.run_until([&] { return b.events[ev].executed; }, 100);
+    b.run(30);
+    bool rose = b.committed_at.count(h(9)) != 0;
+    bool popped = !b.pop_log.empty();
+    if (rose) {
+      b.expect(b.top->m_exp_tvalid, "committed request still valid");
+      b.expect(b.committed_at[h(9)] <= b.events[ev].executed_at, "rose before the event's P5");
+      marked++;
+    } else if (popped) {
+      b.expect(!b.top->m_exp_tvalid && b.cnt_dropped == 1, "waiting request dropped");
+      dropped++;
+    } else {
+      b.expect(!b.top->m_exp_tvalid && b.cnt_dropped == 0, "order removed before its POP");
+      removed++;
+    }
+    open_at = b.cyc;
+    b.run_until([&] { return b.quiet(); }, 500);
+    b.run(12);
+    b.expect(b.sent.size() == (rose ? 1u : 0u), "request sent exactly when committed");
+    if (code == LOP_AMEND_FE) {
+      b.expect(b.nodes[h(9)].state != NODE_POPPED, "amended order not lost");
+      if (rose) b.expect(b.nodes[h(9)].state == NODE_FREE, "accept of the amended request unlinks");
+      else b.expect(b.nodes[h(9)].state == NODE_LINKED, "dropped amended order filed again");
+    }
+    b.finish();
+    if (b.errors) {
+      report(b);
+      broken++;
+    }
+  }
+  std::printf("  %s: %d runs removed, %d dropped, %d committed\n", name, removed, dropped, marked);
+  if (dropped == 0 || marked == 0) {
+    std::printf("FAIL %s (the sweep missed the rise)\n", name);
+    failed++;
+  } else if (broken == 0) {
+    std::printf("PASS %s\n", name);
+    passed++;
+  }
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::printf("emitter unit test, NODE_AW=%d WIN_BITS=%d\n", TB_NODE_AW, TB_WIN_BITS);
@@ -1369,6 +1434,9 @@ int main(int argc, char** argv) {
   test_stale_same_cycle();
   test_stale_then_event();
   test_stale_no_event();
+  test_committed_event("committed_cancel", LOP_CANCEL_FE);
+  test_committed_event("committed_fill", LOP_CANCEL_FE);
+  test_committed_event("committed_amend", LOP_AMEND_FE);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
