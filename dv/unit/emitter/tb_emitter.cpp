@@ -40,6 +40,16 @@ static uint64_t mask(int bits) { return bits >= 64 ? ~0ull : ((1ull << bits) - 1
 
 static bool trace = std::getenv("TB_TRACE") != nullptr;
 
+// One bit of a port, narrow or wide
+template <class T>
+static bool port_bit(const T& value, int i) {
+  return (value >> i) & 1;
+}
+template <std::size_t N>
+static bool port_bit(const VlWide<N>& value, int i) {
+  return (value[i / 32] >> (i % 32)) & 1;
+}
+
 struct Node {
   int next = -1;
   int prev = -1;
@@ -71,6 +81,17 @@ struct Op {
   uint64_t ready = 0;
   uint64_t issue = 0;
   bool fault = false;
+  int event = -1;
+};
+
+// A book event: last beat, P5 of its operation, settle pulse
+struct Event {
+  uint64_t arrived = 0;
+  bool driven = false;
+  bool executed = false;
+  uint64_t executed_at = 0;
+  uint64_t settled_at = 0;
+  int status = -1;
 };
 
 struct Reply {
@@ -116,6 +137,18 @@ class Bench {
   bool random_latency = false;
   bool book_paused = false;
 
+  // Book events. Each last beat is driven in its own cycle, and the settle
+  // pulses follow in order, settle_lag cycles after P5 at the earliest.
+  std::vector<Event> events;
+  size_t next_arrival = 0;
+  size_t next_settle = 0;
+  uint64_t settle_lag = 1;
+
+  int new_event() {
+    events.push_back(Event());
+    return (int)events.size() - 1;
+  }
+
   // Environment
   std::function<bool(uint64_t)> tready = [](uint64_t) { return true; };
   std::function<bool(uint64_t)> grant_ok = [](uint64_t) { return true; };
@@ -130,7 +163,11 @@ class Bench {
   std::map<int, bool> amended_popped;
   std::vector<std::pair<int, int>> unlinks;
   std::vector<int> checkouts;
+  std::vector<std::pair<int, int>> pop_log;
+  std::set<int> killed_log;
   std::vector<int> pool_returns;
+  std::vector<uint64_t> pool_return_cycles;
+  std::map<int, uint64_t> committed_at;
   std::set<std::pair<int, int>> expect_unlink;
   int expected_drops = 0;
   int expected_protocol = 0;
@@ -139,6 +176,8 @@ class Bench {
   int em_grants = 0;
   uint64_t last_handshake = 0;
   uint64_t first_tvalid = 0;
+  bool held_valid = false;
+  uint64_t held_data = 0;
 
   explicit Bench(const std::string& test_name, uint64_t seed = 1) : rng(seed), name(test_name) {
     ctx.reset(new VerilatedContext);
@@ -250,6 +289,7 @@ class Bench {
     op.node = node;
     op.gen = gen;
     op.ready = cyc + delay;
+    op.event = new_event();
     side.push_back(op);
     return true;
   }
@@ -264,8 +304,34 @@ class Bench {
     op.gen = gen;
     op.new_list = new_list;
     op.ready = cyc + delay;
+    op.event = new_event();
     side.push_back(op);
     return true;
+  }
+
+  // An event as the block sees it, whatever the book holds
+  int raw_event(int code, int node, int gen, int new_list, uint64_t delay) {
+    Op op;
+    op.src = SRC_FE;
+    op.code = code;
+    op.node = node;
+    op.gen = gen;
+    op.new_list = new_list;
+    op.ready = cyc + delay;
+    op.event = new_event();
+    side.push_back(op);
+    return op.event;
+  }
+
+  // Answer the waiting request of a handle in the next cycle
+  bool answer_now(int handle, bool accept) {
+    for (auto& r : replies)
+      if (r.handle == handle && !r.bogus) {
+        r.due = cyc;
+        r.accept = accept;
+        return true;
+      }
+    return false;
   }
 
   // Ports
@@ -298,6 +364,10 @@ class Bench {
     top->te_cur = cur;
     top->au_hold = hold;
     top->fe_snap_begin = snap;
+    top->s_evt_tvalid = 0;
+    top->s_evt_tready = 1;
+    top->s_evt_tlast = 0;
+    top->fe_evt_settled = 0;
   }
 
   void clock() {
@@ -331,6 +401,7 @@ class Bench {
     top->le_kill_gen = gen;
     top->le_kill_amend = amend_kill;
     bool found = false;
+    killed_log.insert(node);
     for (auto& p : pops) {
       if (p.node == node && p.gen == gen && !p.killed) {
         p.killed = true;
@@ -361,6 +432,16 @@ class Bench {
 
   // P5 of one operation
   void execute(const Op& op) {
+    execute_op(op);
+    if (op.event >= 0) {
+      Event& e = events[op.event];
+      e.executed = true;
+      e.executed_at = cyc;
+      e.status = top->le_res_status;
+    }
+  }
+
+  void execute_op(const Op& op) {
     if (op.fault) {
       result(op, RES_FAULT);
       return;
@@ -410,6 +491,7 @@ class Bench {
         top->le_res_key = n.key;
         list_result(op.list);
         pops.push_back({node, n.gen, false, false});
+        pop_log.push_back({node, op.list});
         break;
       }
       case LOP_UNLINK:
@@ -510,6 +592,21 @@ class Bench {
     last_handshake = cyc;
   }
 
+  // Lists that the specification keeps on the due queue: from the oldest
+  // checked-out list that is still out or has a popped order neither
+  // committed nor killed, every later checkout
+  std::vector<int> unretired() {
+    std::vector<int> keep;
+    for (int list : checkouts) {
+      bool open = lists[list].out;
+      for (auto& p : pop_log)
+        if (p.second == list && !committed_at.count(p.first) && !killed_log.count(p.first))
+          open = true;
+      if (open || !keep.empty()) keep.push_back(list);
+    }
+    return keep;
+  }
+
   void bogus_reply(int tag, int handle, int gen, uint64_t delay = 0) {
     replies.push_back({cyc + delay, tag, handle, gen, true, true});
     expected_protocol++;
@@ -526,6 +623,23 @@ class Bench {
       Op op = pipe.front();
       pipe.pop_front();
       execute(op);
+    }
+
+    // Event beats and settles
+    if (next_arrival < events.size()) {
+      top->s_evt_tvalid = 1;
+      top->s_evt_tlast = 1;
+      events[next_arrival].arrived = cyc;
+      events[next_arrival].driven = true;
+      next_arrival++;
+    }
+    if (next_settle < next_arrival) {
+      Event& e = events[next_settle];
+      if (e.executed && e.executed_at + settle_lag <= cyc && e.arrived < cyc) {
+        top->fe_evt_settled = 1;
+        e.settled_at = cyc;
+        next_settle++;
+      }
     }
     top->eval();
 
@@ -580,8 +694,21 @@ class Bench {
                     (int)((top->m_exp_tdata >> 8) & 0xffff));
     }
     if (top->m_exp_tvalid && first_tvalid == 0) first_tvalid = cyc;
+
+    // A request, once valid, stays valid and unchanged until its handshake
+    if (held_valid && (!top->m_exp_tvalid || (uint64_t)top->m_exp_tdata != held_data))
+      fail("committed request withdrawn or changed");
+    held_valid = top->m_exp_tvalid && !top->m_exp_tready;
+    held_data = top->m_exp_tdata;
+    if (top->m_exp_tvalid) {
+      int handle = (int)((top->m_exp_tdata >> 8) & 0xffff);
+      if (!committed_at.count(handle)) committed_at[handle] = cyc;
+    }
     if (top->m_exp_tvalid && top->m_exp_tready) on_request();
-    if (top->em_pool_ret_valid) pool_returns.push_back(top->em_pool_ret_list);
+    if (top->em_pool_ret_valid) {
+      pool_returns.push_back(top->em_pool_ret_list);
+      pool_return_cycles.push_back(cyc);
+    }
     cnt_request += top->em_cnt_request;
     cnt_accept += top->em_cnt_accept;
     cnt_stale += top->em_cnt_stale_reject;
@@ -610,7 +737,8 @@ class Bench {
   }
 
   bool quiet() {
-    return pipe.empty() && side.empty() && replies.empty() && !top->m_exp_tvalid &&
+    return pipe.empty() && side.empty() && replies.empty() && next_settle == events.size() &&
+           !top->m_exp_tvalid &&
            top->em_win_level == 0 && top->em_due_level == 0 && !top->em_op_valid;
   }
 
@@ -852,12 +980,14 @@ static void test_fault() {
   b.amend(amended, 6, LIST_L1_BASE + 2, 30);
   b.run(36);
   int due_before = b.top->em_due_level;
-  int held = b.checkouts.back();
-  b.expect(b.lists[held].out, "a list is being drained at the fault");
+  std::vector<int> keep = b.unretired();
+  b.expect(!keep.empty() && b.lists[b.checkouts.back()].out, "a list is being drained at the fault");
+  int held = keep.empty() ? -1 : keep.front();
 
   b.hold = true;
   b.run(2);
-  b.expect((int)b.top->em_due_level == due_before + 1, "drained list back on the queue");
+  b.expect((int)b.top->em_due_level == due_before + (int)keep.size(),
+           "unretired lists back on the queue");
   b.run(30);
   b.book_paused = true;
   b.run(60);
@@ -881,7 +1011,7 @@ static void test_fault() {
   size_t co_before = b.checkouts.size();
   b.run_until([&] { return b.quiet() && b.pool_returns.size() == 1; }, 5000);
   b.expect(b.checkouts.size() > co_before && b.checkouts[co_before] == held,
-           "drained list checked out first after the rebuild");
+           "oldest unretired list checked out first after the rebuild");
   b.expect(b.lists[pool].count == 0 && b.lists[l0].count == 0, "both lists drained");
   b.expect((int)b.sent.size() > sent_in_hold, "requests resume");
   for (auto& u : b.unlinks)
@@ -944,10 +1074,341 @@ static void test_lookup_and_room() {
     if (room != (held + 7 <= DUE_L0_LIMIT)) b.fail("room %d with %d level 0 lists", room, held);
   }
   b.grant_ok = [](uint64_t) { return true; };
-  b.run_until([&] { return b.quiet(); }, 3000);
+  b.run_until([&] { return b.quiet() && !b.top->em_l0_pending; }, 3000);
   b.expect(!b.top->em_l0_pending && b.top->em_l0_room, "queue empty again");
   b.finish();
   report(b);
+}
+
+// Drop the prefetched orders at SNAP_BEGIN, as the emitter does, and keep
+// the committed request, which still leaves
+static void snapshot(Bench& b) {
+  b.snap = true;
+  b.step();
+  b.snap = false;
+  while (b.pops.size() > 1) b.pops.pop_back();
+  if (!b.pops.empty() && !b.committed_or_sent(b.pops.front().node, b.pops.front().gen))
+    b.pops.clear();
+  for (auto& l : b.lists) l.out = false;
+}
+
+// A pool list drained into the prefetch queue while TREADY is low stays on
+// the due queue, so a fault puts it back and its snapshot records are sent
+static void test_retire_day() {
+  Bench b("retire_day");
+  int pool = LIST_POOL_BASE + 6 % POOL_SIZE;
+  bool ready = false;
+  b.tready = [&ready](uint64_t) { return ready; };
+  for (int i = 0; i < 4; i++) b.add_day(h(i), 3, pool, 1);
+  b.push_due(pool);
+  b.run_until([&] { return b.pops.size() == 4 && !b.lists[pool].out; }, 500);
+  b.run(10);
+  b.expect(b.pops.size() == 4 && !b.lists[pool].out, "list drained and checked in");
+  b.expect(b.top->m_exp_tvalid, "first request committed");
+  b.expect(b.pool_returns.empty(), "no pool return while requests wait uncommitted");
+
+  // Fault: the committed request still leaves, the other three are dropped
+  b.hold = true;
+  b.run(2);
+  b.expect(b.top->em_due_level == 1, "list back on the due queue");
+  ready = true;
+  b.run(20);
+  b.expect(b.sent.size() == 1, "committed request left in the hold");
+  snapshot(b);
+  b.run(5);
+  b.expect(b.pool_returns.empty(), "no pool return in the hold");
+  for (int i = 1; i < 4; i++) b.add_day(h(i), 3, pool, 1);
+  size_t co = b.checkouts.size();
+  b.hold = false;
+  b.run_until([&] { return b.quiet() && b.pool_returns.size() == 1; }, 2000);
+  b.expect(b.checkouts.size() == co + 1 && b.checkouts[co] == pool, "list checked out again");
+  b.expect(b.sent.size() == 4, "snapshot records requested");
+  for (size_t i = 1; i < b.sent.size(); i++)
+    if (b.sent[i].first != h((int)i)) b.fail("request %zu is handle %d", i, b.sent[i].first);
+  b.expect(b.pool_returns == std::vector<int>({pool}), "one pool return");
+  b.finish();
+  report(b);
+}
+
+// Orders for ticks 9 to 12, one per level 0 list. Tick 9 is committed and
+// ticks 10 to 12 wait in the prefetch queue at the fault. The snapshot lists
+// them in reverse insertion order, and they still leave as 10, 11, 12.
+static void test_retire_time() {
+  Bench b("retire_time");
+  b.cur = 12;
+  bool ready = false;
+  b.tready = [&ready](uint64_t) { return ready; };
+  int slot[4];
+  for (int i = 0; i < 4; i++) {
+    slot[i] = (9 + i) % L0_SLOTS;
+    b.add_time(h(i), 5, slot[i], 9 + i);
+  }
+  b.run(2);
+  for (int i = 0; i < 4; i++) b.push_due(slot[i], i);
+  b.run_until([&] { return b.pops.size() == 4 && !b.lists[slot[3]].out; }, 500);
+  b.run(10);
+  b.expect(b.top->m_exp_tvalid, "tick 9 committed");
+  b.expect(b.top->em_l0_pending, "unretired level 0 lists are pending");
+  auto queued = [&] {
+    int bits = 0;
+    for (int s = 0; s < L0_SLOTS; s++) bits += port_bit(b.top->em_l0_queued, s);
+    for (int i = 1; i < 4; i++)
+      if (!port_bit(b.top->em_l0_queued, slot[i])) return false;
+    return bits == 3;
+  };
+  b.expect(queued(), "ticks 10 to 12 not retired");
+
+  b.hold = true;
+  b.run(2);
+  b.expect(b.top->em_due_level == 3, "three lists back on the due queue");
+  ready = true;
+  b.run(20);
+  snapshot(b);
+  b.run(5);
+  b.expect(queued(), "slots still queued for the snapshot");
+  for (int i = 3; i >= 1; i--) b.add_time(h(i), 5, slot[i], 9 + i);
+  size_t co = b.checkouts.size();
+  b.hold = false;
+  b.run_until([&] { return b.quiet() && !b.top->em_l0_pending; }, 2000);
+  b.expect(b.checkouts.size() == co + 3, "three checkouts after the rebuild");
+  for (int i = 1; i < 4 && co + i - 1 < b.checkouts.size(); i++)
+    if (b.checkouts[co + i - 1] != slot[i]) b.fail("checkout %d is list %d", i, b.checkouts[co + i - 1]);
+  b.expect(b.sent.size() == 4, "four requests");
+  for (size_t i = 0; i < b.sent.size(); i++)
+    if (b.sent[i].first != h((int)i)) b.fail("request %zu is handle %d", i, b.sent[i].first);
+  bool any = false;
+  for (int s = 0; s < L0_SLOTS; s++) any |= port_bit(b.top->em_l0_queued, s);
+  b.expect(!b.top->em_l0_pending && !any, "level 0 lists retired");
+  b.finish();
+  report(b);
+}
+
+// A pool list returns once the request of its last order has risen, and an
+// empty one once its drain is over
+static void test_pool_return() {
+  Bench b("pool_return");
+  int pool = LIST_POOL_BASE + 7 % POOL_SIZE;
+  int empty = LIST_POOL_BASE + 1 % POOL_SIZE;
+  uint64_t open_at = ~0ull;
+  b.tready = [&open_at](uint64_t c) { return c >= open_at; };
+  for (int i = 0; i < 5; i++) b.add_day(h(i), 2, pool, 0);
+  b.push_due(pool);
+  b.run_until([&] { return b.pops.size() == 5 && !b.lists[pool].out; }, 500);
+  b.run(50);
+  b.expect(b.pops.size() == 5 && !b.lists[pool].out, "drained into the prefetch queue");
+  b.expect(b.pool_returns.empty(), "no return with four requests uncommitted");
+  open_at = b.cyc + 3;
+  b.run_until([&] { return b.pool_returns.size() == 1; }, 500);
+  b.expect(b.pool_returns.size() == 1 && b.pool_returns[0] == pool, "pool list returned");
+  if (b.committed_at.count(h(4)) && !b.pool_return_cycles.empty()) {
+    uint64_t rise = b.committed_at[h(4)];
+    uint64_t back = b.pool_return_cycles[0];
+    std::printf("  last request rose at %llu, pool return at %llu\n", (unsigned long long)rise,
+                (unsigned long long)back);
+    b.expect(back > rise, "return after the last request rose");
+    b.expect(back <= rise + 4, "return within 4 cycles of the rise");
+  } else {
+    b.fail("last request never rose");
+  }
+  b.run_until([&] { return b.quiet(); }, 1000);
+
+  // An empty list, TREADY low
+  open_at = ~0ull;
+  uint64_t pushed = b.cyc;
+  b.push_due(empty);
+  b.run_until([&] { return b.pool_returns.size() == 2; }, 200);
+  b.expect(b.pool_returns.size() == 2 && b.pool_returns[1] == empty, "empty list returned");
+  if (b.pool_return_cycles.size() == 2)
+    std::printf("  empty list returned %llu cycles after the push\n",
+                (unsigned long long)(b.pool_return_cycles[1] - pushed));
+  b.finish();
+  report(b);
+}
+
+// One request for handle 5, generation 1, sent and not yet answered
+static void send_one(Bench& b, int l0) {
+  b.latency = 1000000;
+  b.add_time(h(5), 1, l0, b.cur);
+  b.push_due(l0);
+  b.run_until([&] { return b.sent.size() == 1; }, 300);
+  b.run(4);
+  b.expect(b.sent.size() == 1 && b.top->em_win_level == 1, "request outstanding");
+}
+
+// The book executes a CANCEL, FILL or AMEND of the order, then stale-rejects
+// the request in the same cycle as the event's last beat. The event waits
+// behind 15 others, so its operation issues long after the reply.
+static void test_stale_behind_event(const char* name, int code) {
+  Bench b(name);
+  int l0 = 2 % L0_SLOTS;
+  int relink = LIST_L1_BASE + 3;
+  send_one(b, l0);
+  for (int i = 0; i < 15; i++) b.raw_event(LOP_INSERT_FE, h(20 + i), 1, -1, 40 + 2 * i);
+  b.run(15);
+  int ev = b.raw_event(code, h(5), 1, relink, 80);
+  b.resting.erase(h(5));
+  b.expect(b.answer_now(h(5), false), "reply queued");
+  b.step();
+  b.expect(b.events[ev].arrived == b.cyc - 1, "reply in the cycle of the event's last beat");
+  b.run(20);
+  b.expect(b.top->em_win_level == 1, "tag outstanding while the event waits");
+  b.expect(b.cnt_stale == 0, "stale-reject not yet counted");
+  b.expect(b.query(h(5), 1, false), "order live while the event waits");
+  b.run_until([&] { return b.events[ev].executed; }, 200);
+  b.expect(b.events[ev].status == RES_OK, "event applied to the live order");
+  b.run_until([&] { return b.quiet(); }, 300);
+  b.run(2);
+  if (b.cnt_stale != 1) b.fail("%d stale-rejects counted", b.cnt_stale);
+  b.expect(b.top->em_win_level == 0, "tag closed");
+  if (code == LOP_AMEND_FE) {
+    b.expect(b.nodes[h(5)].state == NODE_LINKED && b.nodes[h(5)].list == relink,
+             "amended order stays filed");
+    for (auto& u : b.unlinks)
+      if (u.first == h(5)) b.fail("UNLINK after a stale-reject");
+  }
+  b.expect(!b.query(h(5), 1, false) || code == LOP_AMEND_FE, "request closed");
+  b.finish();
+  report(b);
+}
+
+// The event's settle comes in the cycle of its P5, the earliest the front end
+// may send it, and the reply is taken in the cycle of its last beat
+static void test_stale_same_cycle() {
+  Bench b("stale_same_cycle");
+  int l0 = 3 % L0_SLOTS;
+  send_one(b, l0);
+  b.settle_lag = 0;
+  int ev = b.raw_event(LOP_CANCEL_FE, h(5), 1, -1, 4);
+  b.resting.erase(h(5));
+  b.answer_now(h(5), false);
+  b.run_until([&] { return b.events[ev].executed; }, 100);
+  b.expect(b.events[ev].status == RES_OK, "cancel applied before the stale-reject");
+  b.run_until([&] { return b.quiet(); }, 300);
+  b.run(2);
+  b.expect(b.cnt_stale == 1 && b.top->em_win_level == 0, "stale-reject closes the request");
+  b.finish();
+  report(b);
+}
+
+// An event whose last beat comes one cycle after the reply is stale
+static void test_stale_then_event() {
+  Bench b("stale_then_event");
+  int l0 = 1 % L0_SLOTS;
+  send_one(b, l0);
+  b.resting.erase(h(5));
+  b.answer_now(h(5), false);
+  b.step();
+  int ev = b.raw_event(LOP_AMEND_FE, h(5), 1, LIST_L1_BASE, 6);
+  b.run_until([&] { return b.events[ev].executed; }, 100);
+  b.expect(b.events[ev].status == RES_STALE, "later event finds the order gone");
+  b.run_until([&] { return b.quiet(); }, 300);
+  b.run(2);
+  b.expect(b.cnt_stale == 1 && b.top->em_win_level == 0, "request closed");
+  b.finish();
+  report(b);
+}
+
+// No event for the order: the stale-reject waits for the events ahead of it
+// and for none after it, and an accept never waits
+static void test_stale_no_event() {
+  Bench b("stale_no_event");
+  int l0 = 0;
+  send_one(b, l0);
+  int last = -1;
+  for (int i = 0; i < 3; i++) last = b.raw_event(LOP_INSERT_FE, h(30 + i), 1, -1, 20 + 2 * i);
+  b.run(3);
+  b.resting.erase(h(5));
+  b.answer_now(h(5), false);
+  b.step();
+  for (int i = 0; i < 4; i++) b.raw_event(LOP_INSERT_FE, h(40 + i), 1, -1, 200);
+  uint64_t closed = 0;
+  b.run_until([&] {
+    if (b.top->em_win_level == 0 && closed == 0) closed = b.cyc;
+    return closed != 0;
+  }, 150);
+  b.expect(closed != 0, "stale-reject closed before the later events settle");
+  b.expect(b.events[last].settled_at != 0 && closed > b.events[last].settled_at,
+           "stale-reject closed after the events ahead of it settled");
+  if (closed != 0 && b.events[last].settled_at != 0)
+    std::printf("  closed %llu cycles after the last settle\n",
+                (unsigned long long)(closed - b.events[last].settled_at));
+  b.expect(closed <= b.events[last].settled_at + 2, "closed within 2 cycles of the settle");
+  b.run_until([&] { return b.quiet(); }, 400);
+
+  // With nothing in flight it closes at once, and so does an accept
+  b.add_time(h(6), 1, l0, b.cur);
+  b.add_time(h(7), 1, l0, b.cur);
+  b.push_due(l0);
+  b.run_until([&] { return b.sent.size() == 3; }, 300);
+  b.run(4);
+  b.raw_event(LOP_INSERT_FE, h(50), 1, -1, 60);
+  b.resting.erase(h(6));
+  b.answer_now(h(6), false);
+  b.answer_now(h(7), true);
+  b.run(4);
+  b.expect(b.top->em_win_level == 1, "accept closed at once, stale-reject held");
+  b.run_until([&] { return b.quiet(); }, 400);
+  b.run(2);
+  b.expect(b.cnt_stale == 2 && b.cnt_accept == 1, "verdicts counted");
+  b.finish();
+  report(b);
+}
+
+// CANCEL, FILL or AMEND of an order whose request rises around the event's
+// P5. Each run moves the event by one cycle. Before the POP the order is
+// simply removed, before the rise its request is dropped, and from the rise
+// on the request stays on the port until the handshake.
+static void test_committed_event(const char* name, int code) {
+  int removed = 0, dropped = 0, marked = 0, broken = 0;
+  for (int offset = 0; offset < 16; offset++) {
+    Bench b(std::string(name) + "_" + std::to_string(offset));
+    int l0 = 2 % L0_SLOTS;
+    uint64_t open_at = ~0ull;
+    b.tready = [&open_at](uint64_t c) { return c >= open_at; };
+    b.add_time(h(9), 4, l0, b.cur);
+    b.push_due(l0);
+    b.run(4 + offset);
+    if (code == LOP_AMEND_FE) b.amend(h(9), 4, LIST_L1_BASE + 1);
+    else b.cancel(h(9), 4);
+    int ev = (int)b.events.size() - 1;
+    b.run_until([&] { return b.events[ev].executed; }, 100);
+    b.run(30);
+    bool rose = b.committed_at.count(h(9)) != 0;
+    bool popped = !b.pop_log.empty();
+    if (rose) {
+      b.expect(b.top->m_exp_tvalid, "committed request still valid");
+      b.expect(b.committed_at[h(9)] <= b.events[ev].executed_at, "rose before the event's P5");
+      marked++;
+    } else if (popped) {
+      b.expect(!b.top->m_exp_tvalid && b.cnt_dropped == 1, "waiting request dropped");
+      dropped++;
+    } else {
+      b.expect(!b.top->m_exp_tvalid && b.cnt_dropped == 0, "order removed before its POP");
+      removed++;
+    }
+    open_at = b.cyc;
+    b.run_until([&] { return b.quiet(); }, 500);
+    b.run(12);
+    b.expect(b.sent.size() == (rose ? 1u : 0u), "request sent exactly when committed");
+    if (code == LOP_AMEND_FE) {
+      b.expect(b.nodes[h(9)].state != NODE_POPPED, "amended order not lost");
+      if (rose) b.expect(b.nodes[h(9)].state == NODE_FREE, "accept of the amended request unlinks");
+      else b.expect(b.nodes[h(9)].state == NODE_LINKED, "dropped amended order filed again");
+    }
+    b.finish();
+    if (b.errors) {
+      report(b);
+      broken++;
+    }
+  }
+  std::printf("  %s: %d runs removed, %d dropped, %d committed\n", name, removed, dropped, marked);
+  if (dropped == 0 || marked == 0) {
+    std::printf("FAIL %s (the sweep missed the rise)\n", name);
+    failed++;
+  } else if (broken == 0) {
+    std::printf("PASS %s\n", name);
+    passed++;
+  }
 }
 
 int main(int argc, char** argv) {
@@ -964,6 +1425,18 @@ int main(int argc, char** argv) {
   test_fault();
   test_fault_result();
   test_lookup_and_room();
+  test_retire_day();
+  test_retire_time();
+  test_pool_return();
+  test_stale_behind_event("stale_behind_amend", LOP_AMEND_FE);
+  test_stale_behind_event("stale_behind_cancel", LOP_CANCEL_FE);
+  test_stale_behind_event("stale_behind_fill", LOP_CANCEL_FE);
+  test_stale_same_cycle();
+  test_stale_then_event();
+  test_stale_no_event();
+  test_committed_event("committed_cancel", LOP_CANCEL_FE);
+  test_committed_event("committed_fill", LOP_CANCEL_FE);
+  test_committed_event("committed_amend", LOP_AMEND_FE);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
