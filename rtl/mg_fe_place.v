@@ -116,8 +116,9 @@ module mg_fe_place (
   wire fe_is_order = fe_opcode == OPC_INSERT || fe_opcode == OPC_AMEND ||
     fe_opcode == OPC_SNAP_ORDER;
   wire fe_uses_handle = fe_is_order || fe_opcode == OPC_CANCEL || fe_opcode == OPC_FILL;
-  wire fe_live_event = fe_uses_handle && fe_opcode != OPC_SNAP_ORDER ||
-    fe_opcode == OPC_CLOSE || fe_opcode == OPC_ROLL;
+  // CLOSE and ROLL change only state that a rebuild keeps, so they still take
+  // effect in FAULT.
+  wire fe_live_event = fe_uses_handle && fe_opcode != OPC_SNAP_ORDER;
   wire fe_snap_misplaced = fe_opcode == OPC_SNAP_BEGIN && !au_rebuild_ready ||
     (fe_opcode == OPC_SNAP_ORDER || fe_opcode == OPC_SNAP_END) && !au_snapshot;
 
