@@ -37,7 +37,8 @@ module mg_fe_place (
     em_l0_queued,
     fe_place_code,
     fe_place_list,
-    fe_place_key
+    fe_place_key,
+    fe_place_class
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -100,6 +101,7 @@ module mg_fe_place (
   output reg [ERR_W-1:0] fe_place_code;
   output reg [LIST_W-1:0] fe_place_list;
   output reg [KEY_W-1:0] fe_place_key;
+  output reg [CLASS_W-1:0] fe_place_class;
 
   function [CLOSED_W-1:0] count_closed;
     input [SESSIONS-1:0] open;
@@ -123,6 +125,8 @@ module mg_fe_place (
     (fe_opcode == OPC_SNAP_ORDER || fe_opcode == OPC_SNAP_END) && !au_snapshot;
 
   wire fe_snap_order = fe_opcode == OPC_SNAP_ORDER;
+  wire fe_close = fe_opcode == OPC_CLOSE;
+  wire fe_timed = fe_is_order && fe_class == CLASS_TIME || fe_close;
 
   // wheel
   wire [TICK_W-1:0] fe_ahead = fe_tick - te_cur;
@@ -192,7 +196,7 @@ module mg_fe_place (
       fe_place_code = ERR_CLASS;
     end else if (fe_is_order && !fe_snap_order && fe_class == CLASS_TIME && fe_elapsed) begin
       fe_place_code = ERR_ELAPSED;
-    end else if (fe_is_order && fe_class == CLASS_TIME && !fe_elapsed && fe_past_horizon) begin
+    end else if (fe_timed && !fe_elapsed && fe_past_horizon) begin
       fe_place_code = ERR_PAST_HORIZON;
     end else if (fe_is_order && !fe_snap_order && fe_class == CLASS_DAY && !fe_bucket_open) begin
       fe_place_code = ERR_SESSION_CLOSED;
@@ -200,7 +204,7 @@ module mg_fe_place (
       fe_place_code = ERR_DATE_RANGE;
     end else if (fe_to_overdue && !ss_overdue_valid) begin
       fe_place_code = ERR_SNAP_MISPLACED;
-    end else if (fe_opcode == OPC_CLOSE && !fe_bucket_open) begin
+    end else if (fe_close && !fe_bucket_open) begin
       fe_place_code = ERR_CLOSE_CLOSED;
     end else if (fe_opcode == OPC_ROLL && fe_date_ahead != 1) begin
       fe_place_code = ERR_ROLL_DATE;
@@ -216,8 +220,13 @@ module mg_fe_place (
   // list and key of the op
   always @* begin
     fe_place_list = {LIST_W{1'b0}};
-    fe_place_key  = {KEY_W{1'b0}};
-    if (fe_is_order && fe_class == CLASS_TIME) begin
+    fe_place_key = {KEY_W{1'b0}};
+    fe_place_class = fe_class;
+    if (fe_close) begin
+      fe_place_list[SESS_BITS-1:0] = fe_bucket;
+      fe_place_key[WHEEL_BITS-1:0] = fe_tick[WHEEL_BITS-1:0];
+      fe_place_class = fe_elapsed ? CLASS_DAY : CLASS_TIME;
+    end else if (fe_is_order && fe_class == CLASS_TIME) begin
       fe_place_list = fe_to_overdue ? ss_overdue_list : fe_rejoin_slot ? fe_level0_list :
         fe_wheel_list;
       fe_place_key[WHEEL_BITS-1:0] = fe_tick[WHEEL_BITS-1:0];
@@ -225,7 +234,7 @@ module mg_fe_place (
       fe_place_list = !fe_gtd_today ? fe_ring_list : fe_to_overdue ? ss_overdue_list :
         fe_today_list;
       fe_place_key[DATE_W-1:0] = fe_date;
-    end else if (fe_is_order || fe_opcode == OPC_CLOSE) begin
+    end else if (fe_is_order) begin
       fe_place_list = fe_to_overdue ? ss_overdue_list : fe_bucket_list;
       fe_place_key[SESS_W-1:0] = fe_session;
     end else if (fe_opcode == OPC_ROLL) begin

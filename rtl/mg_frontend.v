@@ -392,9 +392,11 @@ module mg_frontend (
   wire [ERR_W-1:0] fe_r_place_code;
   wire [LIST_W-1:0] fe_r_place_list;
   wire [KEY_W-1:0] fe_r_place_key;
+  wire [CLASS_W-1:0] fe_r_place_class;
   wire [ERR_W-1:0] fe_n_place_code;
   wire [LIST_W-1:0] fe_n_place_list;
   wire [KEY_W-1:0] fe_n_place_key;
+  wire [CLASS_W-1:0] fe_n_place_class;
 
   mg_fe_place #(
       .NODE_AW  (NODE_AW),
@@ -439,7 +441,8 @@ module mg_frontend (
       .em_l0_queued        (em_l0_queued),
       .fe_place_code       (fe_r_place_code),
       .fe_place_list       (fe_r_place_list),
-      .fe_place_key        (fe_r_place_key)
+      .fe_place_key        (fe_r_place_key),
+      .fe_place_class      (fe_r_place_class)
   );
 
   mg_fe_place #(
@@ -485,7 +488,8 @@ module mg_frontend (
       .em_l0_queued        (em_l0_queued),
       .fe_place_code       (fe_n_place_code),
       .fe_place_list       (fe_n_place_list),
-      .fe_place_key        (fe_n_place_key)
+      .fe_place_key        (fe_n_place_key),
+      .fe_place_class      (fe_n_place_class)
   );
 
   // Op register
@@ -498,6 +502,7 @@ module mg_frontend (
   reg [LOP_W-1:0] fe_op_code_q;
   reg [LIST_W-1:0] fe_op_list_q;
   reg [KEY_W-1:0] fe_op_key_q;
+  reg [CLASS_W-1:0] fe_op_class_q;
   reg fe_op_pair_q;
   reg fe_op_amend_q;
   reg [TICK_W-1:0] fe_cur_q;
@@ -575,10 +580,12 @@ module mg_frontend (
     if (fe_next_take) begin
       fe_r_entry   <= fe_next_entry;
       fe_op_list_q <= fe_n_place_list;
-      fe_op_key_q  <= fe_n_place_key;
+      fe_op_key_q <= fe_n_place_key;
+      fe_op_class_q <= fe_n_place_class;
     end else if (fe_r_valid & ~fe_amend_step & ~fe_link_wait & ~fe_head_done) begin
       fe_op_list_q <= fe_r_place_list;
-      fe_op_key_q  <= fe_r_place_key;
+      fe_op_key_q <= fe_r_place_key;
+      fe_op_class_q <= fe_r_place_class;
     end
   end
 
@@ -771,7 +778,7 @@ module mg_frontend (
   assign fe_op_node = fe_r_entry[E_HANDLE_LSB+:NODE_AW];
   assign fe_op_gen = fe_r_entry[E_GEN_LSB+:GEN_W];
   assign fe_op_list = fe_op_list_q;
-  assign fe_op_class = fe_r_entry[E_CLASS_LSB+:CLASS_W];
+  assign fe_op_class = fe_op_class_q;
   assign fe_op_key = fe_op_key_q;
   assign fe_op_pair = fe_op_pair_q;
   assign fe_op_amend = fe_op_amend_q;

@@ -52,7 +52,7 @@ module mg_session (
 
   // issued operations
   // Only the front end issues CLOSE and ROLL, so the source is not decoded.
-  // The list and key carry a bucket or a date in their low bits only.
+  // The list carries the bucket and the ROLL key the date, in their low bits.
   input le_iss_valid;
   input [LOP_W-1:0] le_iss_code;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -112,7 +112,7 @@ module mg_session (
   // Command decode
   wire ss_close = le_iss_valid & (le_iss_code == LOP_CLOSE);
   wire ss_roll = le_iss_valid & (le_iss_code == LOP_ROLL);
-  wire [SESS_BITS-1:0] ss_close_bucket = le_iss_key[SESS_BITS-1:0];
+  wire [SESS_BITS-1:0] ss_close_bucket = le_iss_list[SESS_BITS-1:0];
   wire [SESS_BITS-1:0] ss_roll_target = le_iss_list[SESS_BITS-1:0];
   wire [DATE_W-1:0] ss_roll_date = le_iss_key[DATE_W-1:0];
   wire [DATE_BITS-1:0] ss_roll_slot = ss_roll_date[DATE_BITS-1:0];

@@ -77,7 +77,7 @@ module mg_session_checker (
   // Issued commands
   wire close = le_iss_valid && (le_iss_code == LOP_CLOSE);
   wire roll = le_iss_valid && (le_iss_code == LOP_ROLL);
-  wire [SESS_BITS-1:0] close_bucket = le_iss_key[SESS_BITS-1:0];
+  wire [SESS_BITS-1:0] close_bucket = le_iss_list;
   wire [SESS_BITS-1:0] roll_bucket = le_iss_list;
   wire [DATE_BITS-1:0] roll_slot = le_iss_key[DATE_BITS-1:0];
   wire [LIST_W-1:0] close_list = ss_bucket_list[close_bucket*LIST_W+:LIST_W];

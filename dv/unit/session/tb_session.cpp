@@ -180,8 +180,8 @@ class Bench {
     Inputs in;
     in.iss_valid = true;
     in.iss_code = kLopClose;
-    in.iss_key = bucket;
-    in.iss_list = model_.bucket_list[bucket];
+    in.iss_list = bucket;
+    in.iss_key = static_cast<uint32_t>(random(1 << 16));
     return in;
   }
 
@@ -265,7 +265,7 @@ class Bench {
 
   void step(const Inputs& in) {
     if (in.iss_valid && in.iss_code == kLopClose) {
-      int bucket = static_cast<int>(in.iss_key) & (kSessions - 1);
+      int bucket = static_cast<int>(in.iss_list) & (kSessions - 1);
       model_.open[bucket] = false;
       drains_.push_back({model_.bucket_list[bucket], cycle_ + 1 + static_cast<uint64_t>(random(40))});
     }
