@@ -32,8 +32,12 @@ module mg_fe_place (
     ss_bucket_drained,
     ss_overdue_valid,
     ss_overdue_list,
-    ss_roll_bucket,
-    ss_roll_bucket_valid,
+    ss_reopen_valid,
+    ss_reopen_date,
+    ss_prev_valid,
+    ss_prev_list,
+    ss_prev_dated,
+    ss_prev_date,
     em_l0_queued,
     fe_place_code,
     fe_place_list,
@@ -93,8 +97,12 @@ module mg_fe_place (
   input [SESSIONS-1:0] ss_bucket_drained;
   input ss_overdue_valid;
   input [LIST_W-1:0] ss_overdue_list;
-  input [SESS_BITS-1:0] ss_roll_bucket;
-  input ss_roll_bucket_valid;
+  input [SESSIONS-1:0] ss_reopen_valid;
+  input [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  input [SESSIONS-1:0] ss_prev_valid;
+  input [SESSIONS*LIST_W-1:0] ss_prev_list;
+  input [SESSIONS-1:0] ss_prev_dated;
+  input [SESSIONS*DATE_W-1:0] ss_prev_date;
   input [L0_SLOTS-1:0] em_l0_queued;
 
   // result
@@ -166,17 +174,31 @@ module mg_fe_place (
   wire fe_due_time = fe_class == CLASS_TIME && fe_elapsed;
   wire fe_rejoin_slot = fe_due_time && !fe_far_neg && fe_same_page && fe_slot_waiting;
 
-  // GTD records of the current date
-  // The last ROLL spliced the list of date D into its bucket, so such a record
-  // is filed like a DAY record of that bucket and keeps the date as its key.
-  wire fe_gtd_today = fe_snap_order && fe_class == CLASS_GTD && fe_date_ahead == 0 &&
-    ss_roll_bucket_valid;
-  wire [LIST_W-1:0] fe_today_list = ss_bucket_list[ss_roll_bucket*LIST_W+:LIST_W];
-  wire fe_today_drained = !ss_open[ss_roll_bucket] && ss_bucket_drained[ss_roll_bucket];
+  // snapshot records filed by bucket and date
+  // A DAY record and a GTD record for a date at or before D name the bucket
+  // that held the order and the date it was filed from. Dates count back
+  // from D modulo 2^16, and up to 2^15 back they are at or before D. A record
+  // from the bucket's last reopening on joins its current list, an older one
+  // the previous list while that waits, and the rest go overdue.
+  wire fe_rolled = |ss_reopen_valid;
+  wire fe_date_past = fe_date_ahead == 0 || fe_date_ahead[DATE_W-1];
+  wire fe_day_record = fe_snap_order && fe_class == CLASS_DAY;
+  wire fe_gtd_past = fe_snap_order && fe_class == CLASS_GTD && !fe_date_in_ring && fe_date_past &&
+    fe_rolled;
+  wire fe_by_bucket = fe_day_record || fe_gtd_past;
+  wire [DATE_W-1:0] fe_date_back = ss_date - fe_date;
+  wire [DATE_W-1:0] fe_reopen_back = ss_date - ss_reopen_date[fe_bucket*DATE_W+:DATE_W];
+  wire [DATE_W-1:0] fe_prev_back = ss_date - ss_prev_date[fe_bucket*DATE_W+:DATE_W];
+  wire fe_in_current = !ss_reopen_valid[fe_bucket] || fe_date_back <= fe_reopen_back;
+  wire fe_in_previous = ss_prev_valid[fe_bucket] &&
+    (!ss_prev_dated[fe_bucket] || fe_date_back <= fe_prev_back);
+  wire fe_current_gone = !fe_bucket_open && ss_bucket_drained[fe_bucket];
+  wire fe_bucket_lost = fe_in_current ? fe_current_gone : !fe_in_previous;
+  wire [LIST_W-1:0] fe_record_list = fe_in_current ? fe_bucket_list :
+    ss_prev_list[fe_bucket*LIST_W+:LIST_W];
 
-  wire fe_due_bucket = fe_class == CLASS_DAY && !fe_bucket_open && ss_bucket_drained[fe_bucket] ||
-    fe_gtd_today && fe_today_drained;
-  wire fe_to_overdue = fe_snap_order && (fe_due_time && !fe_rejoin_slot || fe_due_bucket);
+  wire fe_to_overdue = fe_snap_order && fe_due_time && !fe_rejoin_slot ||
+    fe_by_bucket && fe_bucket_lost;
 
   // first matching error
   always @* begin
@@ -200,7 +222,8 @@ module mg_fe_place (
       fe_place_code = ERR_PAST_HORIZON;
     end else if (fe_is_order && !fe_snap_order && fe_class == CLASS_DAY && !fe_bucket_open) begin
       fe_place_code = ERR_SESSION_CLOSED;
-    end else if (fe_is_order && fe_class == CLASS_GTD && !fe_date_in_ring && !fe_gtd_today) begin
+    end else if (fe_is_order && fe_class == CLASS_GTD && !fe_date_in_ring && !fe_gtd_past ||
+                 fe_day_record && !fe_date_past) begin
       fe_place_code = ERR_DATE_RANGE;
     end else if (fe_to_overdue && !ss_overdue_valid) begin
       fe_place_code = ERR_SNAP_MISPLACED;
@@ -231,11 +254,12 @@ module mg_fe_place (
         fe_wheel_list;
       fe_place_key[WHEEL_BITS-1:0] = fe_tick[WHEEL_BITS-1:0];
     end else if (fe_is_order && fe_class != CLASS_DAY) begin
-      fe_place_list = !fe_gtd_today ? fe_ring_list : fe_to_overdue ? ss_overdue_list :
-        fe_today_list;
+      fe_place_list = !fe_gtd_past ? fe_ring_list : fe_to_overdue ? ss_overdue_list :
+        fe_record_list;
       fe_place_key[DATE_W-1:0] = fe_date;
     end else if (fe_is_order) begin
-      fe_place_list = fe_to_overdue ? ss_overdue_list : fe_bucket_list;
+      fe_place_list = fe_to_overdue ? ss_overdue_list : fe_day_record ? fe_record_list :
+        fe_bucket_list;
       fe_place_key[SESS_W-1:0] = fe_session;
     end else if (fe_opcode == OPC_ROLL) begin
       fe_place_list[SESS_BITS-1:0] = fe_bucket;

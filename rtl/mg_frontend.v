@@ -24,8 +24,12 @@ module mg_frontend (
     ss_bucket_drained,
     ss_overdue_valid,
     ss_overdue_list,
-    ss_roll_bucket,
-    ss_roll_bucket_valid,
+    ss_reopen_valid,
+    ss_reopen_date,
+    ss_prev_valid,
+    ss_prev_list,
+    ss_prev_dated,
+    ss_prev_date,
     em_l0_queued,
     rg_enable,
     au_init_done,
@@ -105,8 +109,12 @@ module mg_frontend (
   input [SESSIONS-1:0] ss_bucket_drained;
   input ss_overdue_valid;
   input [LIST_W-1:0] ss_overdue_list;
-  input [SESS_BITS-1:0] ss_roll_bucket;
-  input ss_roll_bucket_valid;
+  input [SESSIONS-1:0] ss_reopen_valid;
+  input [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  input [SESSIONS-1:0] ss_prev_valid;
+  input [SESSIONS*LIST_W-1:0] ss_prev_list;
+  input [SESSIONS-1:0] ss_prev_dated;
+  input [SESSIONS*DATE_W-1:0] ss_prev_date;
 
   // level 0 lists waiting on the due queue
   input [L0_SLOTS-1:0] em_l0_queued;
@@ -436,8 +444,12 @@ module mg_frontend (
       .ss_bucket_drained   (ss_bucket_drained),
       .ss_overdue_valid    (ss_overdue_valid),
       .ss_overdue_list     (ss_overdue_list),
-      .ss_roll_bucket      (ss_roll_bucket),
-      .ss_roll_bucket_valid(ss_roll_bucket_valid),
+      .ss_reopen_valid     (ss_reopen_valid),
+      .ss_reopen_date      (ss_reopen_date),
+      .ss_prev_valid       (ss_prev_valid),
+      .ss_prev_list        (ss_prev_list),
+      .ss_prev_dated       (ss_prev_dated),
+      .ss_prev_date        (ss_prev_date),
       .em_l0_queued        (em_l0_queued),
       .fe_place_code       (fe_r_place_code),
       .fe_place_list       (fe_r_place_list),
@@ -483,8 +495,12 @@ module mg_frontend (
       .ss_bucket_drained   (ss_bucket_drained),
       .ss_overdue_valid    (ss_overdue_valid),
       .ss_overdue_list     (ss_overdue_list),
-      .ss_roll_bucket      (ss_roll_bucket),
-      .ss_roll_bucket_valid(ss_roll_bucket_valid),
+      .ss_reopen_valid     (ss_reopen_valid),
+      .ss_reopen_date      (ss_reopen_date),
+      .ss_prev_valid       (ss_prev_valid),
+      .ss_prev_list        (ss_prev_list),
+      .ss_prev_dated       (ss_prev_dated),
+      .ss_prev_date        (ss_prev_date),
       .em_l0_queued        (em_l0_queued),
       .fe_place_code       (fe_n_place_code),
       .fe_place_list       (fe_n_place_list),

@@ -29,8 +29,12 @@ module mg_session (
     ss_bucket_drained,
     ss_overdue_valid,
     ss_overdue_list,
-    ss_roll_bucket,
-    ss_roll_bucket_valid
+    ss_reopen_valid,
+    ss_reopen_date,
+    ss_prev_valid,
+    ss_prev_list,
+    ss_prev_dated,
+    ss_prev_date
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -82,8 +86,14 @@ module mg_session (
   output [SESSIONS-1:0] ss_bucket_drained;
   output ss_overdue_valid;
   output [LIST_W-1:0] ss_overdue_list;
-  output [SESS_BITS-1:0] ss_roll_bucket;
-  output ss_roll_bucket_valid;
+
+  // bucket history
+  output [SESSIONS-1:0] ss_reopen_valid;
+  output [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  output [SESSIONS-1:0] ss_prev_valid;
+  output [SESSIONS*LIST_W-1:0] ss_prev_list;
+  output [SESSIONS-1:0] ss_prev_dated;
+  output [SESSIONS*DATE_W-1:0] ss_prev_date;
 
   // Reset bindings
   localparam BUCKET_RESET_BASE = LIST_POOL_BASE;
@@ -106,8 +116,12 @@ module mg_session (
   reg ss_overdue_valid;
   reg ss_overdue_held;
   reg [LIST_W-1:0] ss_overdue_list;
-  reg [SESS_BITS-1:0] ss_roll_bucket;
-  reg ss_roll_bucket_valid;
+  reg [SESSIONS-1:0] ss_reopen_valid;
+  reg [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  reg [SESSIONS-1:0] ss_prev_valid;
+  reg [SESSIONS*LIST_W-1:0] ss_prev_list;
+  reg [SESSIONS-1:0] ss_prev_dated;
+  reg [SESSIONS*DATE_W-1:0] ss_prev_date;
 
   // Command decode
   wire ss_close = le_iss_valid & (le_iss_code == LOP_CLOSE);
@@ -308,18 +322,41 @@ module mg_session (
     end
   end
 
-  // Bucket of the last ROLL
-  // The GTD orders of the current date sit in this bucket, so a snapshot
-  // record for that date is filed there. A date set through the register
-  // names no bucket and leaves the bit clear.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_roll_bucket <= {SESS_BITS{1'b0}};
-      ss_roll_bucket_valid <= 1'b0;
-    end else if (ss_roll) begin
-      ss_roll_bucket <= ss_roll_target;
-      ss_roll_bucket_valid <= 1'b1;
+  // Bucket history
+  // A ROLL reopens every closed bucket. The bucket keeps the date of that
+  // ROLL, and the list it held before, with that list's own reopen date, for
+  // as long as the list has not come back from the emitter. A snapshot record
+  // older than the reopening is filed into that previous list.
+  generate
+    for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_history
+      wire [LIST_W-1:0] current = ss_bucket_list[bucket*LIST_W+:LIST_W];
+      wire [LIST_W-1:0] previous = ss_prev_list[bucket*LIST_W+:LIST_W];
+      wire current_back = em_pool_ret_valid & (em_pool_ret_list == current);
+      wire previous_back = em_pool_ret_valid & (em_pool_ret_list == previous);
+      wire reopen = ss_roll & ss_closed[bucket];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ss_reopen_valid[bucket] <= 1'b0;
+          ss_prev_valid[bucket] <= 1'b0;
+          ss_prev_dated[bucket] <= 1'b0;
+        end else if (reopen) begin
+          ss_reopen_valid[bucket] <= 1'b1;
+          ss_prev_valid[bucket] <= ~ss_bucket_drained[bucket] & ~current_back;
+          ss_prev_dated[bucket] <= ss_reopen_valid[bucket];
+        end else if (previous_back) begin
+          ss_prev_valid[bucket] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (reopen) begin
+          ss_reopen_date[bucket*DATE_W+:DATE_W] <= ss_roll_date;
+          ss_prev_list[bucket*LIST_W+:LIST_W] <= current;
+          ss_prev_date[bucket*DATE_W+:DATE_W] <= ss_reopen_date[bucket*DATE_W+:DATE_W];
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule

@@ -151,8 +151,12 @@ module mg_sweeper (
   wire [SESSIONS-1:0] ss_bucket_drained;
   wire ss_overdue_valid;
   wire [LIST_W-1:0] ss_overdue_list;
-  wire [SESS_BITS-1:0] ss_roll_bucket;
-  wire ss_roll_bucket_valid;
+  wire [SESSIONS-1:0] ss_reopen_valid;
+  wire [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  wire [SESSIONS-1:0] ss_prev_valid;
+  wire [SESSIONS*LIST_W-1:0] ss_prev_list;
+  wire [SESSIONS-1:0] ss_prev_dated;
+  wire [SESSIONS*DATE_W-1:0] ss_prev_date;
 
   // audit
   wire au_op_valid;
@@ -291,8 +295,12 @@ module mg_sweeper (
       .ss_bucket_drained   (ss_bucket_drained),
       .ss_overdue_valid    (ss_overdue_valid),
       .ss_overdue_list     (ss_overdue_list),
-      .ss_roll_bucket      (ss_roll_bucket),
-      .ss_roll_bucket_valid(ss_roll_bucket_valid),
+      .ss_reopen_valid     (ss_reopen_valid),
+      .ss_reopen_date      (ss_reopen_date),
+      .ss_prev_valid       (ss_prev_valid),
+      .ss_prev_list        (ss_prev_list),
+      .ss_prev_dated       (ss_prev_dated),
+      .ss_prev_date        (ss_prev_date),
       .em_l0_queued        (em_l0_queued),
       .rg_enable           (rg_enable),
       .au_init_done        (au_init_done),
@@ -485,8 +493,12 @@ module mg_sweeper (
       .ss_bucket_drained   (ss_bucket_drained),
       .ss_overdue_valid    (ss_overdue_valid),
       .ss_overdue_list     (ss_overdue_list),
-      .ss_roll_bucket      (ss_roll_bucket),
-      .ss_roll_bucket_valid(ss_roll_bucket_valid)
+      .ss_reopen_valid     (ss_reopen_valid),
+      .ss_reopen_date      (ss_reopen_date),
+      .ss_prev_valid       (ss_prev_valid),
+      .ss_prev_list        (ss_prev_list),
+      .ss_prev_dated       (ss_prev_dated),
+      .ss_prev_date        (ss_prev_date)
   );
 
   mg_audit #(

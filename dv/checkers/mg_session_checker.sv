@@ -20,8 +20,12 @@ module mg_session_checker (
     ss_free_list,
     ss_free_head,
     ss_overdue_take,
-    ss_roll_bucket,
-    ss_roll_bucket_valid
+    ss_reopen_valid,
+    ss_reopen_date,
+    ss_prev_valid,
+    ss_prev_list,
+    ss_prev_dated,
+    ss_prev_date
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -55,8 +59,12 @@ module mg_session_checker (
   input logic [POOL_SIZE*LIST_W-1:0] ss_free_list;
   input logic [POOL_BITS-1:0] ss_free_head;
   input logic ss_overdue_take;
-  input logic [SESS_BITS-1:0] ss_roll_bucket;
-  input logic ss_roll_bucket_valid;
+  input logic [SESSIONS-1:0] ss_reopen_valid;
+  input logic [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  input logic [SESSIONS-1:0] ss_prev_valid;
+  input logic [SESSIONS*LIST_W-1:0] ss_prev_list;
+  input logic [SESSIONS-1:0] ss_prev_dated;
+  input logic [SESSIONS*DATE_W-1:0] ss_prev_date;
 
   localparam BOUND_COUNT = SESSIONS + DATES;
 
@@ -168,6 +176,73 @@ module mg_session_checker (
   end
 
   wire returned_released = in_pool(em_pool_ret_list) && released[pool_index(em_pool_ret_list)];
+
+  // History against the bindings
+  // A previous list is one that a CLOSE released and the emitter has not
+  // returned yet. A ROLL reopens exactly the closed buckets.
+  logic prev_released;
+  logic prev_returned_only;
+  logic [SESSIONS-1:0] reopened;
+  logic reopen_dates_ok;
+  logic prev_moved_ok;
+  logic quiet_history;
+  logic [SESSIONS-1:0] closed_q;
+  logic [SESSIONS*LIST_W-1:0] bucket_list_q;
+  logic [SESSIONS*DATE_W-1:0] reopen_date_q;
+  logic [SESSIONS-1:0] reopen_valid_q;
+  logic [SESSIONS-1:0] prev_valid_q;
+  logic [SESSIONS*LIST_W-1:0] prev_list_q;
+  logic roll_q;
+  logic ret_valid_q;
+  logic [LIST_W-1:0] ret_list_q;
+  logic [DATE_W-1:0] roll_date_q;
+
+  always_ff @(posedge clk) begin
+    closed_q <= ~ss_open;
+    bucket_list_q <= ss_bucket_list;
+    reopen_date_q <= ss_reopen_date;
+    reopen_valid_q <= ss_reopen_valid;
+    prev_valid_q <= ss_prev_valid;
+    prev_list_q <= ss_prev_list;
+    roll_q <= roll;
+    ret_valid_q <= em_pool_ret_valid;
+    ret_list_q <= em_pool_ret_list;
+    roll_date_q <= le_iss_key;
+  end
+
+  always_comb begin
+    prev_released = 1'b1;
+    prev_returned_only = 1'b1;
+    reopen_dates_ok = 1'b1;
+    prev_moved_ok = 1'b1;
+    quiet_history = 1'b1;
+    for (int bucket = 0; bucket < SESSIONS; bucket++) begin
+      logic [LIST_W-1:0] list;
+      list = ss_prev_list[bucket*LIST_W+:LIST_W];
+      reopened[bucket] = roll_q && closed_q[bucket];
+      if (ss_prev_valid[bucket] && !(in_pool(list) && released[pool_index(list)]))
+        prev_released = 1'b0;
+      if (reopened[bucket]) begin
+        if (!ss_reopen_valid[bucket] || ss_reopen_date[bucket*DATE_W+:DATE_W] != roll_date_q)
+          reopen_dates_ok = 1'b0;
+        if (list != bucket_list_q[bucket*LIST_W+:LIST_W] ||
+            ss_prev_dated[bucket] != reopen_valid_q[bucket] ||
+            ss_reopen_valid[bucket] && reopen_valid_q[bucket] &&
+            ss_prev_date[bucket*DATE_W+:DATE_W] != reopen_date_q[bucket*DATE_W+:DATE_W])
+          prev_moved_ok = 1'b0;
+      end else begin
+        if (ss_reopen_valid[bucket] != reopen_valid_q[bucket] ||
+            ss_reopen_valid[bucket] &&
+            ss_reopen_date[bucket*DATE_W+:DATE_W] != reopen_date_q[bucket*DATE_W+:DATE_W] ||
+            list != prev_list_q[bucket*LIST_W+:LIST_W] && prev_valid_q[bucket])
+          quiet_history = 1'b0;
+        if (prev_valid_q[bucket] && !ss_prev_valid[bucket] &&
+            !(ret_valid_q && ret_list_q == prev_list_q[bucket*LIST_W+:LIST_W]))
+          prev_returned_only = 1'b0;
+        if (!prev_valid_q[bucket] && ss_prev_valid[bucket]) prev_returned_only = 1'b0;
+      end
+    end
+  end
   wire [POOL_BITS:0] pop_count = roll ? (POOL_BITS + 1)'(closed_count) : '0;
 
   // Verible breaks every $past call across several lines, so the properties
@@ -223,16 +298,19 @@ module mg_session_checker (
   assert_quiet_date : assert property (@(posedge clk)
     !rst_n || !past_valid || $past(roll) || $past(rg_date_we) || (ss_date == $past(ss_date)));
 
-  // Bucket of the last ROLL
-  assert_roll_bucket : assert property (@(posedge clk)
-    !rst_n || !past_valid || !$past(roll) ||
-      (ss_roll_bucket_valid && (ss_roll_bucket == $past(roll_bucket))));
-  assert_quiet_roll_bucket : assert property (@(posedge clk)
-    !rst_n || !past_valid || $past(roll) ||
-      ((ss_roll_bucket_valid == $past(ss_roll_bucket_valid)) &&
-       (ss_roll_bucket == $past(ss_roll_bucket))));
-  assert_roll_bucket_reset : assert property (@(posedge clk)
-    !rst_n || past_valid || !ss_roll_bucket_valid);
+  // Bucket history
+  assert_prev_waiting : assert property (@(posedge clk)
+    !rst_n || !past_valid || prev_released);
+  assert_reopen_date : assert property (@(posedge clk)
+    !rst_n || !past_valid || reopen_dates_ok);
+  assert_prev_moved : assert property (@(posedge clk)
+    !rst_n || !past_valid || prev_moved_ok);
+  assert_quiet_history : assert property (@(posedge clk)
+    !rst_n || !past_valid || quiet_history);
+  assert_prev_cleared_by_return : assert property (@(posedge clk)
+    !rst_n || !past_valid || prev_returned_only);
+  assert_history_reset : assert property (@(posedge clk)
+    !rst_n || past_valid || (ss_reopen_valid == '0 && ss_prev_valid == '0));
 
   // verilog_format: on
 
@@ -266,6 +344,10 @@ bind mg_session mg_session_checker #(
     .ss_free_list     (ss_free_list),
     .ss_free_head     (ss_free_head),
     .ss_overdue_take  (ss_overdue_take),
-    .ss_roll_bucket   (ss_roll_bucket),
-    .ss_roll_bucket_valid(ss_roll_bucket_valid)
+    .ss_reopen_valid  (ss_reopen_valid),
+    .ss_reopen_date   (ss_reopen_date),
+    .ss_prev_valid    (ss_prev_valid),
+    .ss_prev_list     (ss_prev_list),
+    .ss_prev_dated    (ss_prev_dated),
+    .ss_prev_date     (ss_prev_date)
 );

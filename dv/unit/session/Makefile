@@ -1,4 +1,4 @@
-# mg_session unit test, built at full size and at the formal size
+# mg_session unit test with snapshot filing, built at full size and at the formal size
 
 HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT := $(abspath $(HERE)/../../..)
@@ -6,10 +6,11 @@ BUILD ?= $(ROOT)/build/unit/session
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 
-SOURCES := $(ROOT)/rtl/mg_session.v $(ROOT)/dv/checkers/mg_session_checker.sv
+SOURCES := $(ROOT)/rtl/mg_session.v $(ROOT)/rtl/mg_fe_place.v $(HERE)/tb_session_top.sv \
+	$(ROOT)/dv/checkers/mg_session_checker.sv
 HARNESS := $(HERE)/tb_session.cpp
 VFLAGS := --cc --exe --build -Wall --assert --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl/include --top-module mg_session -O2 -CFLAGS -O2 -j $(JOBS)
+	-I$(ROOT)/rtl/include --top-module tb_session_top -O2 -CFLAGS -O2 -j $(JOBS)
 
 SMALL_PARAMS := -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 \
 	-GPOOL_BITS=3 -GSESS_BITS=1 -GDATE_BITS=2 -GWIN_BITS=2

@@ -1,4 +1,5 @@
-// Unit test of mg_session against a C++ model of the bindings
+// Unit test of mg_session against a C++ model of the bindings, the bucket
+// history and the filing of DAY and GTD snapshot records
 
 #include <cstdint>
 #include <cstdio>
@@ -10,7 +11,7 @@
 #include <string>
 #include <vector>
 
-#include "Vmg_session.h"
+#include "Vtb_session_top.h"
 #include "verilated.h"
 
 #ifndef POOL_BITS
@@ -32,6 +33,14 @@ constexpr int kLopLink = 1;
 constexpr int kLopClose = 6;
 constexpr int kLopRoll = 7;
 constexpr int kSrcFe = 0;
+constexpr int kOpcInsert = 1;
+constexpr int kOpcSnapOrder = 8;
+constexpr int kClassDay = 1;
+constexpr int kClassGtd = 2;
+constexpr unsigned kErrNone = 0;
+constexpr unsigned kErrSessionClosed = 9;
+constexpr unsigned kErrDateRange = 10;
+constexpr unsigned kErrSnapMisplaced = 15;
 
 constexpr int kSessions = 1 << SESS_BITS;
 constexpr int kDates = 1 << DATE_BITS;
@@ -63,6 +72,16 @@ uint32_t field(const VlWide<N>& wide, int lsb, int width) {
   return value;
 }
 
+// What a bucket remembers of its last reopening
+struct History {
+  bool reopened = false;
+  uint16_t reopen_date = 0;
+  bool prev_valid = false;
+  int prev_list = 0;
+  bool prev_dated = false;
+  uint16_t prev_date = 0;
+};
+
 // Model of the session manager, written from the unit's specification
 struct Model {
   uint16_t date = 0;
@@ -70,10 +89,17 @@ struct Model {
   std::vector<int> bucket_list;
   std::vector<int> ring_list;
   std::deque<int> free_lists;
+  std::vector<History> history;
+  std::vector<bool> drained;
+  bool overdue_valid = false;
+  int overdue_list = 0;
 
   void reset() {
     date = 0;
     open.assign(kSessions, true);
+    history.assign(kSessions, History());
+    drained.assign(kSessions, false);
+    overdue_valid = false;
     bucket_list.resize(kSessions);
     ring_list.resize(kDates);
     for (int bucket = 0; bucket < kSessions; bucket++) bucket_list[bucket] = kPoolBase + bucket;
@@ -92,6 +118,17 @@ struct Model {
   // Closed buckets take fresh lists in bucket order from the FIFO head. The
   // ROLL bucket's turn goes to the ring entry of the new date.
   void roll(uint16_t new_date, int roll_bucket) {
+    for (int bucket = 0; bucket < kSessions; bucket++) {
+      if (open[bucket]) continue;
+      History& h = history[bucket];
+      h.prev_list = bucket_list[bucket];
+      h.prev_valid = !drained[bucket];
+      h.prev_dated = h.reopened;
+      h.prev_date = h.reopen_date;
+      h.reopened = true;
+      h.reopen_date = new_date;
+    }
+    drained.assign(kSessions, false);
     int slot = new_date & (kDates - 1);
     std::vector<int> fresh(free_lists.begin(), free_lists.begin() + closed_count());
     int taken = 0;
@@ -109,6 +146,75 @@ struct Model {
     open.assign(kSessions, true);
     date = new_date;
   }
+
+  // A list back from the emitter ends its bucket's current or previous turn
+  void list_returned(int list) {
+    for (int bucket = 0; bucket < kSessions; bucket++) {
+      History& h = history[bucket];
+      if (h.prev_valid && h.prev_list == list) h.prev_valid = false;
+      if (!open[bucket] && bucket_list[bucket] == list) drained[bucket] = true;
+    }
+  }
+
+  bool rolled() const {
+    for (const History& h : history)
+      if (h.reopened) return true;
+    return false;
+  }
+
+  // Expected placement of a DAY or GTD event, from doc/interface.rst
+  struct Filing {
+    unsigned code = kErrNone;
+    int list = 0;
+    uint32_t key = 0;
+  };
+
+  Filing file(int opcode, int cls, int session, uint16_t record_date) const {
+    Filing f;
+    int bucket = session & (kSessions - 1);
+    uint16_t ahead = static_cast<uint16_t>(record_date - date);
+    bool in_ring = ahead >= 1 && ahead <= kDates;
+    bool past = ahead == 0 || ahead >= 0x8000;
+    bool snap = opcode == kOpcSnapOrder;
+    f.key = cls == kClassDay ? static_cast<uint32_t>(session) : record_date;
+    if (!snap) {
+      if (cls == kClassDay && !open[bucket]) {
+        f.code = kErrSessionClosed;
+      } else if (cls == kClassGtd && !in_ring) {
+        f.code = kErrDateRange;
+      } else {
+        f.list = cls == kClassDay ? bucket_list[bucket] : ring_list[record_date & (kDates - 1)];
+      }
+      return f;
+    }
+    if (cls == kClassGtd && in_ring) {
+      f.list = ring_list[record_date & (kDates - 1)];
+      return f;
+    }
+    if (!past || (cls == kClassGtd && !rolled())) {
+      f.code = kErrDateRange;
+      return f;
+    }
+    auto back = [&](uint16_t value) { return static_cast<uint16_t>(date - value); };
+    const History& h = history[bucket];
+    bool overdue = false;
+    if (!h.reopened || back(record_date) <= back(h.reopen_date)) {
+      overdue = !open[bucket] && drained[bucket];
+      f.list = bucket_list[bucket];
+    } else if (h.prev_valid && (!h.prev_dated || back(record_date) <= back(h.prev_date))) {
+      f.list = h.prev_list;
+    } else {
+      overdue = true;
+    }
+    if (overdue) {
+      if (overdue_valid) {
+        f.list = overdue_list;
+      } else {
+        f.code = kErrSnapMisplaced;
+      }
+    }
+    return f;
+  }
 };
 
 struct Inputs {
@@ -121,6 +227,7 @@ struct Inputs {
   int ret_list = 0;
   bool date_we = false;
   uint16_t date_wdata = 0;
+  bool snap_begin = false;
 };
 
 // A list handed to the drain and the cycle from which it may come back
@@ -133,7 +240,7 @@ class Bench {
  public:
   explicit Bench(uint32_t seed) : context_(new VerilatedContext), rng_(seed) {
     context_->fatalOnError(false);
-    top_.reset(new Vmg_session(context_.get()));
+    top_.reset(new Vtb_session_top(context_.get()));
   }
 
   ~Bench() { top_->final(); }
@@ -167,6 +274,7 @@ class Bench {
     cycle_++;
     if (step_model && top_->rst_n) step(in);
     compare("cycle");
+    probe_records();
     if (context_->gotError()) {
       errors_++;
       context_->gotError(false);
@@ -191,6 +299,12 @@ class Bench {
     in.iss_code = kLopRoll;
     in.iss_key = static_cast<uint16_t>(model_.date + 1);
     in.iss_list = bucket;
+    return in;
+  }
+
+  Inputs snap_begin() {
+    Inputs in;
+    in.snap_begin = true;
     return in;
   }
 
@@ -242,6 +356,7 @@ class Bench {
   }
 
   const Model& model() const { return model_; }
+  uint64_t probes() const { return probes_; }
   int pool_free() const { return top_->ss_pool_free; }
   int mismatches() const { return mismatches_ + errors_; }
 
@@ -261,9 +376,26 @@ class Bench {
     top_->em_pool_ret_list = in.ret_list;
     top_->rg_date_we = in.date_we;
     top_->rg_date_wdata = in.date_wdata;
+    top_->fe_snap_begin = in.snap_begin;
+    top_->fe_snap_end = 0;
   }
 
   void step(const Inputs& in) {
+    bool rolls = in.iss_valid && in.iss_code == kLopRoll;
+    if (in.ret_valid && !rolls) model_.list_returned(in.ret_list);
+    if (in.ret_valid && rolls) {
+      // The ROLL sees the return of a closed bucket's list as already drained
+      for (int bucket = 0; bucket < kSessions; bucket++) {
+        History& h = model_.history[bucket];
+        if (model_.open[bucket] && h.prev_valid && h.prev_list == in.ret_list) h.prev_valid = false;
+        if (!model_.open[bucket] && model_.bucket_list[bucket] == in.ret_list) model_.drained[bucket] = true;
+      }
+    }
+    if (in.snap_begin && !model_.overdue_valid && !model_.free_lists.empty()) {
+      model_.overdue_valid = true;
+      model_.overdue_list = model_.free_lists.front();
+      model_.free_lists.pop_front();
+    }
     if (in.iss_valid && in.iss_code == kLopClose) {
       int bucket = static_cast<int>(in.iss_list) & (kSessions - 1);
       model_.open[bucket] = false;
@@ -288,6 +420,18 @@ class Bench {
       ok &= field(top_->ss_ring_list, slot * kListW, kListW) == static_cast<uint32_t>(model_.ring_list[slot]);
     ok &= top_->ss_date == model_.date;
     ok &= top_->ss_pool_free == model_.free_lists.size();
+    ok &= top_->ss_overdue_valid == model_.overdue_valid;
+    for (int bucket = 0; bucket < kSessions; bucket++) {
+      const History& h = model_.history[bucket];
+      ok &= field(top_->ss_reopen_valid, bucket, 1) == (h.reopened ? 1u : 0u);
+      if (h.reopened) ok &= field(top_->ss_reopen_date, bucket * 16, 16) == h.reopen_date;
+      ok &= field(top_->ss_prev_valid, bucket, 1) == (h.prev_valid ? 1u : 0u);
+      if (h.prev_valid) {
+        ok &= field(top_->ss_prev_list, bucket * kListW, kListW) == static_cast<uint32_t>(h.prev_list);
+        ok &= field(top_->ss_prev_dated, bucket, 1) == (h.prev_dated ? 1u : 0u);
+        if (h.prev_dated) ok &= field(top_->ss_prev_date, bucket * 16, 16) == h.prev_date;
+      }
+    }
     if (!ok) {
       if (mismatches_ < 5)
         std::printf("  mismatch at %s %llu: date %u/%u pool %u/%zu\n", where,
@@ -297,12 +441,57 @@ class Bench {
     }
   }
 
+  // Dates near D, near the bucket's reopen dates, at the 2^15 boundary and at random
+  uint16_t pick_date(int bucket) {
+    const History& h = model_.history[bucket];
+    int delta = random(5) - 2;
+    switch (random(7)) {
+      case 0: return static_cast<uint16_t>(model_.date - random(4));
+      case 1: return static_cast<uint16_t>(model_.date + random(kDates + 2));
+      case 2: return static_cast<uint16_t>(h.reopen_date + delta);
+      case 3: return static_cast<uint16_t>(h.prev_date + delta);
+      case 4: return static_cast<uint16_t>(model_.date + 0x8000 + delta);
+      case 5: return static_cast<uint16_t>(model_.date - random(3 * kDates));
+      default: return static_cast<uint16_t>(random(1 << 16));
+    }
+  }
+
+  void probe_records() {
+    if (!top_->rst_n) return;
+    for (int probe = 0; probe < 6; probe++) {
+      int opcode = random(5) == 0 ? kOpcInsert : kOpcSnapOrder;
+      int cls = random(2) ? kClassDay : kClassGtd;
+      int session = random(8);
+      uint16_t record_date = pick_date(session & (kSessions - 1));
+      top_->rec_opcode = opcode;
+      top_->rec_class = cls;
+      top_->rec_session = session;
+      top_->rec_date = record_date;
+      top_->eval();
+      Model::Filing f = model_.file(opcode, cls, session, record_date);
+      probes_++;
+      bool ok = top_->rec_code == f.code;
+      if (ok && f.code == kErrNone)
+        ok = top_->rec_list == static_cast<uint32_t>(f.list) && top_->rec_key == f.key &&
+             top_->rec_class_out == static_cast<uint32_t>(cls);
+      if (!ok) {
+        if (mismatches_ < 5)
+          std::printf("  filing at %llu: opcode %d class %d session %d date %04x (D %04x): code %u list %u "
+                      "key %u, expected code %u list %d key %u\n",
+                      static_cast<unsigned long long>(cycle_), opcode, cls, session, record_date,
+                      model_.date, top_->rec_code, top_->rec_list, top_->rec_key, f.code, f.list, f.key);
+        mismatches_++;
+      }
+    }
+  }
+
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vmg_session> top_;
+  std::unique_ptr<Vtb_session_top> top_;
   std::mt19937 rng_;
   Model model_;
   std::deque<Drain> drains_;
   uint64_t cycle_ = 0;
+  uint64_t probes_ = 0;
   int mismatches_ = 0;
   int errors_ = 0;
 };
@@ -407,6 +596,22 @@ void other_operations(Bench& bench) {
   }
 }
 
+// CLOSE and ROLL with the closed list still draining. A DAY record dated
+// before the ROLL belongs to that list while it waits and goes to the
+// overdue list once it is back. The probes check every cycle.
+void reopen_while_draining(Bench& bench) {
+  int bucket = kSessions - 1;
+  bench.clock(bench.snap_begin());
+  for (int day = 0; day < 4; day++) {
+    bench.clock(bench.close(bucket));
+    for (int cycle = 0; cycle < 3; cycle++) bench.clock(bench.idle());
+    bench.clock(bench.roll(bucket));
+    for (int cycle = 0; cycle < 3; cycle++) bench.clock(bench.idle());
+    bench.return_all();
+    bench.clock(bench.idle());
+  }
+}
+
 // Random traffic with resets under load
 void random_soak(Bench& bench) {
   for (int cycle = 0; cycle < 20000; cycle++) {
@@ -452,6 +657,11 @@ int main(int argc, char** argv) {
       {"return_with_roll", return_with_roll},
       {"other_operations", other_operations},
       {"random_soak", random_soak},
+      {"reopen_while_draining", reopen_while_draining},
+      {"random_soak_overdue", [](Bench& bench) {
+         bench.clock(bench.snap_begin());
+         random_soak(bench);
+       }},
   };
 
   int passed = 0;
@@ -460,7 +670,7 @@ int main(int argc, char** argv) {
     Bench bench(seed);
     bench.reset();
     scenario.run(bench);
-    if (bench.mismatches() == 0) {
+    if (bench.mismatches() == 0 && bench.probes() > 0) {
       passed++;
       std::printf("PASS %s\n", scenario.name);
     } else {
