@@ -245,28 +245,52 @@ module mg_frontend (
     end
   endfunction
 
-  // Ingress and framing
+  // Input register
+  // Every beat goes into flops before framing looks at it, because the
+  // stream ports carry a large external delay.
   reg fe_ready_q;
+  reg fe_in_valid_q;
+  reg fe_in_last_q;
+  reg [EVT_W-1:0] fe_in_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_ready_q <= 1'b0;
+      fe_in_valid_q <= 1'b0;
+    end else begin
+      fe_ready_q <= fe_ready_q | au_init_done;
+      fe_in_valid_q <= s_evt_tvalid & fe_ready_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_evt_tvalid) begin
+      fe_in_last_q <= s_evt_tlast;
+      fe_in_data_q <= s_evt_tdata;
+    end
+  end
+
+  // Framing
   reg [1:0] fe_frame_state;
   reg [BEAT0_W-1:0] fe_beat0_q;
   reg [31:0] fe_index_q;
   reg [SETTLE_W-1:0] fe_arrived_q;
 
-  wire fe_beat = s_evt_tvalid & fe_ready_q;
+  wire fe_beat = fe_in_valid_q;
   wire fe_at_beat0 = fe_frame_state == FRAME_BEAT0;
   wire fe_at_beat1 = fe_frame_state == FRAME_BEAT1;
-  wire fe_entry_new = fe_beat & (fe_at_beat0 & s_evt_tlast | fe_at_beat1);
-  wire fe_arrival = fe_beat & s_evt_tlast;
+  wire fe_entry_new = fe_beat & (fe_at_beat0 & fe_in_last_q | fe_at_beat1);
+  wire fe_arrival = fe_beat & fe_in_last_q;
   // Valid only with fe_entry_new, where it marks a lone beat 0 or a beat 1
   // without TLAST.
-  wire fe_framing = fe_at_beat0 | ~s_evt_tlast;
+  wire fe_framing = fe_at_beat0 | ~fe_in_last_q;
   wire [BEAT0_W-1:0] fe_beat0_fields = {
-    s_evt_tdata[B0_DATE_LSB+:DATE_W],
-    s_evt_tdata[B0_SESS_LSB+:SESS_W],
-    s_evt_tdata[B0_GEN_LSB+:GEN_W],
-    s_evt_tdata[B0_HANDLE_LSB+:HANDLE_W],
-    s_evt_tdata[B0_CLASS_LSB+:CLASS_W],
-    s_evt_tdata[B0_OPC_LSB+:OPC_W]
+    fe_in_data_q[B0_DATE_LSB+:DATE_W],
+    fe_in_data_q[B0_SESS_LSB+:SESS_W],
+    fe_in_data_q[B0_GEN_LSB+:GEN_W],
+    fe_in_data_q[B0_HANDLE_LSB+:HANDLE_W],
+    fe_in_data_q[B0_CLASS_LSB+:CLASS_W],
+    fe_in_data_q[B0_OPC_LSB+:OPC_W]
   };
   wire [BEAT0_W-1:0] fe_beat0 = fe_at_beat0 ? fe_beat0_fields : fe_beat0_q;
   wire [OPC_W-1:0] fe_beat0_opcode = fe_beat0[0+:OPC_W];
@@ -275,12 +299,10 @@ module mg_frontend (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_ready_q <= 1'b0;
       fe_frame_state <= FRAME_BEAT0;
       fe_index_q <= 32'd0;
       fe_arrived_q <= {SETTLE_W{1'b0}};
     end else begin
-      fe_ready_q <= fe_ready_q | au_init_done;
       if (fe_arrival) begin
         fe_arrived_q <= fe_arrived_q + 1'b1;
       end
@@ -289,9 +311,9 @@ module mg_frontend (
       end
       if (fe_beat) begin
         case (fe_frame_state)
-          FRAME_BEAT0: fe_frame_state <= s_evt_tlast ? FRAME_BEAT0 : FRAME_BEAT1;
-          FRAME_BEAT1: fe_frame_state <= s_evt_tlast ? FRAME_BEAT0 : FRAME_DISCARD;
-          default: fe_frame_state <= s_evt_tlast ? FRAME_BEAT0 : FRAME_DISCARD;
+          FRAME_BEAT0: fe_frame_state <= fe_in_last_q ? FRAME_BEAT0 : FRAME_BEAT1;
+          FRAME_BEAT1: fe_frame_state <= fe_in_last_q ? FRAME_BEAT0 : FRAME_DISCARD;
+          default: fe_frame_state <= fe_in_last_q ? FRAME_BEAT0 : FRAME_DISCARD;
         endcase
       end
     end
@@ -326,7 +348,7 @@ module mg_frontend (
     if (fe_entry_new) begin
       fe_payload_s0 <= {
         fe_arrived_q,
-        s_evt_tlast,
+        fe_in_last_q,
         fe_index_q,
         fe_beat0,
         fe_class_bad,
@@ -334,7 +356,7 @@ module mg_frontend (
         fe_opcode_bad,
         fe_framing
       };
-      fe_expiry_s0 <= s_evt_tdata;
+      fe_expiry_s0 <= fe_in_data_q;
       fe_now_s0 <= te_now_tick;
       fe_edge_s0 <= te_edge_ns;
     end

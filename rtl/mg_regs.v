@@ -173,16 +173,43 @@ module mg_regs (
   localparam LEVELS_DUE_LSB = 8;
   localparam LEVELS_SKID_LSB = 16;
 
+  // APB inputs
+  // Every APB input goes straight into a flop, because the ports carry a
+  // large external delay. A setup phase is always followed by its access
+  // phase, so the access phase decodes the flopped setup, and a write still
+  // takes effect at the end of its access phase.
+  reg rg_psel_q;
+  reg rg_penable_q;
+  reg rg_pwrite_q;
+  reg [APB_AW-1:0] rg_paddr_q;
+  reg [APB_DW-1:0] rg_pwdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_psel_q <= 1'b0;
+      rg_penable_q <= 1'b0;
+    end else begin
+      rg_psel_q <= apb_psel;
+      rg_penable_q <= apb_penable;
+    end
+  end
+
+  always @(posedge clk) begin
+    rg_pwrite_q <= apb_pwrite;
+    rg_paddr_q <= apb_paddr;
+    rg_pwdata_q <= apb_pwdata;
+  end
+
   // APB phases
-  wire rg_setup = apb_psel & ~apb_penable;
-  wire rg_write = apb_psel & apb_penable & apb_pwrite;
-  wire rg_write_ctrl = rg_write & apb_paddr == REG_CTRL;
-  wire rg_write_irq_status = rg_write & apb_paddr == REG_IRQ_STATUS;
-  wire rg_write_irq_enable = rg_write & apb_paddr == REG_IRQ_ENABLE;
-  wire rg_write_date = rg_write & apb_paddr == REG_DATE;
-  wire rg_write_scrub = rg_write & apb_paddr == REG_SCRUB_INTERVAL;
-  wire rg_write_pop = rg_write & apb_paddr == REG_ERRLOG_POP;
-  wire rg_counter_clear = rg_write_ctrl & apb_pwdata[CTRL_COUNTER_CLEAR_BIT];
+  wire rg_access = rg_psel_q & ~rg_penable_q;
+  wire rg_write = rg_access & rg_pwrite_q;
+  wire rg_write_ctrl = rg_write & rg_paddr_q == REG_CTRL;
+  wire rg_write_irq_status = rg_write & rg_paddr_q == REG_IRQ_STATUS;
+  wire rg_write_irq_enable = rg_write & rg_paddr_q == REG_IRQ_ENABLE;
+  wire rg_write_date = rg_write & rg_paddr_q == REG_DATE;
+  wire rg_write_scrub = rg_write & rg_paddr_q == REG_SCRUB_INTERVAL;
+  wire rg_write_pop = rg_write & rg_paddr_q == REG_ERRLOG_POP;
+  wire rg_counter_clear = rg_write_ctrl & rg_pwdata_q[CTRL_COUNTER_CLEAR_BIT];
 
   // Control
   reg rg_enable_q;
@@ -200,14 +227,14 @@ module mg_regs (
       rg_rebuild_req_q <= 1'b0;
     end else begin
       if (rg_write_ctrl) begin
-        rg_enable_q   <= apb_pwdata[CTRL_ENABLE_BIT];
-        rg_scrub_en_q <= apb_pwdata[CTRL_SCRUB_EN_BIT];
+        rg_enable_q   <= rg_pwdata_q[CTRL_ENABLE_BIT];
+        rg_scrub_en_q <= rg_pwdata_q[CTRL_SCRUB_EN_BIT];
       end
       rg_enabled_once <= rg_enabled_once | rg_enable_q;
       if (rg_write_scrub) begin
-        rg_scrub_interval_q <= apb_pwdata[15:0];
+        rg_scrub_interval_q <= rg_pwdata_q[15:0];
       end
-      rg_rebuild_req_q <= rg_write_ctrl & apb_pwdata[CTRL_REBUILD_REQ_BIT] & au_fault;
+      rg_rebuild_req_q <= rg_write_ctrl & rg_pwdata_q[CTRL_REBUILD_REQ_BIT] & au_fault;
     end
   end
 
@@ -248,9 +275,10 @@ module mg_regs (
   reg [IRQ_COUNT-1:0] rg_irq_status;
   reg [IRQ_COUNT-1:0] rg_irq_enable;
   reg rg_irq_q;
+  reg [IRQ_COUNT-1:0] rg_irq_seen;
 
   wire [IRQ_COUNT-1:0] rg_irq_set;
-  wire [IRQ_COUNT-1:0] rg_irq_clear = rg_write_irq_status ? apb_pwdata[IRQ_COUNT-1:0] :
+  wire [IRQ_COUNT-1:0] rg_irq_clear = rg_write_irq_status ? rg_pwdata_q[IRQ_COUNT-1:0] :
     {IRQ_COUNT{1'b0}};
 
   assign rg_irq_set[IRQ_FAULT_BIT] = au_fault & ~au_fault_q;
@@ -268,14 +296,16 @@ module mg_regs (
       rg_irq_status <= {IRQ_COUNT{1'b0}};
       rg_irq_enable <= {IRQ_COUNT{1'b0}};
       rg_irq_q <= 1'b0;
+      rg_irq_seen <= {IRQ_COUNT{1'b0}};
     end else begin
       au_fault_q <= au_fault;
       au_rebuild_ready_q <= au_rebuild_ready;
       rg_irq_status <= rg_irq_status & ~rg_irq_clear | rg_irq_set;
       if (rg_write_irq_enable) begin
-        rg_irq_enable <= apb_pwdata[IRQ_COUNT-1:0];
+        rg_irq_enable <= rg_pwdata_q[IRQ_COUNT-1:0];
       end
       rg_irq_q <= |(rg_irq_status & rg_irq_enable);
+      rg_irq_seen <= rg_irq_status;
     end
   end
 
@@ -347,15 +377,16 @@ module mg_regs (
   end
 
   // Read mux
+  // The access phase reads from the flopped setup address. IRQ_STATUS reads
+  // its value of the setup phase, which is the one irq shows in the access
+  // phase.
   reg [APB_DW-1:0] rg_read_data;
   reg rg_mapped;
-  reg [APB_DW-1:0] rg_prdata_q;
-  reg rg_slverr_q;
 
   always @* begin
     rg_read_data = {APB_DW{1'b0}};
     rg_mapped = 1'b1;
-    case (apb_paddr)
+    case (rg_paddr_q)
       REG_ID: rg_read_data = MG_ID_VALUE;
       REG_VERSION: rg_read_data = MG_VERSION_VALUE;
       REG_CTRL: begin
@@ -371,7 +402,7 @@ module mg_regs (
         rg_read_data[STATUS_SNAPSHOT_BIT] = au_snapshot;
         rg_read_data[STATUS_CATCHING_UP_BIT] = te_catching_up;
       end
-      REG_IRQ_STATUS: rg_read_data[IRQ_COUNT-1:0] = rg_irq_status;
+      REG_IRQ_STATUS: rg_read_data[IRQ_COUNT-1:0] = rg_irq_seen;
       REG_IRQ_ENABLE: rg_read_data[IRQ_COUNT-1:0] = rg_irq_enable;
       REG_CUR_TICK_LO: rg_read_data = te_cur[31:0];
       REG_CUR_TICK_HI: rg_read_data[TICK_W-33:0] = te_cur[TICK_W-1:32];
@@ -417,30 +448,17 @@ module mg_regs (
     endcase
   end
 
-  // Read data and the error response are taken in the setup phase, so the
-  // access phase drives them from flops.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rg_prdata_q <= {APB_DW{1'b0}};
-      rg_slverr_q <= 1'b0;
-    end else if (rg_setup) begin
-      rg_prdata_q <= apb_pwrite ? {APB_DW{1'b0}} : rg_read_data;
-      rg_slverr_q <= ~rg_mapped;
-    end
-  end
-
-  assign apb_prdata = rg_prdata_q;
+  assign apb_prdata = rg_access & ~rg_pwrite_q ? rg_read_data : {APB_DW{1'b0}};
   assign apb_pready = 1'b1;
-  assign apb_pslverr = rg_slverr_q & apb_psel & apb_penable;
+  assign apb_pslverr = rg_access & ~rg_mapped;
   assign irq = rg_irq_q;
   assign rg_enable = rg_enable_q;
   assign rg_scrub_en = rg_scrub_en_q;
   assign rg_scrub_interval = rg_scrub_interval_q;
   assign rg_rebuild_req = rg_rebuild_req_q;
-  // The date goes straight to the session manager in the access phase, so a
-  // read right behind the write, whose data is taken in its setup phase,
-  // already sees it.
+  // The date goes to the session manager at the end of the access phase, so
+  // a read right behind the write already sees it.
   assign rg_date_we = rg_write_date & ~rg_enabled_once & ~rg_enable_q;
-  assign rg_date_wdata = apb_pwdata[DATE_W-1:0];
+  assign rg_date_wdata = rg_pwdata_q[DATE_W-1:0];
 
 endmodule
