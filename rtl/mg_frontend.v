@@ -24,8 +24,12 @@ module mg_frontend (
     ss_bucket_drained,
     ss_overdue_valid,
     ss_overdue_list,
-    ss_roll_bucket,
-    ss_roll_bucket_valid,
+    ss_reopen_valid,
+    ss_reopen_date,
+    ss_prev_valid,
+    ss_prev_list,
+    ss_prev_dated,
+    ss_prev_date,
     em_l0_queued,
     rg_enable,
     au_init_done,
@@ -105,8 +109,12 @@ module mg_frontend (
   input [SESSIONS-1:0] ss_bucket_drained;
   input ss_overdue_valid;
   input [LIST_W-1:0] ss_overdue_list;
-  input [SESS_BITS-1:0] ss_roll_bucket;
-  input ss_roll_bucket_valid;
+  input [SESSIONS-1:0] ss_reopen_valid;
+  input [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  input [SESSIONS-1:0] ss_prev_valid;
+  input [SESSIONS*LIST_W-1:0] ss_prev_list;
+  input [SESSIONS-1:0] ss_prev_dated;
+  input [SESSIONS*DATE_W-1:0] ss_prev_date;
 
   // level 0 lists waiting on the due queue
   input [L0_SLOTS-1:0] em_l0_queued;
@@ -237,28 +245,52 @@ module mg_frontend (
     end
   endfunction
 
-  // Ingress and framing
+  // Input register
+  // Every beat goes into flops before framing looks at it, because the
+  // stream ports carry a large external delay.
   reg fe_ready_q;
+  reg fe_in_valid_q;
+  reg fe_in_last_q;
+  reg [EVT_W-1:0] fe_in_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_ready_q <= 1'b0;
+      fe_in_valid_q <= 1'b0;
+    end else begin
+      fe_ready_q <= fe_ready_q | au_init_done;
+      fe_in_valid_q <= s_evt_tvalid & fe_ready_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_evt_tvalid) begin
+      fe_in_last_q <= s_evt_tlast;
+      fe_in_data_q <= s_evt_tdata;
+    end
+  end
+
+  // Framing
   reg [1:0] fe_frame_state;
   reg [BEAT0_W-1:0] fe_beat0_q;
   reg [31:0] fe_index_q;
   reg [SETTLE_W-1:0] fe_arrived_q;
 
-  wire fe_beat = s_evt_tvalid & fe_ready_q;
+  wire fe_beat = fe_in_valid_q;
   wire fe_at_beat0 = fe_frame_state == FRAME_BEAT0;
   wire fe_at_beat1 = fe_frame_state == FRAME_BEAT1;
-  wire fe_entry_new = fe_beat & (fe_at_beat0 & s_evt_tlast | fe_at_beat1);
-  wire fe_arrival = fe_beat & s_evt_tlast;
+  wire fe_entry_new = fe_beat & (fe_at_beat0 & fe_in_last_q | fe_at_beat1);
+  wire fe_arrival = fe_beat & fe_in_last_q;
   // Valid only with fe_entry_new, where it marks a lone beat 0 or a beat 1
   // without TLAST.
-  wire fe_framing = fe_at_beat0 | ~s_evt_tlast;
+  wire fe_framing = fe_at_beat0 | ~fe_in_last_q;
   wire [BEAT0_W-1:0] fe_beat0_fields = {
-    s_evt_tdata[B0_DATE_LSB+:DATE_W],
-    s_evt_tdata[B0_SESS_LSB+:SESS_W],
-    s_evt_tdata[B0_GEN_LSB+:GEN_W],
-    s_evt_tdata[B0_HANDLE_LSB+:HANDLE_W],
-    s_evt_tdata[B0_CLASS_LSB+:CLASS_W],
-    s_evt_tdata[B0_OPC_LSB+:OPC_W]
+    fe_in_data_q[B0_DATE_LSB+:DATE_W],
+    fe_in_data_q[B0_SESS_LSB+:SESS_W],
+    fe_in_data_q[B0_GEN_LSB+:GEN_W],
+    fe_in_data_q[B0_HANDLE_LSB+:HANDLE_W],
+    fe_in_data_q[B0_CLASS_LSB+:CLASS_W],
+    fe_in_data_q[B0_OPC_LSB+:OPC_W]
   };
   wire [BEAT0_W-1:0] fe_beat0 = fe_at_beat0 ? fe_beat0_fields : fe_beat0_q;
   wire [OPC_W-1:0] fe_beat0_opcode = fe_beat0[0+:OPC_W];
@@ -267,12 +299,10 @@ module mg_frontend (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_ready_q <= 1'b0;
       fe_frame_state <= FRAME_BEAT0;
       fe_index_q <= 32'd0;
       fe_arrived_q <= {SETTLE_W{1'b0}};
     end else begin
-      fe_ready_q <= fe_ready_q | au_init_done;
       if (fe_arrival) begin
         fe_arrived_q <= fe_arrived_q + 1'b1;
       end
@@ -281,9 +311,9 @@ module mg_frontend (
       end
       if (fe_beat) begin
         case (fe_frame_state)
-          FRAME_BEAT0: fe_frame_state <= s_evt_tlast ? FRAME_BEAT0 : FRAME_BEAT1;
-          FRAME_BEAT1: fe_frame_state <= s_evt_tlast ? FRAME_BEAT0 : FRAME_DISCARD;
-          default: fe_frame_state <= s_evt_tlast ? FRAME_BEAT0 : FRAME_DISCARD;
+          FRAME_BEAT0: fe_frame_state <= fe_in_last_q ? FRAME_BEAT0 : FRAME_BEAT1;
+          FRAME_BEAT1: fe_frame_state <= fe_in_last_q ? FRAME_BEAT0 : FRAME_DISCARD;
+          default: fe_frame_state <= fe_in_last_q ? FRAME_BEAT0 : FRAME_DISCARD;
         endcase
       end
     end
@@ -318,7 +348,7 @@ module mg_frontend (
     if (fe_entry_new) begin
       fe_payload_s0 <= {
         fe_arrived_q,
-        s_evt_tlast,
+        fe_in_last_q,
         fe_index_q,
         fe_beat0,
         fe_class_bad,
@@ -326,7 +356,7 @@ module mg_frontend (
         fe_opcode_bad,
         fe_framing
       };
-      fe_expiry_s0 <= s_evt_tdata;
+      fe_expiry_s0 <= fe_in_data_q;
       fe_now_s0 <= te_now_tick;
       fe_edge_s0 <= te_edge_ns;
     end
@@ -392,9 +422,11 @@ module mg_frontend (
   wire [ERR_W-1:0] fe_r_place_code;
   wire [LIST_W-1:0] fe_r_place_list;
   wire [KEY_W-1:0] fe_r_place_key;
+  wire [CLASS_W-1:0] fe_r_place_class;
   wire [ERR_W-1:0] fe_n_place_code;
   wire [LIST_W-1:0] fe_n_place_list;
   wire [KEY_W-1:0] fe_n_place_key;
+  wire [CLASS_W-1:0] fe_n_place_class;
 
   mg_fe_place #(
       .NODE_AW  (NODE_AW),
@@ -434,12 +466,17 @@ module mg_frontend (
       .ss_bucket_drained   (ss_bucket_drained),
       .ss_overdue_valid    (ss_overdue_valid),
       .ss_overdue_list     (ss_overdue_list),
-      .ss_roll_bucket      (ss_roll_bucket),
-      .ss_roll_bucket_valid(ss_roll_bucket_valid),
+      .ss_reopen_valid     (ss_reopen_valid),
+      .ss_reopen_date      (ss_reopen_date),
+      .ss_prev_valid       (ss_prev_valid),
+      .ss_prev_list        (ss_prev_list),
+      .ss_prev_dated       (ss_prev_dated),
+      .ss_prev_date        (ss_prev_date),
       .em_l0_queued        (em_l0_queued),
       .fe_place_code       (fe_r_place_code),
       .fe_place_list       (fe_r_place_list),
-      .fe_place_key        (fe_r_place_key)
+      .fe_place_key        (fe_r_place_key),
+      .fe_place_class      (fe_r_place_class)
   );
 
   mg_fe_place #(
@@ -480,12 +517,17 @@ module mg_frontend (
       .ss_bucket_drained   (ss_bucket_drained),
       .ss_overdue_valid    (ss_overdue_valid),
       .ss_overdue_list     (ss_overdue_list),
-      .ss_roll_bucket      (ss_roll_bucket),
-      .ss_roll_bucket_valid(ss_roll_bucket_valid),
+      .ss_reopen_valid     (ss_reopen_valid),
+      .ss_reopen_date      (ss_reopen_date),
+      .ss_prev_valid       (ss_prev_valid),
+      .ss_prev_list        (ss_prev_list),
+      .ss_prev_dated       (ss_prev_dated),
+      .ss_prev_date        (ss_prev_date),
       .em_l0_queued        (em_l0_queued),
       .fe_place_code       (fe_n_place_code),
       .fe_place_list       (fe_n_place_list),
-      .fe_place_key        (fe_n_place_key)
+      .fe_place_key        (fe_n_place_key),
+      .fe_place_class      (fe_n_place_class)
   );
 
   // Op register
@@ -498,6 +540,7 @@ module mg_frontend (
   reg [LOP_W-1:0] fe_op_code_q;
   reg [LIST_W-1:0] fe_op_list_q;
   reg [KEY_W-1:0] fe_op_key_q;
+  reg [CLASS_W-1:0] fe_op_class_q;
   reg fe_op_pair_q;
   reg fe_op_amend_q;
   reg [TICK_W-1:0] fe_cur_q;
@@ -575,10 +618,12 @@ module mg_frontend (
     if (fe_next_take) begin
       fe_r_entry   <= fe_next_entry;
       fe_op_list_q <= fe_n_place_list;
-      fe_op_key_q  <= fe_n_place_key;
+      fe_op_key_q <= fe_n_place_key;
+      fe_op_class_q <= fe_n_place_class;
     end else if (fe_r_valid & ~fe_amend_step & ~fe_link_wait & ~fe_head_done) begin
       fe_op_list_q <= fe_r_place_list;
-      fe_op_key_q  <= fe_r_place_key;
+      fe_op_key_q <= fe_r_place_key;
+      fe_op_class_q <= fe_r_place_class;
     end
   end
 
@@ -771,7 +816,7 @@ module mg_frontend (
   assign fe_op_node = fe_r_entry[E_HANDLE_LSB+:NODE_AW];
   assign fe_op_gen = fe_r_entry[E_GEN_LSB+:GEN_W];
   assign fe_op_list = fe_op_list_q;
-  assign fe_op_class = fe_r_entry[E_CLASS_LSB+:CLASS_W];
+  assign fe_op_class = fe_op_class_q;
   assign fe_op_key = fe_op_key_q;
   assign fe_op_pair = fe_op_pair_q;
   assign fe_op_amend = fe_op_amend_q;
