@@ -314,6 +314,16 @@ unsigned Model::buckets_open_mask() const {
   return mask;
 }
 
+// Closes that may still wait for their close tick
+uint64_t Model::waiting_closes() const {
+  uint64_t count = 0;
+  for (const CloseList& list : closes_)
+    if (list.wait_hi > cur_lo_) ++count;
+  return count;
+}
+
+uint64_t Model::last_close_tick() const { return closes_.empty() ? 0 : closes_.back().wait_hi; }
+
 // An empty list still holds its pool list until it has left the close FIFO
 uint64_t Model::undrained_closes() const {
   uint64_t count = 0;
@@ -792,7 +802,10 @@ void Model::snap_session_record(Filing& f) {
     return;
   }
   CloseList& list = closes_[target];
-  if (list.finished) list.started = list.finished = false;
+  if (list.finished) {
+    list.started = list.finished = false;
+    close_head_ = std::min(close_head_, size_t(target));
+  }
   f.close_list = target;
   list.members.push_back(f.id);
   f.state = kCloseList;

@@ -185,6 +185,8 @@ class Model {
   bool handle_uncertain(unsigned handle) const;
   bool bucket_open(unsigned session) const { return open_[session]; }
   uint64_t undrained_closes() const;
+  uint64_t waiting_closes() const;
+  uint64_t last_close_tick() const;
   int closed_buckets() const;
 
   std::string describe(uint32_t filing) const;
