@@ -15,6 +15,8 @@ void Book::reset() {
   free_.clear();
   for (unsigned h = 0; h < (1u << 16); ++h) free_.push_back(h);
   replies_.clear();
+  roll_session_.clear();
+  held_.clear();
   last_due_ = 0;
   seq_ = 0;
 }
@@ -44,8 +46,26 @@ std::vector<std::pair<unsigned, BookOrder>> Book::snapshot() const {
   return list;
 }
 
+// A DAY record carries the date it was filed on, and a GTD record at or
+// before D the bucket that the ROLL of its date named
 Event Book::snapshot_record(unsigned handle, const BookOrder& order) const {
-  return Event::order(mg::kSnapOrder, handle, order.gen, order.cls, order.expiry, order.session, order.date);
+  unsigned session = order.session;
+  if (order.cls == mg::kGtd && ((model_.date() - order.date) & 0xFFFF) < 0x8000) {
+    auto it = roll_session_.find(order.date);
+    if (it != roll_session_.end()) session = it->second;
+  }
+  return Event::order(mg::kSnapOrder, handle, order.gen, order.cls, order.expiry, session, order.date);
+}
+
+void Book::on_event(const mg::EventRecord& record) {
+  const Event& e = record.event;
+  if (e.framing) return;
+  unsigned op = e.opcode();
+  if ((op == mg::kInsert || op == mg::kAmend) && e.cls() == mg::kDay && (record.possible & mg::kEffect)) {
+    auto it = orders_.find(e.handle());
+    if (it != orders_.end() && it->second.gen == e.gen() && it->second.cls == mg::kDay) it->second.date = model_.date();
+  }
+  if (op == mg::kRoll && record.possible == mg::kEffect) roll_session_[e.date()] = e.session();
 }
 
 void Book::remove(unsigned handle, uint64_t cycle) {
@@ -73,8 +93,9 @@ int Book::take_handle(uint64_t cycle, unsigned limit) {
   return -1;
 }
 
-bool Book::on_request(unsigned tag, unsigned handle, unsigned gen, uint64_t cycle) {
+bool Book::on_request(unsigned tag, unsigned handle, unsigned gen, uint64_t cycle, uint64_t events_executed) {
   bool accept = rests(handle, gen);
+  if (held_.erase(handle)) return accept;
   if (accept) remove(handle, cycle);
   uint32_t data = (tag & 31) | (accept ? 1u << 5 : 0) | (handle & 0xFFFF) << 8 | (gen & 0xFF) << 24;
   unsigned span = timing.latency_max - timing.latency_min;
@@ -84,18 +105,18 @@ bool Book::on_request(unsigned tag, unsigned handle, unsigned gen, uint64_t cycl
     due = std::max(due, last_due_ + 1);
     last_due_ = due;
   }
-  replies_.push_back({due, data});
+  replies_.push_back({due, data, events_executed});
   return accept;
 }
 
-bool Book::reply_due(uint64_t cycle, uint32_t& data) {
+bool Book::reply_due(uint64_t cycle, uint64_t events_taken, uint32_t& data) {
   if (replies_.empty()) return false;
   auto best = replies_.begin();
   if (timing.shuffled) {
     for (auto it = replies_.begin(); it != replies_.end(); ++it)
       if (it->due < best->due) best = it;
   }
-  if (best->due > cycle) return false;
+  if (best->due > cycle || best->after_events > events_taken) return false;
   data = best->data;
   replies_.erase(best);
   return true;
@@ -276,7 +297,12 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
       for (unsigned k = 0; k < 8; ++k)
         if (model_.bucket_open(k)) open.push_back(k);
       if (open.empty()) return false;
-      out = Event::close(open[rng_() % open.size()]);
+      uint64_t close_ns = 0;
+      if (rng_() % 100 < mix.close_ahead && model_.waiting_closes() < 6) {
+        uint64_t tick = model_.cur_hi(horizon_cycle) + pick_ahead(mix);
+        close_ns = (tick - 1) * mg::kNsPerTick + 1 + rng_() % mg::kNsPerTick;
+      }
+      out = Event::close(open[rng_() % open.size()], close_ns);
       return true;
     }
     case 5: {

@@ -5,6 +5,7 @@
 #include <deque>
 #include <random>
 #include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "mg_model.h"
@@ -29,11 +30,14 @@ struct ReplyTiming {
 struct PendingReply {
   uint64_t due = 0;
   uint32_t data = 0;
+  uint64_t after_events = 0;
 };
 
 struct TrafficMix {
   unsigned insert = 40, cancel = 15, fill = 10, amend = 20, close = 0, roll = 0, bad = 0, stale = 2;
   unsigned time = 70, day = 20, gtd = 10;
+  // share of CLOSE events, in percent, whose close tick is ahead of cur
+  unsigned close_ahead = 0;
   uint64_t ahead_min = 2, ahead_max = 400;
   size_t resting_target = 800;
   unsigned handle_count = 1u << 16;
@@ -55,11 +59,16 @@ class Book {
   // Resting orders in insertion order, an amend counting as a new insert
   std::vector<std::pair<unsigned, BookOrder>> snapshot() const;
   mg::Event snapshot_record(unsigned handle, const BookOrder& order) const;
+  // Dates DAY orders and notes the bucket each ROLL named, for the snapshot
+  void on_event(const mg::EventRecord& record);
 
-  // Request arrival decides the verdict.
-  bool on_request(unsigned tag, unsigned handle, unsigned gen, uint64_t cycle);
+  // Request arrival decides the verdict. The reply waits for the last beat
+  // of every event the book had executed by then.
+  bool on_request(unsigned tag, unsigned handle, unsigned gen, uint64_t cycle, uint64_t events_executed);
   void inject(uint32_t data, uint64_t due) { replies_.push_back({due, data}); }
-  bool reply_due(uint64_t cycle, uint32_t& data);
+  // The next request for the handle gets no reply, the test sends its own
+  void hold(unsigned handle) { held_.insert(handle); }
+  bool reply_due(uint64_t cycle, uint64_t events_taken, uint32_t& data);
   size_t replies_pending() const { return replies_.size(); }
   void drop_replies() { replies_.clear(); }
 
@@ -88,6 +97,8 @@ class Book {
   std::vector<uint64_t> free_at_;
   std::deque<unsigned> free_;
   std::deque<PendingReply> replies_;
+  std::unordered_map<unsigned, unsigned> roll_session_;
+  std::unordered_set<unsigned> held_;
   uint64_t last_due_ = 0;
   uint64_t seq_ = 0;
 };

@@ -1,5 +1,6 @@
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
@@ -153,12 +154,23 @@ uint64_t Env::jump_time(uint64_t ns) {
   return model.timeline().size();
 }
 
+void Env::set_twin_skew(int64_t ns, int64_t cycles) {
+  if (!twin_) throw Fail("a time skew needs the twin instance");
+  skewed_ = true;
+  twin_skew_ns_ = ns;
+  twin_skew_cycles_ = cycles;
+}
+
 void Env::apply_inputs() {
   uint64_t ns = model.timeline().ns_at(cycle_);
   for (Vmg_sweeper* d : {dut_.get(), twin_.get()}) {
     if (!d) continue;
     d->rst_n = rst_n_;
     d->time_ns = ns;
+    if (d == twin_.get() && skewed_) {
+      int64_t at = std::max<int64_t>(0, int64_t(cycle_) - twin_skew_cycles_);
+      d->time_ns = uint64_t(int64_t(model.timeline().ns_at(uint64_t(at))) + twin_skew_ns_);
+    }
     d->s_evt_tvalid = evt_valid_;
     d->s_evt_tdata = evt_beat_.data;
     d->s_evt_tlast = evt_beat_.last;
@@ -233,13 +245,21 @@ void Env::wait_until(const std::function<bool()>& done, uint64_t limit, const st
 
 void Env::sample() {
   Vmg_sweeper& d = *dut_;
-  // Flops take the asynchronous reset at the first edge, so the twins agree from then on
-  if (twin_ && (rst_n_ || cycle_ >= reset_cycle_ + 2)) compare_twin();
+  // Flops take the asynchronous reset at the first edge, so the twins agree from then on.
+  // A twin on skewed time is compared by its request stream only.
+  if (twin_ && !skewed_ && (rst_n_ || cycle_ >= reset_cycle_ + 2)) compare_twin();
   if (!rst_n_) return;
+  if (twin_ && skewed_) {
+    if ((evt_valid_ && d.s_evt_tready && !twin_->s_evt_tready) || (rsp_valid_ && d.s_rsp_tready && !twin_->s_rsp_tready))
+      throw Fail(format("the twin on skewed time did not take a beat at cycle %" PRIu64, cycle_));
+    if (twin_->m_exp_tvalid && exp_ready_) twin_requests_.push_back(twin_->m_exp_tdata);
+  }
 
-  // s_rsp, ahead of s_evt because a reply wins over an event in the same cycle
+  // s_rsp. An accept wins over an event in the same cycle, and a
+  // stale-reject waits for every event up to its own cycle.
   if (init_seen_ && !d.s_rsp_tready) throw Fail(format("s_rsp_tready low at cycle %" PRIu64, cycle_));
-  if (rsp_valid_ && d.s_rsp_tready) {
+  bool rsp_taken = rsp_valid_ && d.s_rsp_tready;
+  auto take_reply = [&]() {
     unsigned tag = rsp_data_ & 31, handle = (rsp_data_ >> 8) & 0xFFFF, gen = rsp_data_ >> 24;
     bool accept = rsp_data_ & MG_GTD_RSP_ACCEPT;
     Outstanding& o = window_[tag];
@@ -257,6 +277,10 @@ void Env::sample() {
     }
     rsp_valid_ = false;
     if (on_reply) on_reply(cycle_, rsp_data_);
+  };
+  if (rsp_taken && (rsp_data_ & MG_GTD_RSP_ACCEPT)) {
+    take_reply();
+    rsp_taken = false;
   }
 
   // s_evt
@@ -267,6 +291,7 @@ void Env::sample() {
     throw Fail(format("s_evt_tready low at cycle %" PRIu64 " after initialization", cycle_));
   }
   if (evt_valid_ && evt_ready) {
+    if (evt_beat_.last) ++events_taken_;
     const EventRecord* record = model.on_beat(evt_beat_.data, evt_beat_.last, cycle_);
     std::string text = format("beat %016" PRIx64 " last=%d", evt_beat_.data, evt_beat_.last);
     if (record) {
@@ -286,8 +311,10 @@ void Env::sample() {
           window_[tag].busy = false;
           abandoned_[tag] = true;
         }
+    if (record) book.on_event(*record);
     if (record && on_event) on_event(cycle_, *record);
   }
+  if (rsp_taken) take_reply();
 
   // m_exp
   bool exp_valid = d.m_exp_tvalid;
@@ -304,11 +331,12 @@ void Env::sample() {
     if (q.tag != requests_sent % 32)
       throw Fail(format("request tag %u, expected %" PRIu64 " (send order)", q.tag, requests_sent % 32));
     if (window_[q.tag].busy) throw Fail(format("request reuses outstanding tag %u", q.tag));
+    if (twin_) dut_requests_.push_back(exp_data);
     uint32_t filing = model.on_request(exp_data, cycle_, exp_rise_);
     window_[q.tag] = Outstanding{true, filing, q.handle, q.gen, cycle_};
     abandoned_[q.tag] = false;
     ++requests_sent;
-    book.on_request(q.tag, q.handle, q.gen, cycle_);
+    book.on_request(q.tag, q.handle, q.gen, cycle_, events_enqueued_);
     if (on_request) on_request(cycle_, q, filing);
   } else if (exp_valid) {
     exp_hold_ = true;
@@ -356,7 +384,7 @@ void Env::drive() {
   }
   if (!rsp_valid_ && rst_n_) {
     uint32_t data;
-    if (book.reply_due(cycle_, data)) {
+    if (book.reply_due(cycle_, events_taken_, data)) {
       rsp_valid_ = true;
       rsp_data_ = data;
     }
@@ -423,9 +451,13 @@ uint64_t Env::read_cur_tick() {
 void Env::send(const Event& event) {
   beats_.push_back({event.beat0, false, true});
   beats_.push_back({event.beat1, true, false});
+  ++events_enqueued_;
 }
 
-void Env::send_beat(uint64_t data, bool last) { beats_.push_back({data, last, true}); }
+void Env::send_beat(uint64_t data, bool last) {
+  beats_.push_back({data, last, true});
+  if (last) ++events_enqueued_;
+}
 
 void Env::set_event_gap(unsigned min_cycles, unsigned max_cycles) {
   gap_min_ = std::max(2u, min_cycles);
@@ -489,6 +521,7 @@ void Env::reset_dut(unsigned cycles) {
   reset_cycle_ = cycle_;
   evt_valid_ = false;
   beats_.clear();
+  events_enqueued_ = events_taken_ = 0;
   rsp_valid_ = false;
   book.reset();
   for (auto& o : window_) o = Outstanding();

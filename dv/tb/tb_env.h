@@ -94,6 +94,12 @@ class Env {
   void inject_reply(uint32_t data, uint64_t delay = 0);
   unsigned outstanding() const;
   bool request_waiting() const { return exp_hold_; }
+  uint64_t waiting_data() const { return exp_hold_data_; }
+
+  // replicas
+  void set_twin_skew(int64_t ns, int64_t cycles);
+  const std::vector<uint64_t>& dut_requests() const { return dut_requests_; }
+  const std::vector<uint64_t>& twin_requests() const { return twin_requests_; }
 
   // memory error injection
   uint64_t peek(Ram ram, unsigned addr) const;
@@ -156,6 +162,9 @@ class Env {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmg_sweeper> dut_;
   std::unique_ptr<Vmg_sweeper> twin_;
+  bool skewed_ = false;
+  int64_t twin_skew_ns_ = 0, twin_skew_cycles_ = 0;
+  std::vector<uint64_t> dut_requests_, twin_requests_;
   std::unique_ptr<VerilatedFstC> trace_;
   uint64_t cycle_ = 0;
   uint64_t reset_cycle_ = 0;
@@ -167,6 +176,7 @@ class Env {
   bool evt_valid_ = false;
   Beat evt_beat_{0, false, false};
   std::deque<Beat> beats_;
+  uint64_t events_enqueued_ = 0, events_taken_ = 0;
   unsigned gap_min_ = 2, gap_max_ = 2;
   uint64_t next_event_at_ = 0;
   bool traffic_on_ = false;
