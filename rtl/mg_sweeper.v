@@ -395,12 +395,12 @@ module mg_sweeper (
       .st_co_entry    (st_co_entry),
       .em_l0_pending  (em_l0_pending),
       .em_l0_room     (em_l0_room),
-      .le_iss_valid   (1'b0),
+      .le_iss_valid   (le_iss_valid),
       .le_iss_src     (le_iss_src),
       .le_iss_code    (le_iss_code),
       .le_iss_list    (le_iss_list),
       .le_iss_key     (le_iss_key),
-      .le_iss_class   (CLASS_TIME),
+      .le_iss_class   (le_iss_class),
       .ss_bucket_list (ss_bucket_list)
   );
 
