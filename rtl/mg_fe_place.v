@@ -242,8 +242,8 @@ module mg_fe_place (
 
   // list and key of the op
   always @* begin
-    fe_place_list = {LIST_W{1'b0}};
-    fe_place_key = {KEY_W{1'b0}};
+    fe_place_list  = {LIST_W{1'b0}};
+    fe_place_key   = {KEY_W{1'b0}};
     fe_place_class = fe_class;
     if (fe_close) begin
       fe_place_list[SESS_BITS-1:0] = fe_bucket;

@@ -196,7 +196,7 @@ module mg_regs (
 
   always @(posedge clk) begin
     rg_pwrite_q <= apb_pwrite;
-    rg_paddr_q <= apb_paddr;
+    rg_paddr_q  <= apb_paddr;
     rg_pwdata_q <= apb_pwdata;
   end
 

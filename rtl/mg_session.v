@@ -338,12 +338,12 @@ module mg_session (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ss_reopen_valid[bucket] <= 1'b0;
-          ss_prev_valid[bucket] <= 1'b0;
-          ss_prev_dated[bucket] <= 1'b0;
+          ss_prev_valid[bucket]   <= 1'b0;
+          ss_prev_dated[bucket]   <= 1'b0;
         end else if (reopen) begin
           ss_reopen_valid[bucket] <= 1'b1;
-          ss_prev_valid[bucket] <= ~ss_bucket_drained[bucket] & ~current_back;
-          ss_prev_dated[bucket] <= ss_reopen_valid[bucket];
+          ss_prev_valid[bucket]   <= ~ss_bucket_drained[bucket] & ~current_back;
+          ss_prev_dated[bucket]   <= ss_reopen_valid[bucket];
         end else if (previous_back) begin
           ss_prev_valid[bucket] <= 1'b0;
         end
@@ -352,8 +352,8 @@ module mg_session (
       always @(posedge clk) begin
         if (reopen) begin
           ss_reopen_date[bucket*DATE_W+:DATE_W] <= ss_roll_date;
-          ss_prev_list[bucket*LIST_W+:LIST_W] <= current;
-          ss_prev_date[bucket*DATE_W+:DATE_W] <= ss_reopen_date[bucket*DATE_W+:DATE_W];
+          ss_prev_list[bucket*LIST_W+:LIST_W]   <= current;
+          ss_prev_date[bucket*DATE_W+:DATE_W]   <= ss_reopen_date[bucket*DATE_W+:DATE_W];
         end
       end
     end

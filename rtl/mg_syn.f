@@ -4,6 +4,8 @@ rtl/mg_frontend.v
 rtl/mg_tick_convert.v
 rtl/mg_skid_queue.v
 rtl/mg_fe_place.v
+rtl/mg_fe_ingress.v
+rtl/mg_fe_results.v
 rtl/mg_regs.v
 rtl/mg_errlog.v
 rtl/mg_list_engine.v

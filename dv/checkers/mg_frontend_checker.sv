@@ -186,8 +186,7 @@ module mg_frontend_checker (
       end
       for (int index = frontier; index < frontier_next; index++) finished[index%RING] <= 1'b0;
       if (fe_left_done && !(fe_left_index < frontier_next)) finished[fe_left_index%RING] <= 1'b1;
-      if (fe_final_done && !(fe_final_index < frontier_next))
-        finished[fe_final_index%RING] <= 1'b1;
+      if (fe_final_done && !(fe_final_index < frontier_next)) finished[fe_final_index%RING] <= 1'b1;
       frontier <= frontier_next;
       if (fe_evt_settled) settles <= settles + 1;
       if (settles < arrivals && framed_at[settles%BEATS] <= frontier && !fe_evt_settled)
@@ -215,35 +214,35 @@ bind mg_frontend mg_frontend_checker #(
     .INFLIGHT_LIMIT(INFLIGHT_DEPTH),
     .LOG_LIMIT     (LOG_DEPTH)
 ) u_frontend_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .au_init_done      (au_init_done),
-    .s_evt_tready      (s_evt_tready),
-    .fe_op_valid       (fe_op_valid),
-    .fe_op_pair        (fe_op_pair),
-    .fe_op_amend       (fe_op_amend),
-    .le_fe_grant       (le_fe_grant),
-    .fe_snap_begin     (fe_snap_begin),
-    .fe_snap_end       (fe_snap_end),
-    .fe_log_valid      (fe_log_valid),
-    .fe_cnt_reject     (fe_cnt_reject),
-    .fe_queue_level    (fe_queue_level),
-    .fe_held           (fe_held),
-    .fe_pend_count     (fe_pend_count),
-    .fe_log_count      (fe_log_count),
-    .fe_marker_count   (fe_marker_count),
-    .fe_res_mine       (fe_res_mine),
-    .fe_res_skip       (le_res_status == RES_SKIP),
-    .fe_res_second     (fe_res_kind == KIND_AMEND_SECOND),
-    .fe_skid_write     (u_skid_queue.fe_mem_write),
-    .fe_skid_full      (u_skid_queue.fe_mem_count == SKID_DEPTH - 2),
-    .fe_skid_pop       (fe_next_take),
+    .clk(clk),
+    .rst_n(rst_n),
+    .au_init_done(au_init_done),
+    .s_evt_tready(s_evt_tready),
+    .fe_op_valid(fe_op_valid),
+    .fe_op_pair(fe_op_pair),
+    .fe_op_amend(fe_op_amend),
+    .le_fe_grant(le_fe_grant),
+    .fe_snap_begin(fe_snap_begin),
+    .fe_snap_end(fe_snap_end),
+    .fe_log_valid(fe_log_valid),
+    .fe_cnt_reject(fe_cnt_reject),
+    .fe_queue_level(fe_queue_level),
+    .fe_held(fe_held),
+    .fe_pend_count(u_results.fe_pend_count),
+    .fe_log_count(u_results.fe_log_count),
+    .fe_marker_count(u_results.fe_marker_count),
+    .fe_res_mine(u_results.fe_res_mine),
+    .fe_res_skip(le_res_status == RES_SKIP),
+    .fe_res_second(u_results.fe_res_kind == u_results.KIND_AMEND_SECOND),
+    .fe_skid_write(u_skid_queue.fe_mem_write),
+    .fe_skid_full(u_skid_queue.fe_mem_count == SKID_DEPTH - 2),
+    .fe_skid_pop(fe_next_take),
     .fe_skid_head_valid(fe_next_valid),
-    .s_evt_tvalid      (s_evt_tvalid),
-    .s_evt_tlast       (s_evt_tlast),
-    .fe_evt_settled    (fe_evt_settled),
-    .fe_left_index     (fe_r_entry[E_INDEX_LSB+:32]),
-    .fe_left_done      (fe_r_valid && fe_head_done && !fe_granted),
-    .fe_final_index    (fe_pend_head[F_INDEX_LSB+:32]),
-    .fe_final_done     (fe_res_mine && fe_res_kind != KIND_AMEND_FIRST)
+    .s_evt_tvalid(s_evt_tvalid),
+    .s_evt_tlast(s_evt_tlast),
+    .fe_evt_settled(fe_evt_settled),
+    .fe_left_index(fe_r_entry[E_INDEX_LSB+:32]),
+    .fe_left_done(fe_r_valid && fe_head_done && !fe_granted),
+    .fe_final_index(u_results.fe_pend_head[F_INDEX_LSB+:32]),
+    .fe_final_done(u_results.fe_res_mine && u_results.fe_res_kind != u_results.KIND_AMEND_FIRST)
 );
