@@ -31,8 +31,9 @@ Units
 ==================  ======================================================
 Module              Holds
 ==================  ======================================================
-mg_frontend         framing, tick conversion, 16-event skid queue,
-                    validation, placement, error reporting
+mg_frontend         input register, framing, tick conversion, 16-event
+                    skid queue, validation, placement, error reporting,
+                    settle pulses
 mg_regs             APB registers, counters, error log, interrupt
 mg_list_engine      arbiter, in-flight link scoreboard, seven-stage list
                     pipeline with forwarding
@@ -41,7 +42,8 @@ mg_slot_table       head, tail and count of every list with SECDED, the two
                     checked-out list registers, occupancy bitmaps,
                     find-next-set
 mg_tick_engine      now_tick tracking, TICK issue, cascades, wheel frontiers
-mg_session          bucket states, bucket and date bindings, free pool
+mg_session          bucket states, bucket and date bindings, bucket
+                    history, free pool
 mg_emitter          due queue, drained list, prefetch queue, request
                     window, request and reply streams
 mg_audit            initialization pass, fault state, rebuild sequencing
@@ -268,12 +270,15 @@ every link that the bitmap could have missed.
 Front end
 ---------
 
-Beats are framed into events and numbered. A TIME expiry becomes its tick at
-ingress: T = now_tick + ceil((expiry_ns - edge_ns) / 10^6), where edge_ns =
-now_tick * 10^6 comes from the tick engine. The division is a multiply by the
-constant ceil(2^54 / 15625) applied to the offset shifted right by 6, in
-16-bit partial products over an eight-stage pipeline. It is exact for every
-offset below 2^48 ns (about 78 hours). A larger future offset is rejected as
+Every beat of s_evt goes into a flop before any logic looks at it, because
+the ports carry 30 % of the period as external delay. In the next cycle the
+beat is framed, and every event or framing error gets the next event index.
+A TIME expiry, and the close time of a CLOSE, becomes its tick at ingress:
+T = now_tick + ceil((t - edge_ns) / 10^6), where edge_ns = now_tick * 10^6
+comes from the tick engine. The division is a multiply by the constant
+ceil(2^54 / 15625) applied to the offset shifted right by 6, in 16-bit
+partial products over an eight-stage pipeline. It is exact for every offset
+below 2^48 ns (about 78 hours). A larger future offset is rejected as
 PAST_HORIZON and a larger past one as ELAPSED, which is wrong only when cur
 is more than about three horizons away from now_tick.
 
@@ -281,17 +286,62 @@ Events then wait in the skid queue (14 entries, a head register and the
 operation register make 16). Two placement blocks run every cycle, one for
 the event in the operation register and one for the event behind it, so a
 new operation can be offered every cycle. Placement reads the current cur,
-frontiers and bindings, and the errors that depend on that state are found
-there. A rejected event is dropped without a list slot. The front end keeps
-the log fields of its events in flight and turns their results (HANDLE_LIVE,
-stale, fault) into log entries and counts. An event issues at least 11 cycles
-after its last beat.
+frontiers, bindings and bucket history, and the errors that depend on that
+state are found there. A rejected event is dropped without a list slot. The
+front end keeps the log fields of its events in flight and turns their
+results (HANDLE_LIVE, stale, fault) into log entries and counts. An event
+issues at least 12 cycles after its last beat.
+
+================  ==========================================================
+Module            Work
+================  ==========================================================
+mg_fe_ingress     input register, framing, event index, s0 capture
+mg_tick_convert   expiry or close time to tick, eight stages
+mg_skid_queue     event FIFO with a registered head
+mg_fe_place       checks in error-table order, list, key and class of the op
+mg_fe_results     pending operations, event and stale counts, log buffer
+mg_frontend       the above, the operation register, occupancy, settle pulses
+================  ==========================================================
 
 Tick T goes to level 0 slot T[7:0] if T>>8 <= F0, else to level 1 slot
 T[13:8] if T>>14 <= F1, else to level 2 slot T[19:14] if T>>20 <= F2, else to
 level 3 slot T[25:20]. F0, F1 and F2 are the highest page (256 ticks),
 superpage (2^14 ticks) and hyperpage (2^20 ticks) already cascaded into levels
 0, 1 and 2.
+
+A CLOSE is checked for PAST_HORIZON (T_c - cur >= H) and CLOSE_CLOSED. Its
+operation carries the bucket in the low bits of the list, the low wheel bits
+of T_c in the key, and CLASS_DAY when the close is late (T_c <= cur, close
+time 0 included) or CLASS_TIME otherwise. Like the ELAPSED check, the late
+flag is decided again every cycle, so it is current when the CLOSE is
+granted. CLOSE and ROLL take effect in FAULT and during a rebuild as well,
+because they change only state that the rebuild keeps. Only INSERT, CANCEL,
+FILL and AMEND are rejected with RECOVERING there.
+
+Settle pulses
+~~~~~~~~~~~~~
+
+The emitter holds a stale-reject until every event whose last beat came
+with the reply or earlier has taken effect, so the front end tells it when
+that is. fe_evt_settled pulses once for every TLAST beat, in order, after
+the beat's event has taken effect: its operations have passed P5, or it was
+rejected, found stale or was a framing error. The beat that ends a framing
+discard has no event of its own and settles behind the framing error before
+it.
+
+Every event carries the number of TLAST beats that arrived before it. The
+oldest event that has not taken effect is the head of the pending results
+if any, else the event in the operation register, else the skid queue head.
+Every beat counted before that event can settle, and the settle count steps
+toward that limit one beat per cycle. While the oldest event is still in
+conversion the limit is the count just after the last event that left the
+operation register, and with nothing in flight it is the arrival count. For
+example, INSERT a, a beat 1 without TLAST, its closing TLAST beat and INSERT
+b arrive back to back. INSERT a issues and its beat settles about two cycles
+after its result. The framing error is rejected at the operation register,
+but its beat and the closing beat settle only after INSERT a has, and INSERT
+b's beat waits for its own result. The front end checker keeps its own
+framing and finish records and checks every pulse against them.
 
 Tick and cascade engine
 -----------------------
@@ -330,15 +380,85 @@ Session and date manager
 
 Each bucket is OPEN or CLOSED and is bound to a pool list, and each of the 32
 ring positions is bound to the pool list of one future date. A CLOSE closes
-its bucket and the list engine pushes the bucket's list onto the due queue. A
-ROLL makes the ring head's list the list of the bucket it names, binds every
-other closed bucket and the freed ring position to fresh lists, and opens
-every bucket, all in the cycle it is granted. This is the constant-time
-splice. The closed buckets take their fresh lists from the free FIFO in
-bucket order, bucket k reading entry head+r where r is the number of closed
-buckets below k, so no search is needed. A drained pool list comes back to
-the free FIFO, often before the next ROLL, which is harmless because nothing
-is filed in a closed bucket.
+its bucket when it is granted, and the tick engine takes the bucket's list
+into its close FIFO at the same time. A ROLL makes the ring head's list the
+list of the bucket it names, binds every other closed bucket and the freed
+ring position to fresh lists, and opens every bucket, all in the cycle it is
+granted. This is the constant-time splice. The closed buckets take their
+fresh lists from the free FIFO in bucket order, bucket k reading entry
+head+r where r is the number of closed buckets below k, so no search is
+needed. A drained pool list comes back to the free FIFO, often before the
+next ROLL, which is harmless because nothing is filed in a closed bucket.
+
+Both operations carry the bucket in the low bits of the list. A ROLL carries
+its date in the key and a CLOSE its close tick, which only the tick engine
+reads.
+
+Bucket history
+~~~~~~~~~~~~~~
+
+A snapshot record of a DAY or GTD order names a bucket and a date, and it
+must go back to the list that held the order at the fault. The session
+manager keeps what that takes, per bucket and in flops.
+
+==================  ======================================================
+Field               Content
+==================  ======================================================
+reopen date, valid  date of the ROLL that last reopened the bucket, clear
+                    after reset
+previous list       the list the bucket held before that ROLL
+previous date       that list's own reopen date, with its own valid bit
+previous valid      set at the ROLL unless the list had already come back,
+                    cleared when em_pool_ret returns the list
+==================  ======================================================
+
+A ROLL reopens every closed bucket, so all of them update their history in
+that cycle. A DAY record carries the date its order was filed on, and a GTD
+record for a date at or before D carries the bucket that the ROLL of that
+date named. Dates are compared by their distance back from D modulo 2^16,
+and a date up to 2^15 back counts as at or before D. mg_fe_place files such
+a record as follows.
+
+1. From the bucket's reopen date on (or always, before the first reopening)
+   the record joins the current list. That list waits on the tick engine or
+   the due queue when the bucket is closed, and once it has come back the
+   record goes to the overdue list.
+2. An older record joins the previous list while it is valid and the record
+   dates from that list's own reopening on.
+3. Anything else goes to the overdue list.
+
+A DAY record dated after D, and a GTD record at or before D when no ROLL
+has happened since reset, are rejected with DATE_RANGE.
+
+For example, bucket 3 holds yesterday's DAY orders when CLOSE 3 and ROLL
+arrive, and the block faults while the closed list is still draining. The
+reopened bucket 3 has a fresh list and the reopen date D, and the draining
+list is its previous list. Yesterday's records carry date D-1, so they go
+back to the draining list and are requested with it instead of a day late.
+Once that list has come back, such a record goes to the overdue list.
+
+Registers
+---------
+
+mg_regs is an APB3 slave with zero wait states. Every APB input goes into a
+flop each cycle, and the access phase is decoded from the flopped setup
+phase, because APB always follows a setup with its access. A write
+therefore takes effect at the end of its access phase, as if it had been
+decoded from the ports, and the ports reach nothing but flops.
+
+A read is decoded during the access phase from the flopped address and
+drives apb_prdata straight from the register mux. IRQ_STATUS is the
+exception: it reads the value it had in the setup phase, which is the one
+that irq shows during the access phase, so software never sees irq
+disagree with the status it reads. A write of IRQ_STATUS clears its bits at
+the end of the access phase, so the next read already sees them clear.
+
+The counter increments and COUNTER_CLEAR are registered ahead of the 32-bit
+adders. A count therefore lands one cycle late, and a read in the cycle
+after a clear returns zero for the counters that are about to clear. DATE
+goes to the session manager at the end of the access phase, and only
+before the first enable. The error log is a 16-entry FIFO fed by the front
+end's log buffer, and a write of ERRLOG_POP removes its head.
 
 Expiry emitter
 --------------
