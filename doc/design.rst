@@ -65,7 +65,8 @@ Array  Data                                             Width at full size
 =====  ===============================================  =======================
 next   handle of the next node                          16 + 6 check bits
 prev   handle of the previous node                      16 + 6 check bits
-info   state, list id, generation, class, order key     47 + 7 check bits
+info   state, list id, generation, class, order key,    48 + 7 check bits
+       scrubber mark
 =====  ===============================================  =======================
 
 The key is the low 26 bits of the tick for a TIME order, the session for a DAY
@@ -74,10 +75,12 @@ node belongs to the emitter, which finds it by handle among its prefetch and
 window entries, and it is live only while one of them holds its handle and
 generation. A reply therefore frees a node without any list operation.
 
-A list is an entry of head, tail and count (16 + 16 + 17 bits and 7 check
-bits) in the slot table. The head's prev and the tail's next are not
-meaningful, so a link at the tail writes one word of each pointer array. There
-are 512 lists.
+A list is an entry of head, tail, count and a polarity bit (16 + 16 + 17 + 1
+bits and 7 check bits) in the slot table. The head's prev and the tail's next
+are not meaningful, so a link at the tail writes one word of each pointer
+array. There are 512 lists. The mark and the polarity belong to the scrubber
+(see Audit and recovery). A LINK or MOVE gives its node the polarity of the
+target list as its mark.
 
 ==========  ======  ===============================
 List ids    Count   Use
@@ -116,7 +119,8 @@ P2     node correct      SECDED, forwarding, MOVE destination from the key
 P3     slot read         the operation's list entry
 P4     slot correct      SECDED, forwarding, checked-out register of the source
 P5     execute           neighbour and entry updates, expected-head check,
-                         due-queue push, emitter lookup, result
+                         scrubber checks, due-queue push, emitter lookup,
+                         walk notices, result
 P6     write             node words and list entry written
 =====  ================  ======================================================
 
@@ -131,9 +135,12 @@ POP         emitter                           head's info (POPPED)              
 MOVE        cascade                           destination tail's next, node's    destination and source
                                               prev and info                      register
 TICK        tick engine                       none                               none, pushes the slot
-CLOSE       front end                         none                               none, pushes the list
+PUSH        tick engine (close ticks)         none                               none, pushes the list
+CLOSE       front end                         none                               none
 ROLL        front end                         none                               none
 ADVANCE     tick engine                       none                               none
+SCRUB       audit (scrubber)                  all three words of the node,       walked list, corrected,
+                                              corrected, with the walk's mark    polarity at the tail
 CHECKOUT    emitter, cascade                  none                               register loaded
 CHECKIN     emitter, cascade                  none                               RAM from register
 CLEAR       audit                             all three words of the node        list emptied
@@ -144,6 +151,14 @@ writes at most one word of each node array and one RAM entry. That is what the
 1R1W RAMs allow. An amend needs two writes to each pointer array, so the front
 end issues it as an UNLINK and a LINK in consecutive cycles, and the order
 takes a new insertion sequence.
+
+TICK, PUSH, CLOSE, ROLL and ADVANCE change only registers. Whatever they do
+at P5 (the due-queue push of a TICK or PUSH) they do even when an older
+operation has met an uncorrectable word, because their sequencer has already
+moved on at issue. Only a TICK that meets an uncorrectable entry itself
+pushes nothing, and its orders go onto the overdue list after the rebuild. A
+CLOSE pushes nothing. The tick engine issues the close's list as a PUSH when
+its close tick comes.
 
 State that decides what younger operations do changes at issue. The tick
 engine moves cur and the frontiers when its TICK, ADVANCE or CHECKIN is
@@ -211,7 +226,9 @@ A few rules decide the corner cases, and the unit testbench checks them:
 - A LINK uses only its node's info word, and a POP or MOVE only its node's
   next and info words, so an error in an unused word is neither counted nor a
   fault.
-- An empty list is stored as an all-zero entry.
+- An empty list has zero head, tail and count. It keeps its polarity bit, so a
+  list that runs empty during a scrubber walk still tells new nodes from
+  visited ones.
 
 Checked-out lists
 ~~~~~~~~~~~~~~~~~
@@ -233,7 +250,9 @@ Arbitration
 
 The arbiter grants in this order:
 
-1. During initialization, FAULT and clearing only the audit unit.
+1. During initialization, FAULT, clearing and READY only the front end's
+   CLOSE and ROLL and, behind them, the audit unit. CLOSE and ROLL change
+   only the session state, which the rebuild keeps.
 2. The LINK half of an amend, in the cycle after its UNLINK.
 3. Not the front end in the cycle after a state-changing grant.
 4. Not an operation whose range check fails.
@@ -241,7 +260,8 @@ The arbiter grants in this order:
    the front end, unless the skid queue is nearly full (above 12).
 6. The front end whenever its queue is above 8.
 7. Otherwise the front end and background work alternate. Background order is
-   emitter, tick engine, audit.
+   emitter, tick engine.
+8. The audit unit's scrubber steps take only slots that nobody else asks for.
 
 Below the threshold an amend stream gets two slots in three, because the
 background wins the contest after each LINK half. At the full event rate the
@@ -367,12 +387,87 @@ Audit and recovery
 
 After reset the audit unit issues one CLEAR per cycle for every node and list
 while the arbiter grants nothing else, then reports INIT_DONE once the
-pipeline is empty. It counts nodes and lists with separate wrapping counters
-and runs max(2^NODE_AW, 512) CLEARs. An operation that meets an uncorrectable
+pipeline is empty and the time tracker says that now_tick has converged (a
+pass of the tracker found no step to take). At NODE_AW=4 the clear pass is
+much shorter than the tracker's convergence after reset, so there the wait
+for the tracker decides. The unit counts nodes and lists with separate
+wrapping counters and runs max(2^NODE_AW, 512) CLEARs. An operation that meets an uncorrectable
 word writes nothing and returns a fault result, and the audit unit puts the
 block in FAULT and records the cause in FAULT_INFO.
 
-The scrubber is not built yet.
+Scrubber
+~~~~~~~~
+
+While SCRUB_EN is set, the audit unit walks the lists in list-id order with
+SCRUB operations. One step is in flight at a time, and the next one issues
+no earlier than SCRUB_INTERVAL cycles after it, in a slot that no other
+requestor wants. The walk keeps its list, the next node to visit, the last
+visited node, the number of visited nodes still in the list and the walk's
+mark E. A SCRUB carries its step kind in the class field.
+
+========  ====================  ===========================================  ==============================
+Step      Node read             Checks                                       Writes
+========  ====================  ===========================================  ==============================
+entry     none                  entry codeword, zero head and tail when      entry, corrected
+                                the count is zero
+node      next node             codewords, LINKED in the walked list, prev   node words, corrected, info
+                                is the last visited node (the node is the    with mark E, and the entry,
+                                head when there is none)                     with polarity E at the tail
+revisit   last visited node     codewords, LINKED in the walked list         as a node step
+========  ====================  ===========================================  ==============================
+
+A walk starts with an entry step, which takes E as the opposite of the list's
+polarity. Every visited node gets mark E and the step at the tail writes E as
+the list's polarity, so when a walk ends every node of the list carries the
+list's polarity, and so does every node that a LINK or MOVE adds later. In
+the next walk a node with mark E has therefore been visited and any other
+node has not. At the tail the list's count must equal the number of visited
+nodes.
+
+Traffic on the walked list does not restart the walk. The pipeline gives the
+audit unit a notice at P5 for every UNLINK of a LINKED node (its list, mark,
+prev and next, and whether it was head or tail) and for every CHECKOUT, and
+the walk is corrected in place.
+
+- A visited node leaves. The visited count drops by one. When it was the last
+  visited node, its prev takes that place (nobody, when it was the head).
+- The unvisited next node leaves. The walk goes on with that node's next. When
+  it was the tail, the walk revisits its last visited node, or takes an entry
+  step when there is none, to see whether something was linked behind it.
+- The list is checked out. The walk is skipped, not counted, and goes on with
+  the next list. A POP or a MOVE out of a list always follows a CHECKOUT, so
+  neither reaches a walk.
+
+A LINK or MOVE into the walked list needs no notice. The new node is the
+tail and carries the unvisited mark, and the step at the old tail sees the
+new tail at P5 and goes on to it.
+
+A step that issued before a notice moved the walk would check the wrong node
+or the wrong back pointer. The audit unit therefore compares the step it
+issued with the walk as it stands, and the pipeline drops a step that is no
+longer the walk's next step (result STALE, nothing written or counted). The
+audit unit issues it again. Notices of every older operation have reached the
+walk by the time a step is at P5, so a live step checks against the current
+walk, and its own writes reach younger operations through the usual
+forwarding.
+
+For example, take list 5 holding A, B and C with E = 1. The step at A passes,
+and the step at B is in flight when the UNLINK of B reaches P5. B is not
+marked, so the walk's next node becomes C and the step at B comes back STALE.
+The step at C then finds C.prev = A, which the UNLINK wrote, and C is the
+tail with a count of 2, which equals the two visited nodes.
+
+A round therefore takes one entry step per list and one node step per node,
+plus one revisit or repeated step for each notice that moved the walk. A
+single-bit error that a step finds is counted and written back by the step.
+A double-bit error is a fault of cause 1, and a failed check or a count that
+differs from the walked length is a fault of cause 2, both with source 3.
+The walk stops in FAULT and starts again at list 0 after SNAP_END, after the
+clear pass has set every mark and polarity to 0.
+
+Note that the marks rely on a checked-out list coming back empty. The emitter
+and the cascade check a list in only when it is empty, except at a fault, and
+the clear pass follows every fault.
 
 A rebuild runs the init pass again and then files the book's snapshot into the
 emptied lists. The audit unit steps through the states below.

@@ -4,7 +4,10 @@
 // list has been written. When the pipeline has drained and now_tick has
 // converged we report INIT_DONE and release the hold. A FAULT result from any operation holds the lists until
 // software asks for a rebuild, which runs the same clear pass, waits for the
-// snapshot and keeps ticks and drains deferred until SNAP_END.
+// snapshot and keeps ticks and drains deferred until SNAP_END. In between,
+// the scrubber walks one list at a time with SCRUB steps in idle slots. Nodes
+// that the walk has visited carry the walk's mark, so the UNLINK notices from
+// P5 keep the walk's count, last node and next node right under any traffic.
 module mg_audit (
     clk,
     rst_n,
@@ -12,10 +15,25 @@ module mg_audit (
     au_op_code,
     au_op_node,
     au_op_list,
+    au_op_step,
     le_au_grant,
     le_res_valid,
     le_res_src,
+    le_res_code,
     le_res_status,
+    le_res_node,
+    le_res_list,
+    le_res_head,
+    le_res_count,
+    le_res_last,
+    le_res_mark,
+    le_walk_unlink,
+    le_walk_checkout,
+    le_walk_mark,
+    le_walk_prev,
+    le_walk_next,
+    le_walk_head,
+    le_walk_tail,
     le_idle,
     te_time_locked,
     rg_rebuild_req,
@@ -25,6 +43,10 @@ module mg_audit (
     fe_snap_end,
     au_init_done,
     au_hold,
+    au_scrub_live,
+    au_walk_prev,
+    au_walk_prev_valid,
+    au_walk_mark,
     au_defer,
     au_fault,
     au_clearing,
@@ -58,26 +80,42 @@ module mg_audit (
   output [LOP_W-1:0] au_op_code;
   output [NODE_AW-1:0] au_op_node;
   output [LIST_W-1:0] au_op_list;
+  output [CLASS_W-1:0] au_op_step;
   input le_au_grant;
   input le_res_valid;
   input [SRC_W-1:0] le_res_src;
+  input [LOP_W-1:0] le_res_code;
   input [RES_W-1:0] le_res_status;
+  input [NODE_AW-1:0] le_res_node;
+  input [LIST_W-1:0] le_res_list;
+  input [NODE_AW-1:0] le_res_head;
+  input [COUNT_W-1:0] le_res_count;
+  input le_res_last;
+  input le_res_mark;
+  input le_walk_unlink;
+  input le_walk_checkout;
+  input le_walk_mark;
+  input [NODE_AW-1:0] le_walk_prev;
+  input [NODE_AW-1:0] le_walk_next;
+  input le_walk_head;
+  input le_walk_tail;
   input le_idle;
   input te_time_locked;
 
   // control
-  // The scrubber is not built yet, so its controls are accepted and not read.
   input rg_rebuild_req;
-  /* verilator lint_off UNUSEDSIGNAL */
   input rg_scrub_en;
   input [15:0] rg_scrub_interval;
-  /* verilator lint_on UNUSEDSIGNAL */
   input fe_snap_begin;
   input fe_snap_end;
 
   // state
   output au_init_done;
   output au_hold;
+  output au_scrub_live;
+  output [NODE_AW-1:0] au_walk_prev;
+  output au_walk_prev_valid;
+  output au_walk_mark;
   output au_defer;
   output au_fault;
   output au_clearing;
@@ -107,6 +145,7 @@ module mg_audit (
   localparam FAULT_CAUSE_W = 8;
   localparam FAULT_SRC_LSB = 8;
   localparam [FAULT_CAUSE_W-1:0] FAULT_CAUSE_UNCORRECTABLE = 8'd1;
+  localparam [FAULT_CAUSE_W-1:0] FAULT_CAUSE_MISMATCH = 8'd2;
 
   // Clear pass bounds
   // The pass runs for the larger of the node and list counts. The shorter
@@ -116,10 +155,9 @@ module mg_audit (
   localparam [LIST_W-1:0] LIST_LAST = LIST_COUNT - 1;
 
   reg [AU_STATE_W-1:0] au_state;
-  reg au_op_valid;
-  reg [LOP_W-1:0] au_op_code;
-  reg [NODE_AW-1:0] au_op_node;
-  reg [LIST_W-1:0] au_op_list;
+  reg clear_valid;
+  reg [NODE_AW-1:0] clear_node;
+  reg [LIST_W-1:0] clear_list;
   reg au_init_done;
   reg au_hold;
   reg au_defer;
@@ -130,16 +168,88 @@ module mg_audit (
   reg au_recovering;
   reg [31:0] au_fault_info;
 
+  // Walk state
+  reg [LIST_W-1:0] walk_list;
+  reg walk_fresh;
+  reg [CLASS_W-1:0] walk_step;
+  reg walk_mark;
+  reg [NODE_AW-1:0] walk_next;
+  reg [NODE_AW-1:0] walk_prev;
+  reg walk_prev_valid;
+  reg [COUNT_W-1:0] walk_count;
+
+  // The step in flight, as it was issued
+  reg step_busy;
+  reg [LIST_W-1:0] step_list;
+  reg [CLASS_W-1:0] step_kind;
+  reg [NODE_AW-1:0] step_node;
+  reg [NODE_AW-1:0] step_prev;
+  reg step_prev_valid;
+  reg [15:0] step_wait;
+  reg au_cnt_scrub_list;
+  reg au_cnt_scrub_mismatch;
+
+  // Scrubber request
+  // A node step visits the walk's next node, a revisit the last visited node
+  // when the node after it has gone.
+  wire [NODE_AW-1:0] walk_node = (walk_step == SCRUB_REVISIT) ? walk_prev : walk_next;
+  wire scrub_request = (au_state == AU_RUN) & rg_scrub_en & ~step_busy &
+    (step_wait == 16'd0);
+
+  assign au_op_valid = clear_valid | scrub_request;
+  assign au_op_code = clear_valid ? LOP_CLEAR : LOP_SCRUB;
+  assign au_op_node = clear_valid ? clear_node : walk_node;
+  assign au_op_list = clear_valid ? clear_list : walk_list;
+  assign au_op_step = walk_step;
+  assign au_walk_prev = walk_prev;
+  assign au_walk_prev_valid = walk_prev_valid;
+  assign au_walk_mark = walk_mark;
+
+  // A step is live while the walk would still issue it. Any notice that
+  // moved the walk in the meantime makes the pipeline drop the step.
+  wire step_same_node = (walk_step == SCRUB_ENTRY) | (step_node == walk_node);
+  wire step_same_prev = (walk_step != SCRUB_NODE) |
+    ((step_prev_valid == walk_prev_valid) & (~walk_prev_valid | (step_prev == walk_prev)));
+  assign au_scrub_live = step_busy & (step_list == walk_list) & (step_kind == walk_step) &
+    step_same_node & step_same_prev;
+
   // Clear pass progress
-  wire au_issue = au_op_valid & le_au_grant;
-  wire au_node_last = au_op_node == NODE_LAST;
-  wire au_list_last = au_op_list == LIST_LAST;
+  wire au_issue = clear_valid & le_au_grant;
+  wire scrub_issue = ~clear_valid & scrub_request & le_au_grant;
+  wire au_node_last = clear_node == NODE_LAST;
+  wire au_list_last = clear_list == LIST_LAST;
   wire au_pass_last = NODES_LEAD ? au_node_last : au_list_last;
+
+  // Scrubber results and notices
+  wire scrub_result = le_res_valid & (le_res_src == SRC_AU) & (le_res_code == LOP_SCRUB) &
+    (au_state == AU_RUN);
+  wire scrub_ok = scrub_result & (le_res_status == RES_OK);
+  wire [COUNT_W-1:0] count_one = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] walk_count_up = walk_count + count_one;
+  wire [COUNT_W-1:0] walk_count_down = walk_count - count_one;
+  wire [COUNT_W-1:0] walk_expect = (walk_step == SCRUB_NODE) ? walk_count_up : walk_count;
+  wire walk_end = scrub_ok & le_res_last;
+  wire walk_count_bad = walk_end & (le_res_count != walk_expect);
+  wire walk_pass = walk_end & ~walk_count_bad;
+  wire walk_skip = scrub_result & (le_res_status == RES_SKIP);
+  wire scrub_mismatch = (scrub_result & (le_res_status == RES_MISMATCH)) | walk_count_bad;
+
+  wire notice_on = (au_state == AU_RUN) & le_res_valid & ~walk_fresh & (le_res_list == walk_list);
+  wire notice_checkout = notice_on & le_walk_checkout;
+  wire notice_unlink = notice_on & le_walk_unlink;
+  wire notice_visited = le_walk_mark == walk_mark;
+  wire notice_prev = notice_unlink & notice_visited & walk_prev_valid &
+    (le_res_node == walk_prev);
+  wire notice_next = notice_unlink & ~notice_visited & (walk_step == SCRUB_NODE) &
+    (le_res_node == walk_next);
+  wire walk_done = walk_pass | walk_skip | notice_checkout;
+  wire [LIST_W-1:0] list_after = (walk_list == LIST_LAST) ? {LIST_W{1'b0}} :
+    walk_list + 1'b1;
 
   // Fault detection
   // Operations issued before a rebuild have left the pipeline by the time the
   // clear pass starts, so a fault result in CLEAR, READY or SNAP is a new one.
-  wire au_fault_hit = le_res_valid & (le_res_status == RES_FAULT);
+  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | scrub_mismatch;
   wire au_watching = au_state == AU_RUN || au_state == AU_CLEAR || au_state == AU_SETTLE ||
     au_state == AU_READY || au_state == AU_SNAP;
 
@@ -153,10 +263,9 @@ module mg_audit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       au_state <= AU_INIT;
-      au_op_valid <= 1'b1;
-      au_op_code <= LOP_CLEAR;
-      au_op_node <= {NODE_AW{1'b0}};
-      au_op_list <= {LIST_W{1'b0}};
+      clear_valid <= 1'b1;
+      clear_node <= {NODE_AW{1'b0}};
+      clear_list <= {LIST_W{1'b0}};
       au_init_done <= 1'b0;
       au_hold <= 1'b1;
       au_defer <= 1'b0;
@@ -167,8 +276,7 @@ module mg_audit (
       au_recovering <= 1'b0;
       au_fault_info <= 32'd0;
     end else if (au_watching && au_fault_hit) begin
-      au_op_valid <= 1'b0;
-      au_op_code <= LOP_NOP;
+      clear_valid <= 1'b0;
       au_fault <= 1'b1;
       au_hold <= 1'b1;
       au_defer <= 1'b1;
@@ -176,18 +284,18 @@ module mg_audit (
       au_clear_pass <= 1'b0;
       au_rebuild_ready <= 1'b0;
       au_snapshot <= 1'b0;
-      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= FAULT_CAUSE_UNCORRECTABLE;
+      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= scrub_mismatch ? FAULT_CAUSE_MISMATCH :
+        FAULT_CAUSE_UNCORRECTABLE;
       au_fault_info[FAULT_SRC_LSB+:SRC_W] <= le_res_src;
       au_state <= AU_FAULT;
     end else begin
       case (au_state)
         AU_INIT, AU_CLEAR: begin
           if (au_issue) begin
-            au_op_node <= au_op_node + 1'b1;
-            au_op_list <= au_list_last ? {LIST_W{1'b0}} : au_op_list + 1'b1;
+            clear_node <= clear_node + 1'b1;
+            clear_list <= au_list_last ? {LIST_W{1'b0}} : clear_list + 1'b1;
             if (au_pass_last) begin
-              au_op_valid <= 1'b0;
-              au_op_code <= LOP_NOP;
+              clear_valid <= 1'b0;
               au_state <= (au_state == AU_INIT) ? AU_DRAIN : AU_SETTLE;
             end
           end
@@ -210,10 +318,9 @@ module mg_audit (
 
         AU_FLUSH: begin
           if (le_idle) begin
-            au_op_valid <= 1'b1;
-            au_op_code <= LOP_CLEAR;
-            au_op_node <= {NODE_AW{1'b0}};
-            au_op_list <= {LIST_W{1'b0}};
+            clear_valid <= 1'b1;
+            clear_node <= {NODE_AW{1'b0}};
+            clear_list <= {LIST_W{1'b0}};
             au_state <= AU_CLEAR;
           end
         end
@@ -251,8 +358,106 @@ module mg_audit (
     end
   end
 
-  // Scrubber outputs
-  assign au_cnt_scrub_list = 1'b0;
-  assign au_cnt_scrub_mismatch = 1'b0;
+  // Walk sequencer
+  // A walk starts at list 0 after reset and after SNAP_END, and stops in
+  // FAULT. The first step of a list reads its entry and takes the walk's mark
+  // as the opposite of the list's polarity.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_list <= {LIST_W{1'b0}};
+      walk_fresh <= 1'b1;
+      walk_step <= SCRUB_ENTRY;
+      walk_mark <= 1'b0;
+      walk_next <= {NODE_AW{1'b0}};
+      walk_prev <= {NODE_AW{1'b0}};
+      walk_prev_valid <= 1'b0;
+      walk_count <= {COUNT_W{1'b0}};
+      step_busy <= 1'b0;
+      step_list <= {LIST_W{1'b0}};
+      step_kind <= SCRUB_ENTRY;
+      step_node <= {NODE_AW{1'b0}};
+      step_prev <= {NODE_AW{1'b0}};
+      step_prev_valid <= 1'b0;
+      step_wait <= 16'd0;
+      au_cnt_scrub_list <= 1'b0;
+      au_cnt_scrub_mismatch <= 1'b0;
+    end else begin
+      au_cnt_scrub_list <= walk_pass;
+      au_cnt_scrub_mismatch <= scrub_mismatch;
+
+      if (step_wait != 16'd0) begin
+        step_wait <= step_wait - 1'b1;
+      end
+
+      if (au_state != AU_RUN) begin
+        walk_list <= {LIST_W{1'b0}};
+        walk_fresh <= 1'b1;
+        walk_step <= SCRUB_ENTRY;
+        walk_prev_valid <= 1'b0;
+        walk_count <= {COUNT_W{1'b0}};
+        step_busy <= 1'b0;
+      end else begin
+        // Issue
+        if (scrub_issue) begin
+          step_busy <= 1'b1;
+          step_list <= walk_list;
+          step_kind <= walk_step;
+          step_node <= walk_node;
+          step_prev <= walk_prev;
+          step_prev_valid <= walk_prev_valid;
+          step_wait <= rg_scrub_interval;
+        end
+        if (scrub_result) begin
+          step_busy <= 1'b0;
+        end
+
+        // Walk progress
+        if (walk_done) begin
+          walk_list <= list_after;
+          walk_fresh <= 1'b1;
+          walk_step <= SCRUB_ENTRY;
+          walk_prev_valid <= 1'b0;
+          walk_count <= {COUNT_W{1'b0}};
+        end else if (scrub_ok) begin
+          if (walk_step == SCRUB_ENTRY) begin
+            if (walk_fresh) begin
+              walk_mark <= ~le_res_mark;
+            end
+            walk_fresh <= 1'b0;
+            walk_step <= SCRUB_NODE;
+            walk_next <= le_res_head;
+            walk_prev_valid <= 1'b0;
+          end else if (walk_step == SCRUB_NODE) begin
+            walk_prev <= walk_next;
+            walk_prev_valid <= 1'b1;
+            walk_next <= le_res_head;
+            walk_count <= walk_count_up;
+          end else begin
+            walk_step <= SCRUB_NODE;
+            walk_next <= le_res_head;
+          end
+        end else if (notice_unlink) begin
+          // A visited node leaves the walked part. When it was the last
+          // visited node, its predecessor takes its place.
+          if (notice_visited) begin
+            walk_count <= walk_count_down;
+          end
+          if (notice_prev) begin
+            walk_prev <= le_walk_prev;
+            walk_prev_valid <= ~le_walk_head;
+            if ((walk_step == SCRUB_REVISIT) && le_walk_head) begin
+              walk_step <= SCRUB_ENTRY;
+            end
+          end
+          if (notice_next) begin
+            walk_next <= le_walk_next;
+            if (le_walk_tail) begin
+              walk_step <= walk_prev_valid ? SCRUB_REVISIT : SCRUB_ENTRY;
+            end
+          end
+        end
+      end
+    end
+  end
 
 endmodule

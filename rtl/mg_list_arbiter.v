@@ -77,7 +77,9 @@ module mg_list_arbiter (
   wire em_ready = em_op_valid;
   wire au_ready = au_op_valid;
   wire first_ready = (te_ready & te_op_first) | (em_ready & em_op_first);
-  wire background_ready = em_ready | te_ready | au_ready;
+  // Outside the hold the audit unit asks only for scrubber steps, which take
+  // slots that nobody else wants, so it never wins a turn from the front end.
+  wire background_ready = em_ready | te_ready;
 
   // CLOSE and ROLL change only the session state, so they go ahead in every
   // audit state, the clear pass included.

@@ -41,8 +41,13 @@ module mg_list_engine (
     au_op_code,
     au_op_node,
     au_op_list,
+    au_op_step,
     le_au_grant,
     au_hold,
+    au_scrub_live,
+    au_walk_prev,
+    au_walk_prev_valid,
+    au_walk_mark,
     le_iss_valid,
     le_iss_src,
     le_iss_code,
@@ -60,6 +65,15 @@ module mg_list_engine (
     le_res_list,
     le_res_head,
     le_res_count,
+    le_res_last,
+    le_res_mark,
+    le_walk_unlink,
+    le_walk_checkout,
+    le_walk_mark,
+    le_walk_prev,
+    le_walk_next,
+    le_walk_head,
+    le_walk_tail,
     le_due_push,
     le_due_list,
     le_q_valid,
@@ -167,8 +181,15 @@ module mg_list_engine (
   input [LOP_W-1:0] au_op_code;
   input [NODE_AW-1:0] au_op_node;
   input [LIST_W-1:0] au_op_list;
+  input [CLASS_W-1:0] au_op_step;
   output le_au_grant;
   input au_hold;
+
+  // scrubber walk state
+  input au_scrub_live;
+  input [NODE_AW-1:0] au_walk_prev;
+  input au_walk_prev_valid;
+  input au_walk_mark;
 
   // issue bus at P0
   output le_iss_valid;
@@ -190,6 +211,17 @@ module mg_list_engine (
   output [LIST_W-1:0] le_res_list;
   output [NODE_AW-1:0] le_res_head;
   output [COUNT_W-1:0] le_res_count;
+  output le_res_last;
+  output le_res_mark;
+
+  // walk notices at P5
+  output le_walk_unlink;
+  output le_walk_checkout;
+  output le_walk_mark;
+  output [NODE_AW-1:0] le_walk_prev;
+  output [NODE_AW-1:0] le_walk_next;
+  output le_walk_head;
+  output le_walk_tail;
 
   // due queue push at P5
   output le_due_push;
@@ -358,6 +390,11 @@ module mg_list_engine (
       .au_op_code(au_op_code),
       .au_op_node(au_op_node),
       .au_op_list(au_op_list),
+      .au_op_step(au_op_step),
+      .au_scrub_live(au_scrub_live),
+      .au_walk_prev(au_walk_prev),
+      .au_walk_prev_valid(au_walk_prev_valid),
+      .au_walk_mark(au_walk_mark),
       .le_iss_valid(le_iss_valid),
       .le_iss_src(le_iss_src),
       .le_iss_code(le_iss_code),
@@ -377,6 +414,15 @@ module mg_list_engine (
       .le_res_list(le_res_list),
       .le_res_head(le_res_head),
       .le_res_count(le_res_count),
+      .le_res_last(le_res_last),
+      .le_res_mark(le_res_mark),
+      .le_walk_unlink(le_walk_unlink),
+      .le_walk_checkout(le_walk_checkout),
+      .le_walk_mark(le_walk_mark),
+      .le_walk_prev(le_walk_prev),
+      .le_walk_next(le_walk_next),
+      .le_walk_head(le_walk_head),
+      .le_walk_tail(le_walk_tail),
       .le_due_push(le_due_push),
       .le_due_list(le_due_list),
       .le_q_valid(le_q_valid),

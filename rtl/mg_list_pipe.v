@@ -31,6 +31,11 @@ module mg_list_pipe (
     au_op_code,
     au_op_node,
     au_op_list,
+    au_op_step,
+    au_scrub_live,
+    au_walk_prev,
+    au_walk_prev_valid,
+    au_walk_mark,
     le_iss_valid,
     le_iss_src,
     le_iss_code,
@@ -50,6 +55,15 @@ module mg_list_pipe (
     le_res_list,
     le_res_head,
     le_res_count,
+    le_res_last,
+    le_res_mark,
+    le_walk_unlink,
+    le_walk_checkout,
+    le_walk_mark,
+    le_walk_prev,
+    le_walk_next,
+    le_walk_head,
+    le_walk_tail,
     le_due_push,
     le_due_list,
     le_q_valid,
@@ -146,6 +160,13 @@ module mg_list_pipe (
   input [LOP_W-1:0] au_op_code;
   input [NODE_AW-1:0] au_op_node;
   input [LIST_W-1:0] au_op_list;
+  input [CLASS_W-1:0] au_op_step;
+
+  // scrubber walk state
+  input au_scrub_live;
+  input [NODE_AW-1:0] au_walk_prev;
+  input au_walk_prev_valid;
+  input au_walk_mark;
 
   // issue bus
   output le_iss_valid;
@@ -171,6 +192,17 @@ module mg_list_pipe (
   output [LIST_W-1:0] le_res_list;
   output [NODE_AW-1:0] le_res_head;
   output [COUNT_W-1:0] le_res_count;
+  output le_res_last;
+  output le_res_mark;
+
+  // walk notices
+  output le_walk_unlink;
+  output le_walk_checkout;
+  output le_walk_mark;
+  output [NODE_AW-1:0] le_walk_prev;
+  output [NODE_AW-1:0] le_walk_next;
+  output le_walk_head;
+  output le_walk_tail;
 
   // due queue and emitter
   output le_due_push;
@@ -406,10 +438,11 @@ module mg_list_pipe (
       list_p0 = em_op_list;
     end
     if (le_au_grant) begin
-      src_p0  = SRC_AU;
-      code_p0 = au_op_code;
-      node_p0 = au_op_node;
-      list_p0 = au_op_list;
+      src_p0   = SRC_AU;
+      code_p0  = au_op_code;
+      node_p0  = au_op_node;
+      list_p0  = au_op_list;
+      class_p0 = au_op_step;
     end
   end
 
@@ -423,7 +456,7 @@ module mg_list_pipe (
   // P1 node read
 
   assign le_ns_rd_en = valid_p1 & ((code_p1 == LOP_LINK) | (code_p1 == LOP_UNLINK) |
-    (code_p1 == LOP_POP) | (code_p1 == LOP_MOVE));
+    (code_p1 == LOP_POP) | (code_p1 == LOP_MOVE) | (code_p1 == LOP_SCRUB));
   assign le_ns_rd_node = node_p1;
 
   // P2 node correct
@@ -585,7 +618,7 @@ module mg_list_pipe (
 
   assign le_st_rd_en = valid_p3 & ((code_p3 == LOP_LINK) | (code_p3 == LOP_UNLINK) |
     (code_p3 == LOP_MOVE) | (code_p3 == LOP_TICK) | (code_p3 == LOP_CLOSE) |
-    (code_p3 == LOP_PUSH) | (code_p3 == LOP_CHECKOUT));
+    (code_p3 == LOP_PUSH) | (code_p3 == LOP_CHECKOUT) | (code_p3 == LOP_SCRUB));
   assign le_st_rd_list = entry_list_p3;
 
   // P4 slot correct
@@ -939,6 +972,10 @@ module mg_list_pipe (
       .clear_held_p5(clear_held_p5),
       .clear_reg_p5(clear_reg_p5),
       .em_q_live(em_q_live),
+      .au_scrub_live(au_scrub_live),
+      .au_walk_prev(au_walk_prev),
+      .au_walk_prev_valid(au_walk_prev_valid),
+      .au_walk_mark(au_walk_mark),
       .next_we_p5(next_we_p5),
       .next_addr_p5(next_addr_p5),
       .next_data_p5(next_data_p5),
@@ -964,6 +1001,13 @@ module mg_list_pipe (
       .res_gen_p5(le_res_gen),
       .res_class_p5(le_res_class),
       .res_key_p5(le_res_key),
+      .res_last_p5(le_res_last),
+      .res_mark_p5(le_res_mark),
+      .walk_unlink_p5(le_walk_unlink),
+      .walk_checkout_p5(le_walk_checkout),
+      .walk_mark_p5(le_walk_mark),
+      .walk_head_p5(le_walk_head),
+      .walk_tail_p5(le_walk_tail),
       .due_push_p5(due_push_p5),
       .kill_valid_p5(kill_valid_p5),
       .corrected_p5(corrected_p5),
@@ -978,6 +1022,8 @@ module mg_list_pipe (
   assign le_res_node = node_p5;
   assign le_due_push = due_push_p5;
   assign le_due_list = list_p5;
+  assign le_walk_prev = prev_fwd_p5;
+  assign le_walk_next = next_fwd_p5;
   assign le_kill_valid = kill_valid_p5;
   assign le_kill_node = node_p5;
   assign le_kill_gen = gen_p5;

@@ -156,6 +156,11 @@ module mg_sweeper (
   wire [LOP_W-1:0] au_op_code;
   wire [NODE_AW-1:0] au_op_node;
   wire [LIST_W-1:0] au_op_list;
+  wire [CLASS_W-1:0] au_op_step;
+  wire au_scrub_live;
+  wire [NODE_AW-1:0] au_walk_prev;
+  wire au_walk_prev_valid;
+  wire au_walk_mark;
   wire au_init_done;
   wire au_hold;
   wire au_defer;
@@ -201,6 +206,15 @@ module mg_sweeper (
   wire [LIST_W-1:0] le_res_list;
   wire [NODE_AW-1:0] le_res_head;
   wire [COUNT_W-1:0] le_res_count;
+  wire le_res_last;
+  wire le_res_mark;
+  wire le_walk_unlink;
+  wire le_walk_checkout;
+  wire le_walk_mark;
+  wire [NODE_AW-1:0] le_walk_prev;
+  wire [NODE_AW-1:0] le_walk_next;
+  wire le_walk_head;
+  wire le_walk_tail;
   wire le_due_push;
   wire [LIST_W-1:0] le_due_list;
   wire le_q_valid;
@@ -507,10 +521,25 @@ module mg_sweeper (
       .au_op_code           (au_op_code),
       .au_op_node           (au_op_node),
       .au_op_list           (au_op_list),
+      .au_op_step           (au_op_step),
       .le_au_grant          (le_au_grant),
       .le_res_valid         (le_res_valid),
       .le_res_src           (le_res_src),
+      .le_res_code          (le_res_code),
       .le_res_status        (le_res_status),
+      .le_res_node          (le_res_node),
+      .le_res_list          (le_res_list),
+      .le_res_head          (le_res_head),
+      .le_res_count         (le_res_count),
+      .le_res_last          (le_res_last),
+      .le_res_mark          (le_res_mark),
+      .le_walk_unlink       (le_walk_unlink),
+      .le_walk_checkout     (le_walk_checkout),
+      .le_walk_mark         (le_walk_mark),
+      .le_walk_prev         (le_walk_prev),
+      .le_walk_next         (le_walk_next),
+      .le_walk_head         (le_walk_head),
+      .le_walk_tail         (le_walk_tail),
       .le_idle              (le_idle),
       .te_time_locked       (te_time_locked),
       .rg_rebuild_req       (rg_rebuild_req),
@@ -520,6 +549,10 @@ module mg_sweeper (
       .fe_snap_end          (fe_snap_end),
       .au_init_done         (au_init_done),
       .au_hold              (au_hold),
+      .au_scrub_live        (au_scrub_live),
+      .au_walk_prev         (au_walk_prev),
+      .au_walk_prev_valid   (au_walk_prev_valid),
+      .au_walk_mark         (au_walk_mark),
       .au_defer             (au_defer),
       .au_fault             (au_fault),
       .au_clearing          (au_clearing),
@@ -578,8 +611,13 @@ module mg_sweeper (
       .au_op_code      (au_op_code),
       .au_op_node      (au_op_node),
       .au_op_list      (au_op_list),
+      .au_op_step      (au_op_step),
       .le_au_grant     (le_au_grant),
       .au_hold         (au_hold),
+      .au_scrub_live   (au_scrub_live),
+      .au_walk_prev    (au_walk_prev),
+      .au_walk_prev_valid(au_walk_prev_valid),
+      .au_walk_mark    (au_walk_mark),
       .le_iss_valid    (le_iss_valid),
       .le_iss_src      (le_iss_src),
       .le_iss_code     (le_iss_code),
@@ -597,6 +635,15 @@ module mg_sweeper (
       .le_res_list     (le_res_list),
       .le_res_head     (le_res_head),
       .le_res_count    (le_res_count),
+      .le_res_last     (le_res_last),
+      .le_res_mark     (le_res_mark),
+      .le_walk_unlink  (le_walk_unlink),
+      .le_walk_checkout(le_walk_checkout),
+      .le_walk_mark    (le_walk_mark),
+      .le_walk_prev    (le_walk_prev),
+      .le_walk_next    (le_walk_next),
+      .le_walk_head    (le_walk_head),
+      .le_walk_tail    (le_walk_tail),
       .le_due_push     (le_due_push),
       .le_due_list     (le_due_list),
       .le_q_valid      (le_q_valid),

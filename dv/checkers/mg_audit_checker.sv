@@ -12,10 +12,13 @@ module mg_audit_checker (
     le_au_grant,
     le_res_valid,
     le_res_src,
+    le_res_code,
     le_res_status,
     le_idle,
     te_time_locked,
     rg_rebuild_req,
+    rg_scrub_en,
+    rg_scrub_interval,
     fe_snap_begin,
     fe_snap_end,
     au_init_done,
@@ -28,7 +31,10 @@ module mg_audit_checker (
     au_recovering,
     au_fault_info,
     au_cnt_scrub_list,
-    au_cnt_scrub_mismatch
+    au_cnt_scrub_mismatch,
+    au_scrub_live,
+    walk_count,
+    walk_list
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -54,10 +60,13 @@ module mg_audit_checker (
   input logic le_au_grant;
   input logic le_res_valid;
   input logic [SRC_W-1:0] le_res_src;
+  input logic [LOP_W-1:0] le_res_code;
   input logic [RES_W-1:0] le_res_status;
   input logic le_idle;
   input logic te_time_locked;
   input logic rg_rebuild_req;
+  input logic rg_scrub_en;
+  input logic [15:0] rg_scrub_interval;
   input logic fe_snap_begin;
   input logic fe_snap_end;
   input logic au_init_done;
@@ -71,6 +80,9 @@ module mg_audit_checker (
   input logic [31:0] au_fault_info;
   input logic au_cnt_scrub_list;
   input logic au_cnt_scrub_mismatch;
+  input logic au_scrub_live;
+  input logic [COUNT_W-1:0] walk_count;
+  input logic [LIST_W-1:0] walk_list;
 
   localparam CLEAR_COUNT = (NODE_COUNT > LIST_COUNT) ? NODE_COUNT : LIST_COUNT;
   localparam CLEAR_W = mg_clog2(CLEAR_COUNT + 1);
@@ -127,7 +139,34 @@ module mg_audit_checker (
   wire pass_complete = (int'(clear_count) == CLEAR_COUNT) && (int'(nodes_covered) == NODE_COUNT) &&
     (int'(lists_covered) == LIST_COUNT);
   wire fault_result = le_res_valid && (le_res_status == RES_FAULT);
-  wire scrub_quiet = !au_cnt_scrub_list && !au_cnt_scrub_mismatch;
+
+  // Scrubber tracking
+  // We count SCRUB steps in flight and the cycles since the last one, and
+  // keep the interval that was in force when it issued.
+  wire scrub_issue = au_op_valid && le_au_grant && (au_op_code == LOP_SCRUB);
+  wire scrub_result = le_res_valid && (le_res_src == SRC_AU) && (le_res_code == LOP_SCRUB);
+  logic [1:0] scrub_outstanding;
+  logic [16:0] scrub_gap;
+  logic [15:0] scrub_interval_issued;
+  logic scrub_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_outstanding <= '0;
+      scrub_gap <= '0;
+      scrub_interval_issued <= '0;
+      scrub_seen <= 1'b0;
+    end else begin
+      scrub_outstanding <= scrub_outstanding + 2'(scrub_issue) - 2'(scrub_result);
+      if (scrub_issue) begin
+        scrub_gap <= 17'd1;
+        scrub_interval_issued <= rg_scrub_interval;
+        scrub_seen <= 1'b1;
+      end else if (scrub_gap != '1) begin
+        scrub_gap <= scrub_gap + 1'b1;
+      end
+    end
+  end
 
   // Rebuild pass tracking
   // The rebuild clears the same words in the same order as the init pass,
@@ -174,14 +213,17 @@ module mg_audit_checker (
   // verilog_format: off
 
   // Request interface
+  // A waiting SCRUB follows the walk, so only a CLEAR is held steady.
   assert_op_stable : assert property (@(posedge clk)
-    !rst_n || !past_valid || !$past(au_op_valid && !le_au_grant) ||
+    !rst_n || !past_valid || !$past(au_op_valid && !le_au_grant && (au_op_code == LOP_CLEAR)) ||
       (au_op_valid && (au_op_code == $past(au_op_code)) && (au_op_node == $past(au_op_node)) &&
         (au_op_list == $past(au_op_list))));
-  assert_op_clear_only : assert property (@(posedge clk)
-    !rst_n || !past_valid || !au_op_valid || (au_op_code == LOP_CLEAR));
+  assert_op_codes : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_op_valid || (au_op_code == LOP_CLEAR) ||
+      (au_op_code == LOP_SCRUB));
   assert_op_in_clear_pass : assert property (@(posedge clk)
-    !rst_n || !past_valid || !au_op_valid || !au_init_done || au_clearing);
+    !rst_n || !past_valid || !au_op_valid || (au_op_code != LOP_CLEAR) || !au_init_done ||
+      au_clearing);
 
   // Clear pass coverage
   assert_clear_sequence : assert property (@(posedge clk)
@@ -243,9 +285,40 @@ module mg_audit_checker (
   assert_snapshot_cause : assert property (@(posedge clk)
     !rst_n || !past_valid || !snapshot_rise || $past(au_rebuild_ready && fe_snap_begin));
 
-  // Scrubber outputs
-  assert_scrub_quiet : assert property (@(posedge clk)
-    !rst_n || !past_valid || scrub_quiet);
+  // Scrubber
+  assert_scrub_when : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_op_valid || (au_op_code != LOP_SCRUB) ||
+      (au_init_done && !au_fault && !au_hold && rg_scrub_en));
+  assert_scrub_one_step : assert property (@(posedge clk)
+    !rst_n || !past_valid || (scrub_outstanding <= 2'd1));
+  assert_scrub_result_issued : assert property (@(posedge clk)
+    !rst_n || !past_valid || !scrub_result || (scrub_outstanding == 2'd1));
+  assert_scrub_interval : assert property (@(posedge clk)
+    !rst_n || !past_valid || !scrub_issue || !scrub_seen ||
+      (scrub_gap >= {1'b0, scrub_interval_issued}));
+  assert_scrub_live_in_flight : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_scrub_live || (scrub_outstanding == 2'd1));
+  assert_scrub_result_stale : assert property (@(posedge clk)
+    !rst_n || !past_valid || !scrub_result || au_scrub_live || (le_res_status == RES_STALE) ||
+      au_fault);
+  assert_scrub_counts_apart : assert property (@(posedge clk)
+    !rst_n || !past_valid || !(au_cnt_scrub_list && au_cnt_scrub_mismatch));
+  assert_scrub_list_pass : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_cnt_scrub_list ||
+      $past(scrub_result && (le_res_status == RES_OK)));
+  assert_scrub_mismatch_fault : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_cnt_scrub_mismatch ||
+      (au_fault && ($past(au_fault) || (au_fault_info[7:0] == 8'd2 &&
+        au_fault_info[FAULT_SRC_LSB+:SRC_W] == SRC_AU))));
+  assert_scrub_mismatch_cause : assert property (@(posedge clk)
+    !rst_n || !past_valid || !$past(scrub_result && (le_res_status == RES_MISMATCH)) ||
+      au_cnt_scrub_mismatch);
+  assert_scrub_count_bound : assert property (@(posedge clk)
+    !rst_n || !past_valid || (int'(walk_count) <= NODE_COUNT));
+  assert_scrub_list_range : assert property (@(posedge clk)
+    !rst_n || !past_valid || (int'(walk_list) < LIST_COUNT));
+  assert_scrub_restart : assert property (@(posedge clk)
+    !rst_n || !past_valid || !$past(au_fault) || au_fault || (walk_list == '0));
 
   // verilog_format: on
 
@@ -271,10 +344,13 @@ bind mg_audit mg_audit_checker #(
     .le_au_grant          (le_au_grant),
     .le_res_valid         (le_res_valid),
     .le_res_src           (le_res_src),
+    .le_res_code          (le_res_code),
     .le_res_status        (le_res_status),
     .le_idle              (le_idle),
     .te_time_locked       (te_time_locked),
     .rg_rebuild_req       (rg_rebuild_req),
+    .rg_scrub_en          (rg_scrub_en),
+    .rg_scrub_interval    (rg_scrub_interval),
     .fe_snap_begin        (fe_snap_begin),
     .fe_snap_end          (fe_snap_end),
     .au_init_done         (au_init_done),
@@ -287,5 +363,8 @@ bind mg_audit mg_audit_checker #(
     .au_recovering        (au_recovering),
     .au_fault_info        (au_fault_info),
     .au_cnt_scrub_list    (au_cnt_scrub_list),
-    .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch)
+    .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch),
+    .au_scrub_live        (au_scrub_live),
+    .walk_count           (walk_count),
+    .walk_list            (walk_list)
 );

@@ -407,9 +407,10 @@ module mg_list_checker #(
 
   wire [NODE_AW-1:0] node_p5 = stage_node[4*NODE_AW+:NODE_AW];
   wire [3:0] code_p5 = stage_code[4*4+:4];
-  wire reads_node_p5 = stage_valid[5] && (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_POP, LOP_MOVE});
-  wire reads_entry_p5 = stage_valid[5] &&
-    (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_MOVE, LOP_TICK, LOP_CLOSE, LOP_PUSH, LOP_CHECKOUT});
+  wire reads_node_p5 = stage_valid[5] &&
+    (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_POP, LOP_MOVE, LOP_SCRUB});
+  wire reads_entry_p5 = stage_valid[5] && (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_MOVE, LOP_TICK,
+    LOP_CLOSE, LOP_PUSH, LOP_CHECKOUT, LOP_SCRUB});
   wire reads_source_p5 = stage_valid[5] && (code_p5 inside {LOP_POP, LOP_MOVE, LOP_CHECKIN});
   wire info_sure_p5 = known_info[node_p5] && !dbe_fwd_p5[NS_INFO];
 
@@ -466,6 +467,38 @@ module mg_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     drain_p5 && le_res_status == RES_MISMATCH |->
       le_res_head == source_now[ENTRY_HEAD_LSB+:NODE_AW] && le_res_count == source_now[ENTRY_COUNT_LSB+:COUNT_W]);
+  // A SCRUB rewrites only its own node and list, and changes nothing there
+  // but the mark and, at the tail, the polarity.
+  wire scrub_p5 = stage_valid[5] && code_p5 == LOP_SCRUB;
+  wire [INFO_W-1:0] mark_mask = INFO_W'(1) << INFO_MARK_BIT;
+  wire [ENTRY_W-1:0] polarity_mask = ENTRY_W'(1) << ENTRY_POLARITY_BIT;
+
+  a_scrub_quiet_unless_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(scrub_p5 && le_res_status != RES_OK) |->
+      !(le_ns_next_we || le_ns_prev_we || le_ns_info_we || le_st_wr_en || le_st_co_we));
+  a_scrub_own_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(scrub_p5) && (le_ns_next_we || le_ns_prev_we || le_ns_info_we) |->
+      le_ns_next_addr == $past(node_p5) && le_ns_prev_addr == $past(node_p5) &&
+      le_ns_info_addr == $past(node_p5));
+  a_scrub_own_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(scrub_p5) && le_st_wr_en |-> le_st_wr_list == $past(list_p5) && !le_st_co_we);
+  a_scrub_info_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(scrub_p5 && info_sure_p5) && le_ns_info_we |->
+      (le_ns_info_data & ~mark_mask) == ($past(info_fwd_p5) & ~mark_mask));
+  a_scrub_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(scrub_p5 && !entry_dbe_fwd_p5) && le_st_wr_en |->
+      (le_st_wr_entry & ~polarity_mask) == ($past(entry_fwd_p5) & ~polarity_mask));
+
+  a_link_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(stage_valid[5] && (code_p5 inside {LOP_LINK, LOP_MOVE}) && !entry_dbe_fwd_p5) &&
+      le_ns_info_we |-> le_ns_info_data[INFO_MARK_BIT] == $past(entry_fwd_p5[ENTRY_POLARITY_BIT]));
+
   a_drain_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     le_res_valid && le_res_code == LOP_POP |-> le_res_list == list_p5 && le_res_node == node_p5);

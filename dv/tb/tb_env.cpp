@@ -447,8 +447,8 @@ unsigned Env::ram_width(Ram ram) {
   switch (ram) {
     case Ram::kNext:
     case Ram::kPrev: return 22;
-    case Ram::kInfo: return 54;
-    default: return 56;
+    case Ram::kInfo: return 55;
+    default: return 57;
   }
 }
 

@@ -67,13 +67,15 @@ localparam INFO_LIST_LSB = INFO_STATE_LSB + STATE_W;
 localparam INFO_GEN_LSB = INFO_LIST_LSB + LIST_W;
 localparam INFO_CLASS_LSB = INFO_GEN_LSB + GEN_W;
 localparam INFO_KEY_LSB = INFO_CLASS_LSB + CLASS_W;
-localparam INFO_W = INFO_KEY_LSB + KEY_W;
+localparam INFO_MARK_BIT = INFO_KEY_LSB + KEY_W;
+localparam INFO_W = INFO_MARK_BIT + 1;
 
 // List entry word
 localparam ENTRY_HEAD_LSB = 0;
 localparam ENTRY_TAIL_LSB = ENTRY_HEAD_LSB + NODE_AW;
 localparam ENTRY_COUNT_LSB = ENTRY_TAIL_LSB + NODE_AW;
-localparam ENTRY_W = ENTRY_COUNT_LSB + COUNT_W;
+localparam ENTRY_POLARITY_BIT = ENTRY_COUNT_LSB + COUNT_W;
+localparam ENTRY_W = ENTRY_POLARITY_BIT + 1;
 
 // Stored word widths with SECDED
 localparam PTR_CODE_W = NODE_AW + mg_secded_checks(NODE_AW);
@@ -188,6 +190,11 @@ localparam SB_DEPTH = 16;
 localparam [1:0] ST_WR_NORMAL = 2'd0;
 localparam [1:0] ST_WR_CHECKOUT = 2'd1;
 localparam [1:0] ST_WR_CHECKIN = 2'd2;
+
+// Scrubber steps, carried in the class field of a SCRUB
+localparam [CLASS_W-1:0] SCRUB_ENTRY = 2'd0;
+localparam [CLASS_W-1:0] SCRUB_NODE = 2'd1;
+localparam [CLASS_W-1:0] SCRUB_REVISIT = 2'd2;
 
 // Find-next-set levels and latency
 localparam [1:0] FNS_LEVEL0 = 2'd0;

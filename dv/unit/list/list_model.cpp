@@ -31,8 +31,8 @@ ListParams::ListParams(int aw, int l0, int l1, int l2, int l3, int pool)
   wheel_bits = l0 + l1 + l2 + l3;
   key_w = wheel_bits > 16 ? wheel_bits : 16;
   count_w = aw + 1;
-  info_w = 2 + list_w + 8 + 2 + key_w;
-  entry_w = 2 * aw + count_w;
+  info_w = 2 + list_w + 8 + 2 + key_w + 1;
+  entry_w = 2 * aw + count_w + 1;
   page_shift = l0;
   super_shift = l0 + l1;
   hyper_shift = l0 + l1 + l2;
@@ -166,7 +166,142 @@ void ListModel::take_one(Entry& e, unsigned list, const Op& op) {
     self_errors.push_back(text);
     return;
   }
-  if (--e.count == 0) e = Entry();
+  if (--e.count == 0) e = Entry(e.pol);
+}
+
+void ListModel::walk_next_list() {
+  walk.list = (walk.list + 1) % unsigned(p.list_count);
+  walk.fresh = true;
+  walk.kind = SCRUB_ENTRY;
+  walk.prev_valid = false;
+  walk.count = 0;
+}
+
+// An UNLINK of a node of the walked list, after the walk's first step
+void ListModel::notice_unlink(uint32_t n, const Info& ni, const Entry& e, uint64_t cycle) {
+  if (!walk.active || walk.fresh || ni.list != walk.list) return;
+  bool head = e.head == n, tail = e.tail == n;
+  if (ni.mark == walk.mark) {
+    if (walk.count == 0) self_errors.push_back("model self-check: walked count below zero");
+    walk.count--;
+    if (walk.prev_valid && walk.prev == n) {
+      walk.prev_valid = !head;
+      walk.prev = prev[n];
+      if (walk.kind == SCRUB_REVISIT && head) walk.kind = SCRUB_ENTRY;
+      walk_moved = cycle;
+    }
+  } else if (walk.kind == SCRUB_NODE && walk.next == n) {
+    walk.next = next[n];
+    if (tail) walk.kind = walk.prev_valid ? SCRUB_REVISIT : SCRUB_ENTRY;
+    walk_moved = cycle;
+  }
+}
+
+// One scrubber step. A step that the walk would no longer issue is dropped.
+void ListModel::scrub(const Op& op, uint64_t cycle, Expect& x) {
+  x.scrub = true;
+  scrub_steps++;
+  int kind = int(op.cls);
+  bool live = walk.active && op.list == walk.list && kind == walk.kind &&
+              (kind == SCRUB_ENTRY || op.node == walk.node()) &&
+              (kind != SCRUB_NODE || (op.scrub_prev_valid == walk.prev_valid &&
+                                      (!walk.prev_valid || op.scrub_prev == walk.prev)));
+  if (!live) {
+    x.status = RES_STALE;
+    scrub_stale++;
+    if (walk.active && walk_moved + 5 < cycle) {
+      char text[200];
+      std::snprintf(text, sizeof text, "model self-check: SCRUB %s list %u node %x kind %d issued, walk expects list %u node %x kind %d",
+                    "step", op.list, op.node, kind, walk.list, walk.node(), walk.kind);
+      self_errors.push_back(text);
+    }
+    return;
+  }
+  if (checked_out(op.list)) {
+    x.status = RES_SKIP;
+    scrub_skips++;
+    walk_next_list();
+    walk_moved = cycle;
+    return;
+  }
+  uint32_t n = op.node & (p.nodes - 1);
+  bool node_step = kind != SCRUB_ENTRY;
+  std::vector<std::pair<int, uint32_t>> words = {{WORD_ENTRY, op.list}};
+  if (node_step) words.insert(words.end(), {{WORD_NEXT, n}, {WORD_PREV, n}, {WORD_INFO, n}});
+  for (auto& w : words) {
+    int bits = __builtin_popcountll(flip_of(w.first, w.second));
+    if (bits == 1) x.corrected = true;
+    if (bits >= 2) x.status = RES_FAULT;
+  }
+  if (x.status == RES_FAULT) {
+    walk.active = false;
+    return;
+  }
+  Entry& e = entry[op.list];
+  Info& ni = info[n];
+  bool empty = e.count == 0;
+  bool ok;
+  if (kind == SCRUB_ENTRY) {
+    ok = !empty || (e.head == 0 && e.tail == 0);
+  } else {
+    bool member = ni.state == NODE_LINKED && ni.list == op.list && !empty;
+    bool back = walk.prev_valid ? (prev[n] == walk.prev && e.head != n) : e.head == n;
+    ok = member && (kind == SCRUB_REVISIT || back);
+  }
+  x.has_count = true;
+  x.count = e.count;
+  x.mark = e.pol;
+  x.last = kind == SCRUB_ENTRY ? empty : e.tail == n;
+  if (!ok) {
+    x.status = RES_MISMATCH;
+    x.scrub_mismatch = true;
+    scrub_mismatches++;
+    walk.active = false;
+    return;
+  }
+  x.has_head = !x.last;
+  x.head = kind == SCRUB_ENTRY ? e.head : next[n];
+
+  // write back and mark
+  clear_flip(WORD_ENTRY, op.list);
+  if (node_step) {
+    clear_flip(WORD_NEXT, n);
+    clear_flip(WORD_PREV, n);
+    ni.mark = walk.mark;
+    set_info(n, cycle);
+    if (x.last) e.pol = walk.mark;
+  }
+
+  walk_moved = cycle;
+  if (x.last) {
+    uint32_t expect = walk.count + (kind == SCRUB_NODE ? 1 : 0);
+    if (e.count != expect) {
+      x.scrub_mismatch = true;
+      scrub_mismatches++;
+      walk.active = false;
+      return;
+    }
+    x.scrub_pass = true;
+    scrub_passes++;
+    passes.push_back({op.list, cycle});
+    walk_next_list();
+    return;
+  }
+  if (kind == SCRUB_ENTRY) {
+    if (walk.fresh) walk.mark = !e.pol;
+    walk.fresh = false;
+    walk.kind = SCRUB_NODE;
+    walk.next = e.head;
+    walk.prev_valid = false;
+  } else if (kind == SCRUB_NODE) {
+    walk.prev = n;
+    walk.prev_valid = true;
+    walk.next = next[n];
+    walk.count++;
+  } else {
+    walk.kind = SCRUB_NODE;
+    walk.next = next[n];
+  }
 }
 
 Expect ListModel::execute(const Op& op, uint64_t cycle) {
@@ -177,6 +312,12 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
   while (!next_log_.empty() && next_log_.front().cycle + 64 < cycle) {
     next_base_[next_log_.front().node] = next_log_.front().value;
     next_log_.pop_front();
+  }
+
+  if (op.code == LOP_SCRUB) {
+    scrub(op, cycle, x);
+    if (x.status == RES_FAULT) walk.active = false;
+    return x;
   }
 
   uint32_t n = op.node & (p.nodes - 1);
@@ -218,6 +359,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
     if (info_bits == 1) x.corrected = true;
     if (info_bits >= 2) {
       x.status = RES_FAULT;
+      walk.active = false;
       return x;
     }
     int reg = op.code == LOP_POP ? CO_EMIT : CO_CASC;
@@ -254,14 +396,9 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
     if (bits == 1) x.corrected = true;
     if (bits >= 2) fault = true;
   }
-  // A TICK has moved cur at issue, so it pushes its slot even when the
-  // entry that says whether the slot holds orders is lost.
   if (fault) {
     x.status = RES_FAULT;
-    if (op.code == LOP_TICK) {
-      x.push = true;
-      x.push_list = op.list;
-    }
+    walk.active = false;
     return x;
   }
 
@@ -294,6 +431,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
       ni.gen = op.gen;
       ni.cls = op.cls;
       ni.key = op.key;
+      ni.mark = e.pol;
       set_info(n, cycle);
       if (e.count == 0) e.head = n;
       e.tail = n;
@@ -306,6 +444,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
       bool paired = op.src == SRC_FE && op.pair;
       if (ni.state == NODE_LINKED && ni.gen == op.gen) {
         Entry& e = list_entry(ni.list);
+        notice_unlink(n, ni, e, cycle);
         uint32_t pn = prev[n], qn = next[n];
         bool head = e.head == n, tail = e.tail == n;
         if (!head) set_next(pn, qn, cycle);
@@ -372,6 +511,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
         prev[n] = d.tail;
         clear_flip(WORD_PREV, n);
         ni.list = move_dst;
+        ni.mark = d.pol;
         if (d.count == 0) d.head = n;
         d.tail = n;
         d.count++;
@@ -406,6 +546,10 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
       co[reg].valid = true;
       co[reg].list = op.list;
       co[reg].e = entry[op.list];
+      if (walk.active && !walk.fresh && walk.list == op.list) {
+        walk_next_list();
+        walk_moved = cycle;
+      }
       x.has_count = true;
       x.count = co[reg].e.count;
       x.has_head = x.count > 0;
@@ -491,6 +635,13 @@ std::set<int> ArbModel::choose(const ArbRequest& req, const bool* eligible, bool
       background = s;
       break;
     }
+  // The audit unit takes only slots that nobody else wants.
+  int turn = -1;
+  for (int s : {SRC_EM, SRC_TE})
+    if (eligible[s]) {
+      turn = s;
+      break;
+    }
   bool fe = eligible[SRC_FE];
   bool em_first = eligible[SRC_EM] && req.op[SRC_EM].first;
   bool te_first = eligible[SRC_TE] && req.op[SRC_TE].first;
@@ -501,7 +652,8 @@ std::set<int> ArbModel::choose(const ArbRequest& req, const bool* eligible, bool
     if (te_first && !req.near_full) s.insert(SRC_TE);
     return s;
   }
-  if (background < 0) return {SRC_FE};
+  if (turn < 0) return {SRC_FE};
+  background = turn;
 
   // first-expiry ops outrank the front end; background order may still pick
   // an emitter op ahead of a flagged tick engine op

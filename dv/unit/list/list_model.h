@@ -40,10 +40,29 @@ const char* res_name(int res);
 struct Info {
   unsigned state = 0, list = 0, gen = 0, cls = 0;
   uint32_t key = 0;
+  bool mark = false;
 };
 
+// An empty list keeps its polarity, so an emptied entry is Entry(pol).
 struct Entry {
   uint32_t head = 0, tail = 0, count = 0;
+  bool pol = false;
+  Entry() {}
+  explicit Entry(bool polarity) : pol(polarity) {}
+};
+
+enum { SCRUB_ENTRY = 0, SCRUB_NODE = 1, SCRUB_REVISIT = 2 };
+
+// Scrubber walk as the specification describes it: one list at a time, the
+// visited part of a list marked with the walk's mark.
+struct Walk {
+  bool active = false, fresh = true;
+  unsigned list = 0;
+  int kind = SCRUB_ENTRY;
+  bool mark = false;
+  uint32_t next = 0, prev = 0, count = 0;
+  bool prev_valid = false;
+  uint32_t node() const { return kind == SCRUB_REVISIT ? prev : next; }
 };
 
 struct Op {
@@ -51,6 +70,9 @@ struct Op {
   uint32_t node = 0, gen = 0, list = 0, cls = 0, key = 0;
   bool pair = false, amend = false, chain = false, first = false, chk = false;
   uint32_t chk_lo = 0, chk_hi = 0;
+  // back pointer the audit unit held when it issued a SCRUB node step
+  uint32_t scrub_prev = 0;
+  bool scrub_prev_valid = false;
 };
 
 std::string op_text(const Op& op);
@@ -77,6 +99,8 @@ struct Expect {
   bool has_target = false, target_wild = false;
   uint32_t target = 0;
   int target_level = 0;
+  bool scrub = false, last = false, mark = false;
+  bool scrub_pass = false, scrub_mismatch = false;
 };
 
 class ListModel {
@@ -106,6 +130,14 @@ class ListModel {
   std::vector<std::string> self_errors;
   uint64_t stale_moves = 0;
 
+  // scrubber
+  Walk walk;
+  uint64_t walk_moved = 0;
+  uint64_t scrub_passes = 0, scrub_mismatches = 0, scrub_skips = 0, scrub_stale = 0;
+  uint64_t scrub_steps = 0;
+  std::vector<std::pair<unsigned, uint64_t>> passes;
+  void walk_next_list();
+
  private:
   struct RawWrite {
     uint64_t cycle;
@@ -115,6 +147,8 @@ class ListModel {
   void set_next(uint32_t node, uint32_t value, uint64_t cycle);
   void set_info(uint32_t node, uint64_t cycle);
   void take_one(Entry& e, unsigned list, const Op& op);
+  void scrub(const Op& op, uint64_t cycle, Expect& x);
+  void notice_unlink(uint32_t node, const Info& ni, const Entry& e, uint64_t cycle);
   void clear_flip(int kind, uint32_t index);
   static uint64_t word_id(int kind, uint32_t index) { return (uint64_t(kind) << 32) | index; }
 

@@ -62,6 +62,12 @@ class Bench {
   int test_failures = 0;
   int printed = 0;
   uint64_t corrected_pulses = 0, uncorrectable_pulses = 0;
+
+  // audit unit: drives the audit port in audit mode
+  bool audit_mode = false;
+  bool scrub_en = false, rebuild_req = false, snap_begin = false, snap_end = false;
+  uint32_t scrub_interval = 0;
+  uint64_t scrub_list_pulses = 0, scrub_mismatch_pulses = 0;
   std::deque<std::string> history;
   uint64_t ops_issued = 0;
   uint64_t trace_from = 0;
@@ -133,6 +139,12 @@ class Bench {
     top->au_op_node = au.node;
     top->au_op_list = au.list;
     top->au_hold = req.hold;
+    top->au_sel = audit_mode;
+    top->rg_scrub_en = scrub_en;
+    top->rg_scrub_interval = scrub_interval;
+    top->rg_rebuild_req = rebuild_req;
+    top->fe_snap_begin = snap_begin;
+    top->fe_snap_end = snap_end;
     top->te_st_fns_req = 0;
     top->te_st_fns_level = 0;
     top->te_st_fns_start = 0;
@@ -179,6 +191,10 @@ class Bench {
           expect_eq("le_res_key", top->le_res_key, x.key, x);
         }
         if (x.has_list) expect_eq("le_res_list", top->le_res_list, x.list, x);
+        if (x.scrub && (x.status == RES_OK || x.status == RES_MISMATCH)) {
+          expect_eq("le_res_last", top->le_res_last, x.last, x);
+          expect_eq("le_res_mark", top->le_res_mark, x.mark, x);
+        }
         if (x.has_count) expect_eq("le_res_count", top->le_res_count, x.count, x);
         if (x.has_head) expect_eq("le_res_head", top->le_res_head, x.head, x);
       }
@@ -212,6 +228,21 @@ class Bench {
     top->clk = 0;
     top->em_q_live = 0;
     top->eval();
+
+    // In audit mode the audit unit's request stands in for the bench's.
+    if (audit_mode) {
+      req.valid[SRC_AU] = top->au_q_valid;
+      Op& au = req.op[SRC_AU];
+      au = Op();
+      au.src = SRC_AU;
+      au.code = top->au_q_code;
+      au.node = top->au_q_node;
+      au.list = top->au_q_list;
+      au.cls = top->au_q_step;
+      au.scrub_prev = top->au_q_prev;
+      au.scrub_prev_valid = top->au_q_prev_valid;
+      req.hold = top->au_q_hold;
+    }
 
     // The lookup answer for the op at P5 was fixed when the model ran it.
     if (top->le_q_valid) {
@@ -254,6 +285,8 @@ class Bench {
     }
 
     check_results();
+    if (top->au_cnt_scrub_list) scrub_list_pulses++;
+    if (top->au_cnt_scrub_mismatch) scrub_mismatch_pulses++;
     if (top->le_corrected) corrected_pulses++;
     if (top->le_uncorrectable) uncorrectable_pulses++;
 
@@ -371,6 +404,7 @@ class Bench {
     e.head = word & mask(p.node_aw);
     e.tail = (word >> p.node_aw) & mask(p.node_aw);
     e.count = (word >> (2 * p.node_aw)) & mask(p.count_w);
+    e.pol = (word >> (2 * p.node_aw + p.count_w)) & 1;
     return e;
   }
 
@@ -394,34 +428,38 @@ class Bench {
     seen.gen = (word >> (2 + p.list_w)) & 0xff;
     seen.cls = (word >> (10 + p.list_w)) & 3;
     seen.key = (word >> (12 + p.list_w)) & mask(p.key_w);
+    seen.mark = (word >> (12 + p.list_w + p.key_w)) & 1;
     return seen;
   }
 
   void compare_entry(const char* what, unsigned list, const Entry& seen, const Entry& want) {
     char text[200];
-    bool bad = seen.count != want.count || (want.count > 0 && (seen.head != want.head || seen.tail != want.tail));
+    bool bad = seen.count != want.count || (want.count > 0 && (seen.head != want.head || seen.tail != want.tail)) ||
+               seen.pol != want.pol;
     if (!bad) return;
-    std::snprintf(text, sizeof text, "%s list %u: expected head %x tail %x count %u, seen head %x tail %x count %u",
-                  what, list, want.head, want.tail, want.count, seen.head, seen.tail, seen.count);
+    std::snprintf(text, sizeof text,
+                  "%s list %u: expected head %x tail %x count %u polarity %d, seen head %x tail %x count %u polarity %d",
+                  what, list, want.head, want.tail, want.count, want.pol, seen.head, seen.tail, seen.count, seen.pol);
     fail(text);
   }
 
   // Final contents: every info word, the pointers that are meaningful, every
   // entry not checked out and both registers.
   void check_memory(const std::vector<uint32_t>& nodes, const std::vector<uint32_t>& lists) {
-    char text[240];
+    char text[320];
     for (uint32_t n : nodes) {
       Info seen = dut_info(n);
       const Info& want = model->info[n];
       bool bad = seen.state != want.state;
       if (want.state != NODE_FREE)
         bad |= seen.list != want.list || seen.gen != want.gen || seen.cls != want.cls || seen.key != want.key;
+      if (want.state == NODE_LINKED) bad |= seen.mark != want.mark;
       if (bad) {
         std::snprintf(text, sizeof text,
-                      "info of node %x: expected state %u list %u gen %x class %u key %x, seen state %u list %u "
-                      "gen %x class %u key %x",
-                      n, want.state, want.list, want.gen, want.cls, want.key, seen.state, seen.list, seen.gen,
-                      seen.cls, seen.key);
+                      "info of node %x: expected state %u list %u gen %x class %u key %x mark %d, seen state %u "
+                      "list %u gen %x class %u key %x mark %d",
+                      n, want.state, want.list, want.gen, want.cls, want.key, want.mark, seen.state, seen.list,
+                      seen.gen, seen.cls, seen.key, seen.mark);
         fail(text);
       }
       if (want.state != NODE_LINKED) continue;
@@ -472,6 +510,24 @@ class Bench {
     std::vector<uint32_t> v;
     for (int l = 0; l < p.list_count; l++) v.push_back(l);
     return v;
+  }
+
+  // Reset with the audit unit in charge: its own clear pass, then the walk
+  // from list 0.
+  void reset_audit() {
+    model.reset(new ListModel(p));
+    arb.reset();
+    pending.clear();
+    audit_mode = true;
+    scrub_en = rebuild_req = snap_begin = snap_end = false;
+    clear_requests();
+    reset();
+    int guard = 0;
+    while (!top->au_init_done && guard++ < 4 * (p.nodes + p.list_count) + 100) step();
+    if (!top->au_init_done) fail("audit unit never reported INIT_DONE");
+    model->walk = Walk();
+    model->walk.active = true;
+    scrub_list_pulses = scrub_mismatch_pulses = 0;
   }
 
   // every node and list cleared by the audit requestor under au_hold
@@ -1203,8 +1259,8 @@ static void test_register_ops(Bench& b, Tally& t) {
   t.close(b, "arb_hold_session_ops");
 
   // An older LINK meets an uncorrectable entry. TICK, PUSH, CLOSE, ROLL and
-  // ADVANCE behind it at every distance still complete, and a TICK of the
-  // bad list pushes it as well.
+  // ADVANCE behind it at every distance still complete. A TICK of the bad
+  // list meets the error itself and pushes nothing, and a PUSH of it pushes.
   t.open(b, "register_ops_behind_fault");
   {
     int scenarios = 0;
@@ -1229,7 +1285,7 @@ static void test_register_ops(Bench& b, Tally& t) {
           b.on_result = nullptr;
           expect_status(b, at, RES_FAULT, "LINK into a list with an uncorrectable entry");
           expect_status(b, later, same && code == LOP_TICK ? RES_FAULT : RES_OK, op_name(code));
-          bool pushes = code == LOP_TICK || code == LOP_PUSH;
+          bool pushes = (code == LOP_TICK && !same) || code == LOP_PUSH;
           if (pushes && pushed != std::vector<unsigned>{list}) b.fail(std::string(op_name(code)) + " did not push behind the fault");
           if (!pushes && !pushed.empty()) b.fail(std::string(op_name(code)) + " pushed a list");
           if (b.uncorrectable_pulses == dbe) b.fail("le_uncorrectable never pulsed");
@@ -1297,6 +1353,9 @@ class RandomDriver {
   std::map<uint32_t, uint32_t> gens;
   std::deque<unsigned> due;
   bool stopping = false;
+  // With the scrubber running, the audit port belongs to the audit unit and
+  // every checked-out list goes back empty.
+  bool scrub = false;
 
   struct Seq {
     int state = 0;  // 0 idle, 1 checkout pending, 2 wait checkout, 3 working, 4 drain, 5 checkin
@@ -1439,7 +1498,7 @@ class RandomDriver {
           }
           return;
         }
-        if (src == SRC_EM && s.inflight == 0 && chance(0.01)) {
+        if (src == SRC_EM && !scrub && s.inflight == 0 && chance(0.01)) {
           s.state = 5;
           return plan_sequencer(s, src);
         }
@@ -1504,7 +1563,7 @@ class RandomDriver {
       b.req.valid[src] = true;
       b.req.op[src] = s->op;
     }
-    if (!au_has && !stopping && chance(busy ? 0.05 : 0.01)) au_has = true;
+    if (!au_has && !stopping && !scrub && chance(busy ? 0.05 : 0.01)) au_has = true;
     if (au_has) {
       b.req.valid[SRC_AU] = true;
       b.req.op[SRC_AU] = make(SRC_AU, LOP_CLEAR, reserved, 0, rlist);
@@ -1590,6 +1649,491 @@ class RandomDriver {
     b.drain();
   }
 };
+
+// SECDED code word of a data word, as the stored words use it: data at the
+// bottom, then the Hamming check bits, then the overall parity.
+static uint64_t secded(uint64_t data, int width) {
+  int hamming = 1;
+  while ((1 << hamming) < width + hamming + 1) hamming++;
+  uint64_t checks = 0;
+  int position = 2;
+  for (int i = 0; i < width; i++) {
+    do position++;
+    while ((position & (position - 1)) == 0);
+    if ((data >> i) & 1)
+      for (int j = 0; j < hamming; j++)
+        if ((position >> j) & 1) checks ^= 1ull << j;
+  }
+  uint64_t word = (data & mask(width)) | (checks << width);
+  uint64_t parity = __builtin_popcountll(word) & 1;
+  return word | (parity << (width + hamming));
+}
+
+// Rewrite a stored word with a valid code word for new data, so that only a
+// check of the contents can find it.
+static void plant(Bench& b, int kind, uint32_t index, uint64_t data) {
+  int width = kind == WORD_INFO ? b.p.info_w : kind == WORD_ENTRY ? b.p.entry_w : b.p.node_aw;
+  uint64_t old = b.ram(kind, index);
+  b.corrupt(kind, index, 0);
+  uint64_t bits = old ^ secded(data, width);
+  b.corrupt(kind, index, bits);
+  b.model->flips.erase((uint64_t(kind) << 32) | index);
+}
+
+static uint64_t entry_data(const ListParams& p, const Entry& e) {
+  return e.head | (uint64_t(e.tail) << p.node_aw) | (uint64_t(e.count) << (2 * p.node_aw)) |
+         (uint64_t(e.pol) << (2 * p.node_aw + p.count_w));
+}
+
+static uint64_t info_data(const ListParams& p, const Info& i) {
+  return i.state | (uint64_t(i.list) << 2) | (uint64_t(i.gen) << (2 + p.list_w)) |
+         (uint64_t(i.cls) << (10 + p.list_w)) | (uint64_t(i.key) << (12 + p.list_w)) |
+         (uint64_t(i.mark) << (12 + p.list_w + p.key_w));
+}
+
+// Scrubber steps that the bench has seen granted
+struct ScrubWatch {
+  Bench& b;
+  std::vector<Expect> steps;
+  explicit ScrubWatch(Bench& bench) : b(bench) {
+    b.on_grant = [this](int src, const Expect& x) {
+      if (src == SRC_AU && x.op.code == LOP_SCRUB) steps.push_back(x);
+    };
+  }
+  ~ScrubWatch() { b.on_grant = nullptr; }
+};
+
+static bool run_until(Bench& b, const std::function<bool()>& done, long limit) {
+  b.clear_requests();
+  for (long i = 0; i < limit; i++) {
+    if (done()) return true;
+    b.step();
+  }
+  return done();
+}
+
+// The walk's passes seen by the bench against the model, and no fault
+static void expect_scrub_clean(Bench& b) {
+  char text[200];
+  if (b.scrub_list_pulses != b.model->scrub_passes || b.scrub_mismatch_pulses != 0 || b.top->au_fault) {
+    std::snprintf(text, sizeof text, "scrubber counted %llu lists and %llu mismatches (fault %d), model %llu lists",
+                  (unsigned long long)b.scrub_list_pulses, (unsigned long long)b.scrub_mismatch_pulses,
+                  b.top->au_fault, (unsigned long long)b.model->scrub_passes);
+    b.fail(text);
+  }
+}
+
+static bool passed_list(Bench& b, unsigned list) {
+  for (auto& pass : b.model->passes)
+    if (pass.first == list) return true;
+  return false;
+}
+
+static void expect_fault(Bench& b, uint32_t cause, const char* what) {
+  char text[200];
+  uint32_t want = cause | (uint32_t(SRC_AU) << 8);
+  if (!b.top->au_fault || b.top->au_fault_info != want) {
+    std::snprintf(text, sizeof text, "%s: FAULT %d with FAULT_INFO %x, expected FAULT_INFO %x", what, b.top->au_fault,
+                  b.top->au_fault_info, want);
+    b.fail(text);
+  }
+}
+
+static void test_scrub(Bench& b, Tally& t, bool light) {
+  Roles r(b.p);
+  const ListParams& p = b.p;
+  unsigned walked = r.a0;
+  auto setup = [&](int nodes, uint32_t interval) {
+    b.reset_audit();
+    for (int i = 0; i < nodes; i++) b.issue(link_to(p, r.s[i], 0x20 + i, walked));
+    b.issue(link_to(p, r.bnode[0], 0x28, r.blist));
+    b.issue(link_to(p, r.bnode[1], 0x29, r.rlist));
+    b.drain();
+    b.scrub_interval = interval;
+    b.scrub_en = true;
+  };
+
+  // A whole round over every list, twice, in list order
+  t.open(b, "scrub_round");
+  for (uint32_t interval : {0u, 64u}) {
+    setup(3, interval);
+    ScrubWatch watch(b);
+    long limit = long(p.list_count + 8) * (interval + 8) * 2 + 2000;
+    unsigned want = 2 * p.list_count;
+    if (!run_until(b, [&] { return b.model->scrub_passes >= want; }, limit)) b.fail("scrubber did not finish two rounds");
+    b.scrub_en = false;
+    b.drain();
+    b.idle(4);
+    expect_scrub_clean(b);
+    for (size_t i = 0; i < b.model->passes.size(); i++)
+      if (b.model->passes[i].first != i % p.list_count) {
+        b.fail("lists passed out of order");
+        break;
+      }
+    size_t first_round = 0;
+    for (auto& x : watch.steps) {
+      if (b.model->passes.size() >= size_t(p.list_count) && x.issue > b.model->passes[p.list_count - 1].second) break;
+      first_round++;
+    }
+    if (first_round > size_t(p.nodes + p.list_count)) b.fail("a round took more than 2^NODE_AW + lists steps");
+    for (size_t i = 1; i < watch.steps.size(); i++)
+      if (watch.steps[i].issue - watch.steps[i - 1].issue < interval) {
+        b.fail("scrubber steps closer than SCRUB_INTERVAL");
+        break;
+      }
+    b.check_memory(r.nodes(), b.all_lists());
+  }
+  t.close(b, "scrub_round");
+
+  // Traffic on the walked list at every distance behind one of its steps
+  enum { K_LINK, K_UNLINK_HEAD, K_UNLINK_MIDDLE, K_UNLINK_TAIL, K_AMEND, K_CHECKOUT, K_POP, K_MOVE_IN, K_KINDS };
+  static const char* kind_names[] = {"link", "unlink_head", "unlink_middle", "unlink_tail", "amend", "checkout", "pop", "move_in"};
+  for (int kind = 0; kind < K_KINDS; kind++) {
+    std::string name = std::string("scrub_walk_") + kind_names[kind];
+    t.open(b, name);
+    int scenarios = 0;
+    for (int trigger = 0; trigger < 4; trigger++) {
+      if (light && trigger % 2) continue;
+      for (int d = 1; d <= 7; d++) {
+        if (light && d % 2 == 0) continue;
+        int before = b.test_failures;
+        setup(3, 0);
+        unsigned source = r.blist + 1;
+        uint32_t mover = r.bnode[2];
+        if (kind == K_MOVE_IN) {
+          b.scrub_en = false;
+          Op link = make(SRC_FE, LOP_LINK, mover, 0x2a, source);
+          link.key = p.compose_key(walked & (p.l0_slots - 1), 0, 0, 0, 1);
+          b.issue(link);
+          b.issue(make(SRC_TE, LOP_CHECKOUT, 0, 0, source));
+          b.drain();
+          b.scrub_en = true;
+        }
+        // trigger: the entry step, or the node step of s[trigger - 1]
+        uint64_t at = ~0ull, checkout_at = ~0ull, checkin_at = ~0ull;
+        {
+          ScrubWatch watch(b);
+          run_until(b, [&] {
+            for (auto& x : watch.steps)
+              if (x.op.list == walked && x.status == RES_OK && int(x.op.cls) == (trigger ? SCRUB_NODE : SCRUB_ENTRY) &&
+                  (trigger == 0 || x.op.node == r.s[trigger - 1])) {
+                at = x.issue;
+                return true;
+              }
+            return false;
+          }, 20000);
+        }
+        if (at == ~0ull) {
+          b.fail("the walk never reached its trigger step");
+          continue;
+        }
+        switch (kind) {
+          case K_LINK: issue_at(b, at, d, link_to(p, r.f, 0x30, walked)); break;
+          case K_UNLINK_HEAD: issue_at(b, at, d, make(SRC_FE, LOP_UNLINK, r.s[0], 0x20)); break;
+          case K_UNLINK_MIDDLE: issue_at(b, at, d, make(SRC_FE, LOP_UNLINK, r.s[1], 0x21)); break;
+          case K_UNLINK_TAIL: issue_at(b, at, d, make(SRC_FE, LOP_UNLINK, r.s[2], 0x22)); break;
+          case K_AMEND: {
+            while (b.cycle < at + d) b.idle(1);
+            Op unlink = make(SRC_FE, LOP_UNLINK, r.s[1], 0x21);
+            unlink.pair = true;
+            Op relink = link_to(p, r.s[1], 0x21, walked);
+            relink.amend = true;
+            b.issue_amend(unlink, relink);
+            break;
+          }
+          case K_CHECKOUT:
+          case K_POP: {
+            int delay = kind == K_POP ? d - 1 : d;
+            if (delay < 1) delay = 1;
+            uint64_t co = issue_at(b, at, delay, make(SRC_EM, LOP_CHECKOUT, 0, 0, walked));
+            checkout_at = co;
+            if (kind == K_POP) issue_at(b, co, 1, make(SRC_EM, LOP_POP, r.s[0], 0, walked));
+            b.drain();
+            for (int i = kind == K_POP ? 1 : 0; i < 3; i++) b.issue(make(SRC_EM, LOP_POP, r.s[i], 0, walked));
+            b.drain();
+            checkin_at = b.issue(make(SRC_EM, LOP_CHECKIN, 0, 0, walked));
+            break;
+          }
+          case K_MOVE_IN: issue_at(b, at, d, make(SRC_TE, LOP_MOVE, mover, 0, source)); break;
+        }
+        // on past the walked list, and a second round over it
+        unsigned want = b.model->scrub_passes + p.list_count + 1;
+        run_until(b, [&] { return b.model->scrub_passes >= want || !b.model->walk.active; }, 40000);
+        b.scrub_en = false;
+        b.drain();
+        b.idle(4);
+        expect_scrub_clean(b);
+        // A checkout skips the walk, unless the tail step had issued before it.
+        unsigned walked_passes = 0, early = 0, late = 0;
+        for (auto& pass : b.model->passes) {
+          if (pass.first != walked) continue;
+          walked_passes++;
+          if (pass.second < checkout_at) early++;
+          if (checkout_at != ~0ull && pass.second > checkin_at) late++;
+        }
+        if (checkout_at == ~0ull && walked_passes != 2) b.fail("walked list counted " + std::to_string(walked_passes) + " times");
+        if (checkout_at != ~0ull && (late != 1 || early + late != walked_passes || (trigger < 3 && d < 6 && early)))
+          b.fail("checked-out list counted during its checkout");
+        if (kind == K_MOVE_IN && b.model->info[mover].list != walked) b.fail("MOVE did not reach the walked list");
+        b.check_memory(r.nodes(), r.lists());
+        if (b.test_failures != before && b.printed <= 10)
+          std::printf("    (%s at distance %d behind step %d)\n", kind_names[kind], d, trigger);
+        scenarios++;
+      }
+    }
+    t.close(b, name, " (" + std::to_string(scenarios) + " scenarios)");
+  }
+
+  // The walked list runs empty and takes a new node, which leaves again before
+  // the walk reaches it. The emptied list keeps its polarity, so the new node
+  // counts as not visited.
+  t.open(b, "scrub_walk_empty_relink");
+  for (int d = 1; d <= 7; d++) {
+    if (light && d % 2 == 0) continue;
+    int before = b.test_failures;
+    setup(1, 0);
+    run_until(b, [&] { return passed_list(b, walked); }, 20000);
+    uint64_t at = ~0ull;
+    {
+      ScrubWatch watch(b);
+      run_until(b, [&] {
+        for (auto& x : watch.steps)
+          if (x.op.list == walked && x.status == RES_OK && x.op.cls == SCRUB_ENTRY) {
+            at = x.issue;
+            return true;
+          }
+        return false;
+      }, 20000);
+    }
+    if (at == ~0ull) {
+      b.fail("second walk of the list never started");
+      continue;
+    }
+    uint64_t gone = issue_at(b, at, d, make(SRC_FE, LOP_UNLINK, r.s[0], 0x20));
+    uint64_t linked = issue_at(b, gone, 1, link_to(p, r.f, 0x31, walked));
+    issue_at(b, linked, 1, make(SRC_FE, LOP_UNLINK, r.f, 0x31));
+    unsigned want = b.model->scrub_passes + p.list_count;
+    run_until(b, [&] { return b.model->scrub_passes >= want || !b.model->walk.active; }, 40000);
+    b.scrub_en = false;
+    b.drain();
+    b.idle(4);
+    expect_scrub_clean(b);
+    b.check_memory(r.nodes(), r.lists());
+    if (b.test_failures != before && b.printed <= 10) std::printf("    (UNLINK at distance %d)\n", d);
+  }
+  t.close(b, "scrub_walk_empty_relink");
+
+  // Random traffic of every requestor while the scrubber walks
+  for (uint32_t interval : {0u, 16u}) {
+    std::string name = "scrub_random_interval" + std::to_string(interval);
+    t.open(b, name);
+    b.reset_audit();
+    b.scrub_interval = interval;
+    b.scrub_en = true;
+    {
+      RandomDriver driver(b, 21 + interval, false);
+      driver.scrub = true;
+      driver.run(light ? 60000 : 200000);
+    }
+    b.req.urgent = b.req.near_full = false;
+    b.scrub_en = false;
+    b.drain();
+    b.idle(8);
+    expect_scrub_clean(b);
+    if (b.model->scrub_passes < uint64_t(p.list_count)) b.fail("scrubber finished less than a round under traffic");
+    std::vector<uint32_t> all;
+    for (int n = 0; n < b.p.nodes; n++) all.push_back(n);
+    b.check_memory(all, b.all_lists());
+    t.close(b, name, " (" + std::to_string(b.model->scrub_passes) + " lists, " + std::to_string(b.model->scrub_stale) +
+                         " stale steps, " + std::to_string(b.model->scrub_skips) + " skipped)");
+  }
+
+  // Planted contents that only the scrubber can find
+  t.open(b, "scrub_planted");
+  for (int plant_kind = 0; plant_kind < 5; plant_kind++) {
+    static const char* what[] = {"count above the length", "count below the length", "wrong back pointer",
+                                 "wrong list id", "wrong state"};
+    int before = b.test_failures;
+    setup(3, 0);
+    b.scrub_en = false;
+    switch (plant_kind) {
+      case 0:
+      case 1: {
+        Entry e = b.model->entry[walked];
+        e.count += plant_kind == 0 ? 1 : -1;
+        plant(b, WORD_ENTRY, walked, entry_data(p, e));
+        b.model->entry[walked] = e;
+        break;
+      }
+      case 2:
+        plant(b, WORD_PREV, r.s[2], r.s[0]);
+        b.model->prev[r.s[2]] = r.s[0];
+        break;
+      default: {
+        Info i = b.model->info[r.s[1]];
+        if (plant_kind == 3) i.list = r.blist;
+        else i.state = NODE_POPPED;
+        plant(b, WORD_INFO, r.s[1], info_data(p, i));
+        b.model->info[r.s[1]] = i;
+        break;
+      }
+    }
+    b.scrub_en = true;
+    run_until(b, [&] { return b.top->au_fault; }, 20000);
+    b.idle(8);
+    expect_fault(b, 2, what[plant_kind]);
+    if (b.scrub_mismatch_pulses != 1 || b.model->scrub_mismatches != 1) b.fail(std::string(what[plant_kind]) + ": mismatch not counted once");
+    uint64_t steps = b.model->scrub_steps;
+    b.idle(200);
+    if (b.model->scrub_steps != steps) b.fail("scrubber ran on in FAULT");
+    if (b.test_failures != before && b.printed <= 10) std::printf("    (%s)\n", what[plant_kind]);
+  }
+  t.close(b, "scrub_planted");
+
+  // Single-bit errors corrected and written back, a double-bit error a fault
+  t.open(b, "scrub_ecc");
+  for (int word = 0; word < 4; word++) {
+    for (int bits = 1; bits <= 2; bits++) {
+      int before = b.test_failures;
+      setup(3, 0);
+      b.scrub_en = false;
+      uint32_t index = word == WORD_ENTRY ? walked : r.s[1];
+      b.corrupt(word, index, bits == 1 ? 2 : 6);
+      uint64_t corrected = b.corrected_pulses;
+      b.scrub_en = true;
+      unsigned want = b.model->scrub_passes + p.list_count;
+      run_until(b, [&] { return b.model->scrub_passes >= want || b.top->au_fault; }, 40000);
+      b.scrub_en = false;
+      b.drain();
+      b.idle(8);
+      if (bits == 1) {
+        expect_scrub_clean(b);
+        if (b.corrected_pulses == corrected) b.fail("single-bit error not corrected");
+        if (b.model->flip_of(word, index) != 0) b.fail("model self-check: flip kept after the scrub");
+        uint64_t stored = b.ram(word, index);
+        int width = word == WORD_INFO ? p.info_w : word == WORD_ENTRY ? p.entry_w : p.node_aw;
+        if (stored != secded(stored & mask(width), width)) b.fail("single-bit error not written back");
+        b.check_memory(r.nodes(), r.lists());
+      } else {
+        expect_fault(b, 1, "double-bit error");
+      }
+      if (b.test_failures != before && b.printed <= 10) std::printf("    (%d-bit error in word %d)\n", bits, word);
+    }
+  }
+  t.close(b, "scrub_ecc");
+
+  // A long list under steady unlinks and links finishes in bounded steps.
+  t.open(b, "scrub_long_list");
+  {
+    int length = light ? 3000 : p.nodes - 4;
+    b.reset_audit();
+    std::vector<uint32_t> members;
+    std::map<uint32_t, uint32_t> gens;
+    for (int i = 0; i < length; i++) {
+      uint32_t n = uint32_t(i + 2);
+      b.issue(link_to(p, n, 0x40, walked));
+      members.push_back(n);
+      gens[n] = 0x40;
+    }
+    b.drain();
+    std::vector<uint32_t> spare;
+    for (uint32_t n = uint32_t(length + 2); n < uint32_t(p.nodes); n++) spare.push_back(n);
+    std::mt19937_64 rng(5);
+    b.scrub_interval = 0;
+    b.scrub_en = true;
+    ScrubWatch watch(b);
+    uint64_t links = 0, unlinks = 0;
+    long gap = light ? 40 : 12;
+    bool walking = false;
+    uint64_t start_steps = 0;
+    for (long cycle = 0; cycle < 200000 && !passed_list(b, walked); cycle++) {
+      if (!walking && b.model->walk.list == walked) {
+        walking = true;
+        start_steps = watch.steps.size();
+      }
+      if (walking && cycle % gap == 0) {
+        if ((rng() & 1) && !members.empty()) {
+          size_t pick = rng() % members.size();
+          uint32_t n = members[pick];
+          members.erase(members.begin() + long(pick));
+          b.issue(make(SRC_FE, LOP_UNLINK, n, gens[n]));
+          spare.push_back(n);
+          unlinks++;
+        } else if (!spare.empty()) {
+          uint32_t n = spare.front();
+          spare.erase(spare.begin());
+          gens[n] = (gens[n] + 1) & 0xff;
+          b.issue(link_to(p, n, gens[n], walked));
+          members.push_back(n);
+          links++;
+        }
+      } else {
+        b.idle(1);
+      }
+    }
+    b.scrub_en = false;
+    b.drain();
+    b.idle(4);
+    expect_scrub_clean(b);
+    if (!passed_list(b, walked)) b.fail("the walk of the long list never finished");
+    uint64_t steps = watch.steps.size() - start_steps;
+    uint64_t bound = uint64_t(length) + links + unlinks + 8;
+    if (steps > bound) b.fail("walk of the long list took " + std::to_string(steps) + " steps, bound " + std::to_string(bound));
+    std::vector<uint32_t> all;
+    for (int n = 0; n < p.nodes; n++) all.push_back(n);
+    b.check_memory(all, r.lists());
+    t.close(b, "scrub_long_list", " (" + std::to_string(length) + " nodes, " + std::to_string(links) + " links, " +
+                                      std::to_string(unlinks) + " unlinks, " + std::to_string(steps) + " steps)");
+  }
+
+  // Stopped in FAULT, through a rebuild, and started again at list 0
+  t.open(b, "scrub_fault_restart");
+  {
+    setup(3, 0);
+    b.scrub_en = false;
+    plant(b, WORD_PREV, r.s[2], r.s[0]);
+    b.model->prev[r.s[2]] = r.s[0];
+    b.scrub_en = true;
+    run_until(b, [&] { return b.top->au_fault; }, 20000);
+    b.idle(20);
+    uint64_t steps = b.model->scrub_steps;
+    b.rebuild_req = true;
+    b.step();
+    b.rebuild_req = false;
+    run_until(b, [&] { return b.top->au_rebuild_ready; }, 4 * (p.nodes + p.list_count) + 200);
+    if (!b.top->au_rebuild_ready) b.fail("rebuild never ready");
+    b.snap_begin = true;
+    b.step();
+    b.snap_begin = false;
+    b.idle(10);
+    if (b.model->scrub_steps != steps) b.fail("scrubber ran before SNAP_END");
+    b.snap_end = true;
+    b.step();
+    b.snap_end = false;
+    b.model->walk = Walk();
+    b.model->walk.active = true;
+    ScrubWatch watch(b);
+    b.scrub_list_pulses = b.scrub_mismatch_pulses = 0;
+    b.model->scrub_passes = 0;
+    b.model->passes.clear();
+    run_until(b, [&] { return b.model->scrub_passes >= 4; }, 2000);
+    if (watch.steps.empty() || watch.steps[0].op.list != 0 || watch.steps[0].op.cls != SCRUB_ENTRY)
+      b.fail("first step after SNAP_END is not the entry of list 0");
+    b.scrub_en = false;
+    b.drain();
+    b.idle(4);
+    expect_scrub_clean(b);
+  }
+  t.close(b, "scrub_fault_restart");
+
+  // Back to the bench's own audit port for the tests that follow
+  b.reset();
+  b.model.reset(new ListModel(p));
+  b.arb.reset();
+  b.audit_mode = false;
+  b.scrub_en = false;
+  b.initialize();
+}
 
 static void test_random(Bench& b, Tally& t, long cycles, uint64_t first_seed) {
   for (uint64_t seed = first_seed; seed < first_seed + 3; seed++) {
@@ -1993,6 +2537,7 @@ static void run_tests(Bench& b, Tally& t, const std::string& only, long random_c
   if (want("triples")) test_triples(b, t);
   if (want("directed")) test_directed(b, t);
   if (want("register")) test_register_ops(b, t);
+  if (want("scrub")) test_scrub(b, t, light);
   if (want("errors")) test_errors(b, t);
   if (want("arbiter")) test_arbiter(b, t, random_cycles / 4);
   if (want("random")) test_random(b, t, random_cycles, seed);

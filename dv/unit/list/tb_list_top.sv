@@ -1,4 +1,4 @@
-// List engine unit top: engine, node store and slot table as wired in mg_sweeper
+// List engine unit top: engine, node store, slot table and audit unit as wired in mg_sweeper
 
 module tb_list_top #(
   parameter NODE_AW = 16,
@@ -88,7 +88,29 @@ module tb_list_top #(
   st_fns_index,
   le_corrected,
   le_uncorrectable,
-  le_idle
+  le_idle,
+  au_sel,
+  rg_scrub_en,
+  rg_scrub_interval,
+  rg_rebuild_req,
+  fe_snap_begin,
+  fe_snap_end,
+  au_q_valid,
+  au_q_code,
+  au_q_node,
+  au_q_list,
+  au_q_step,
+  au_q_hold,
+  au_q_prev,
+  au_q_prev_valid,
+  au_init_done,
+  au_fault,
+  au_rebuild_ready,
+  au_fault_info,
+  au_cnt_scrub_list,
+  au_cnt_scrub_mismatch,
+  le_res_last,
+  le_res_mark
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
@@ -184,6 +206,49 @@ module tb_list_top #(
   output le_uncorrectable;
   output le_idle;
 
+  // audit unit, which drives the audit port while au_sel is set
+  input au_sel;
+  input rg_scrub_en;
+  input [15:0] rg_scrub_interval;
+  input rg_rebuild_req;
+  input fe_snap_begin;
+  input fe_snap_end;
+  output au_q_valid;
+  output [LOP_W-1:0] au_q_code;
+  output [NODE_AW-1:0] au_q_node;
+  output [LIST_W-1:0] au_q_list;
+  output [CLASS_W-1:0] au_q_step;
+  output au_q_hold;
+  output [NODE_AW-1:0] au_q_prev;
+  output au_q_prev_valid;
+  output au_init_done;
+  output au_fault;
+  output au_rebuild_ready;
+  output [31:0] au_fault_info;
+  output au_cnt_scrub_list;
+  output au_cnt_scrub_mismatch;
+  output le_res_last;
+  output le_res_mark;
+
+  wire le_au_grant_engine;
+  wire au_scrub_live;
+  wire au_walk_mark;
+  wire le_walk_unlink;
+  wire le_walk_checkout;
+  wire le_walk_mark;
+  wire [NODE_AW-1:0] le_walk_prev;
+  wire [NODE_AW-1:0] le_walk_next;
+  wire le_walk_head;
+  wire le_walk_tail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire au_defer;
+  wire au_clearing;
+  wire au_snapshot;
+  wire au_recovering;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign le_au_grant = le_au_grant_engine;
+
   // node store bus
   wire le_ns_rd_en;
   wire [NODE_AW-1:0] le_ns_rd_node;
@@ -261,12 +326,17 @@ module tb_list_top #(
     .em_op_chain     (em_op_chain),
     .em_op_first     (em_op_first),
     .le_em_grant     (le_em_grant),
-    .au_op_valid     (au_op_valid),
-    .au_op_code      (au_op_code),
-    .au_op_node      (au_op_node),
-    .au_op_list      (au_op_list),
-    .le_au_grant     (le_au_grant),
-    .au_hold         (au_hold),
+    .au_op_valid     (au_sel ? au_q_valid : au_op_valid),
+    .au_op_code      (au_sel ? au_q_code : au_op_code),
+    .au_op_node      (au_sel ? au_q_node : au_op_node),
+    .au_op_list      (au_sel ? au_q_list : au_op_list),
+    .au_op_step      (au_sel ? au_q_step : 2'd0),
+    .le_au_grant     (le_au_grant_engine),
+    .au_hold         (au_sel ? au_q_hold : au_hold),
+    .au_scrub_live   (au_scrub_live),
+    .au_walk_prev    (au_q_prev),
+    .au_walk_prev_valid(au_q_prev_valid),
+    .au_walk_mark    (au_walk_mark),
     .le_iss_valid    (le_iss_valid),
     .le_iss_src      (le_iss_src),
     .le_iss_code     (le_iss_code),
@@ -284,6 +354,15 @@ module tb_list_top #(
     .le_res_list     (le_res_list),
     .le_res_head     (le_res_head),
     .le_res_count    (le_res_count),
+    .le_res_last     (le_res_last),
+    .le_res_mark     (le_res_mark),
+    .le_walk_unlink  (le_walk_unlink),
+    .le_walk_checkout(le_walk_checkout),
+    .le_walk_mark    (le_walk_mark),
+    .le_walk_prev    (le_walk_prev),
+    .le_walk_next    (le_walk_next),
+    .le_walk_head    (le_walk_head),
+    .le_walk_tail    (le_walk_tail),
     .le_due_push     (le_due_push),
     .le_due_list     (le_due_list),
     .le_q_valid      (le_q_valid),
@@ -400,6 +479,66 @@ module tb_list_top #(
     .st_fns_valid   (st_fns_valid),
     .st_fns_found   (st_fns_found),
     .st_fns_index   (st_fns_index)
+  );
+
+  mg_audit #(
+    .NODE_AW  (NODE_AW),
+    .L0_BITS  (L0_BITS),
+    .L1_BITS  (L1_BITS),
+    .L2_BITS  (L2_BITS),
+    .L3_BITS  (L3_BITS),
+    .POOL_BITS(POOL_BITS),
+    .SESS_BITS(SESS_BITS),
+    .DATE_BITS(DATE_BITS),
+    .WIN_BITS (WIN_BITS)
+  ) u_audit (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .au_op_valid          (au_q_valid),
+    .au_op_code           (au_q_code),
+    .au_op_node           (au_q_node),
+    .au_op_list           (au_q_list),
+    .au_op_step           (au_q_step),
+    .le_au_grant          (le_au_grant_engine & au_sel),
+    .le_res_valid         (le_res_valid),
+    .le_res_src           (le_res_src),
+    .le_res_code          (le_res_code),
+    .le_res_status        (le_res_status),
+    .le_res_node          (le_res_node),
+    .le_res_list          (le_res_list),
+    .le_res_head          (le_res_head),
+    .le_res_count         (le_res_count),
+    .le_res_last          (le_res_last),
+    .le_res_mark          (le_res_mark),
+    .le_walk_unlink       (le_walk_unlink),
+    .le_walk_checkout     (le_walk_checkout),
+    .le_walk_mark         (le_walk_mark),
+    .le_walk_prev         (le_walk_prev),
+    .le_walk_next         (le_walk_next),
+    .le_walk_head         (le_walk_head),
+    .le_walk_tail         (le_walk_tail),
+    .le_idle              (le_idle),
+    .te_time_locked       (1'b1),
+    .rg_rebuild_req       (rg_rebuild_req),
+    .rg_scrub_en          (rg_scrub_en),
+    .rg_scrub_interval    (rg_scrub_interval),
+    .fe_snap_begin        (fe_snap_begin),
+    .fe_snap_end          (fe_snap_end),
+    .au_init_done         (au_init_done),
+    .au_hold              (au_q_hold),
+    .au_scrub_live        (au_scrub_live),
+    .au_walk_prev         (au_q_prev),
+    .au_walk_prev_valid   (au_q_prev_valid),
+    .au_walk_mark         (au_walk_mark),
+    .au_defer             (au_defer),
+    .au_fault             (au_fault),
+    .au_clearing          (au_clearing),
+    .au_rebuild_ready     (au_rebuild_ready),
+    .au_snapshot          (au_snapshot),
+    .au_recovering        (au_recovering),
+    .au_fault_info        (au_fault_info),
+    .au_cnt_scrub_list    (au_cnt_scrub_list),
+    .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch)
   );
 
 endmodule

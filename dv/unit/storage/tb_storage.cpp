@@ -88,9 +88,9 @@ struct Size {
     list_w = clog2(list_count);
     int wheel_bits = l_bits[0] + l_bits[1] + l_bits[2] + l_bits[3];
     int key_w = wheel_bits > 16 ? wheel_bits : 16;
-    info_w = 2 + list_w + 8 + 2 + key_w;
+    info_w = 2 + list_w + 8 + 2 + key_w + 1;
     count_w = node_aw + 1;
-    entry_w = 2 * node_aw + count_w;
+    entry_w = 2 * node_aw + count_w + 1;
     count_lsb = 2 * node_aw;
     ptr_code_w = node_aw + secded_checks(node_aw);
     info_code_w = info_w + secded_checks(info_w);

@@ -154,7 +154,7 @@ module tb_storage_top (
   end
 
   // codecs for the pointer and entry widths of the layout size (NODE_AW=10)
-  localparam int LAYOUT_W[2] = '{10, 31};
+  localparam int LAYOUT_W[2] = '{10, 32};
 
   for (genvar k = 0; k < 2; k++) begin : g_layout_codec
     localparam DW = LAYOUT_W[k];
