@@ -1,4 +1,5 @@
-# List engine unit test, full and small size, and the initialization test, built out of tree
+# List engine unit test at full and small size, with and without the bound
+# checkers, and the initialization test, built out of tree
 
 HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT := $(abspath $(HERE)/../../..)
@@ -19,7 +20,7 @@ VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-
 	-O2 -j $(JOBS) -I$(ROOT)/rtl/include $(RTL_DIRS) --top-module tb_list_top \
 	-CFLAGS "-O2 -std=c++17 -I$(HERE)"
 
-.PHONY: all run full small init clean
+.PHONY: all run full small checked init clean
 
 all: run
 
@@ -33,6 +34,17 @@ endef
 
 $(eval $(call build,full,$(FULL)))
 $(eval $(call build,small,$(SMALL)))
+
+# Small size again with the list and audit checkers bound. The tests that
+# write the RAM behind the pipeline's back are left out of this run, because
+# the checkers' shadow copies cannot see those writes.
+CHECKERS := $(ROOT)/dv/checkers/mg_list_checker.sv $(ROOT)/dv/checkers/mg_audit_checker.sv
+
+$(BUILD)/checked/Vtb_list_top: $(TOP) $(HARNESS) $(HEADERS) $(RTL_DEPS) $(CHECKERS)
+	@mkdir -p $(BUILD)/checked
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/checked $(foreach p,$(SMALL),-G$(p)) \
+	  -CFLAGS "$(foreach p,$(SMALL),-DTB_$(p)) -DTB_CHECKERS" $(TOP) $(CHECKERS) $(HARNESS) \
+	  >$(BUILD)/checked/build.log 2>&1 || (tail -n 30 $(BUILD)/checked/build.log; exit 1)
 
 # Whole block at the small size, for INIT_DONE against the time tracker
 INIT_TOP := $(HERE)/tb_init_top.sv
@@ -51,13 +63,16 @@ full: $(BUILD)/full/Vtb_list_top
 small: $(BUILD)/small/Vtb_list_top
 	$(BUILD)/small/Vtb_list_top +verilator+rand+reset+2
 
+checked: $(BUILD)/checked/Vtb_list_top
+	$(BUILD)/checked/Vtb_list_top +verilator+rand+reset+2
+
 init: $(BUILD)/init/Vtb_init_top
 	$(BUILD)/init/Vtb_init_top +verilator+rand+reset+2
 
 # A size that dies before its own tally counts as one failed test.
-run: $(BUILD)/small/Vtb_list_top $(BUILD)/full/Vtb_list_top $(BUILD)/init/Vtb_init_top
+run: $(BUILD)/small/Vtb_list_top $(BUILD)/full/Vtb_list_top $(BUILD)/checked/Vtb_list_top $(BUILD)/init/Vtb_init_top
 	@status=0; passed=0; failed=0; \
-	for size in small full init; do \
+	for size in small full checked init; do \
 	  bin=$(BUILD)/$$size/Vtb_list_top; [ $$size = init ] && bin=$(BUILD)/init/Vtb_init_top; \
 	  $$bin +verilator+rand+reset+2 >$(BUILD)/$$size/run.log 2>&1 || status=1; \
 	  cat $(BUILD)/$$size/run.log; \
@@ -72,4 +87,4 @@ run: $(BUILD)/small/Vtb_list_top $(BUILD)/full/Vtb_list_top $(BUILD)/init/Vtb_in
 	[ $$status -eq 0 ] && [ $$failed -eq 0 ]
 
 clean:
-	rm -rf $(BUILD)/full $(BUILD)/small $(BUILD)/init
+	rm -rf $(BUILD)/full $(BUILD)/small $(BUILD)/checked $(BUILD)/init

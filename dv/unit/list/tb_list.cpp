@@ -1948,7 +1948,12 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
                          " stale steps, " + std::to_string(b.model->scrub_skips) + " skipped)");
   }
 
-  // Planted contents that only the scrubber can find
+  // Planted contents that only the scrubber can find. The bound checkers
+  // keep shadow copies of the RAMs, which a write behind the pipeline's back
+  // makes wrong, so a build with checkers says so and leaves these out.
+#ifdef TB_CHECKERS
+  std::printf("NOT RUN scrub_planted and scrub_fault_restart: planted words bypass the checkers' shadows\n");
+#else
   t.open(b, "scrub_planted");
   for (int plant_kind = 0; plant_kind < 5; plant_kind++) {
     static const char* what[] = {"count above the length", "count below the length", "wrong back pointer",
@@ -1989,6 +1994,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
     if (b.test_failures != before && b.printed <= 10) std::printf("    (%s)\n", what[plant_kind]);
   }
   t.close(b, "scrub_planted");
+#endif
 
   // Single-bit errors corrected and written back, a double-bit error a fault
   t.open(b, "scrub_ecc");
@@ -2087,6 +2093,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
   }
 
   // Stopped in FAULT, through a rebuild, and started again at list 0
+#ifndef TB_CHECKERS
   t.open(b, "scrub_fault_restart");
   {
     setup(3, 0);
@@ -2125,6 +2132,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
     expect_scrub_clean(b);
   }
   t.close(b, "scrub_fault_restart");
+#endif
 
   // Back to the bench's own audit port for the tests that follow
   b.reset();
