@@ -124,6 +124,12 @@ P5     execute           neighbour and entry updates, expected-head check,
 P6     write             node words and list entry written
 =====  ================  ======================================================
 
+The stages are spread over five modules. mg_list_pipe holds the issue mux and
+the stage registers, mg_list_node_correct the node-word forwarding of P2 to
+P4 and the choice of the entry to read, mg_list_entry_correct the entry
+forwarding of P4 and the final values of P5, mg_list_execute the decision at
+P5, and mg_list_write_record the P6 write and the retired record behind it.
+
 ==========  ================================  =================================  ======================
 Operation   Requested by                      Node words written                 Entry written
 ==========  ================================  =================================  ======================

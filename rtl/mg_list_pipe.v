@@ -3,7 +3,9 @@
 // and every read is corrected with the writes of all older operations still
 // in flight, including a write that lands at the edge of the read. Node words
 // are forwarded at P2 to P5, entries at P4 and P5, and P5 executes on final
-// values. Nothing stalls, so every stage advances every cycle.
+// values. Nothing stalls, so every stage advances every cycle. This module
+// keeps the issue mux and the stage registers, and the correction stages,
+// execute and the write record are modules of their own.
 module mg_list_pipe (
     clk,
     rst_n,
@@ -126,11 +128,6 @@ module mg_list_pipe (
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam [LIST_W-1:0] L0_FIRST = LIST_L0_BASE;
-  localparam [LIST_W-1:0] L1_FIRST = LIST_L1_BASE;
-  localparam [LIST_W-1:0] L2_FIRST = LIST_L2_BASE;
-  localparam [LIST_W-1:0] L3_FIRST = LIST_L3_BASE;
 
   input clk;
   input rst_n;
@@ -340,43 +337,42 @@ module mg_list_pipe (
   reg entry_dbe_p5;
   reg [ENTRY_W-1:0] source_entry_p5;
 
-  // P6 write record
   reg valid_p6;
-  reg next_we_p6;
-  reg [NODE_AW-1:0] next_addr_p6;
-  reg [NODE_AW-1:0] next_data_p6;
-  reg prev_we_p6;
-  reg [NODE_AW-1:0] prev_addr_p6;
-  reg [NODE_AW-1:0] prev_data_p6;
-  reg info_we_p6;
-  reg [NODE_AW-1:0] info_addr_p6;
-  reg [INFO_W-1:0] info_data_p6;
-  reg st_en_p6;
-  reg [LIST_W-1:0] st_list_p6;
-  reg [ENTRY_W-1:0] st_entry_p6;
-  reg [1:0] st_kind_p6;
-  reg st_reg_p6;
-  reg co_we_p6;
-  reg co_reg_p6;
-  reg [LIST_W-1:0] co_list_p6;
-  reg [ENTRY_W-1:0] co_entry_p6;
 
-  // Record of the writes that landed at the last edge
-  reg next_we_p7;
-  reg [NODE_AW-1:0] next_addr_p7;
-  reg [NODE_AW-1:0] next_data_p7;
-  reg prev_we_p7;
-  reg [NODE_AW-1:0] prev_addr_p7;
-  reg [NODE_AW-1:0] prev_data_p7;
-  reg info_we_p7;
-  reg [NODE_AW-1:0] info_addr_p7;
-  reg [INFO_W-1:0] info_data_p7;
-  reg st_en_p7;
-  reg [LIST_W-1:0] st_list_p7;
-  reg [ENTRY_W-1:0] st_entry_p7;
-  reg co_we_p7;
-  reg [LIST_W-1:0] co_list_p7;
-  reg [ENTRY_W-1:0] co_entry_p7;
+  // P6 write and retired record
+  wire next_we_p6;
+  wire [NODE_AW-1:0] next_addr_p6;
+  wire [NODE_AW-1:0] next_data_p6;
+  wire prev_we_p6;
+  wire [NODE_AW-1:0] prev_addr_p6;
+  wire [NODE_AW-1:0] prev_data_p6;
+  wire info_we_p6;
+  wire [NODE_AW-1:0] info_addr_p6;
+  wire [INFO_W-1:0] info_data_p6;
+  wire st_en_p6;
+  wire [LIST_W-1:0] st_list_p6;
+  wire [ENTRY_W-1:0] st_entry_p6;
+  wire [1:0] st_kind_p6;
+  wire st_reg_p6;
+  wire co_we_p6;
+  wire co_reg_p6;
+  wire [LIST_W-1:0] co_list_p6;
+  wire [ENTRY_W-1:0] co_entry_p6;
+  wire next_we_p7;
+  wire [NODE_AW-1:0] next_addr_p7;
+  wire [NODE_AW-1:0] next_data_p7;
+  wire prev_we_p7;
+  wire [NODE_AW-1:0] prev_addr_p7;
+  wire [NODE_AW-1:0] prev_data_p7;
+  wire info_we_p7;
+  wire [NODE_AW-1:0] info_addr_p7;
+  wire [INFO_W-1:0] info_data_p7;
+  wire st_en_p7;
+  wire [LIST_W-1:0] st_list_p7;
+  wire [ENTRY_W-1:0] st_entry_p7;
+  wire co_we_p7;
+  wire [LIST_W-1:0] co_list_p7;
+  wire [ENTRY_W-1:0] co_entry_p7;
 
   reg pair_ok;
   reg [NODE_AW-1:0] cascade_chain;
@@ -459,178 +455,31 @@ module mg_list_pipe (
     (code_p1 == LOP_POP) | (code_p1 == LOP_MOVE) | (code_p1 == LOP_SCRUB));
   assign le_ns_rd_node = node_p1;
 
-  // P2 node correct
-
-  wire [NODE_AW-1:0] next_retired_p2;
-  wire [NODE_AW-1:0] prev_retired_p2;
-  wire [INFO_W-1:0] info_retired_p2;
-  wire [2:0] sbe_retired_p2;
-  wire [2:0] dbe_retired_p2;
-  wire [2:0] retired_hit_unused_p2;
-
-  mg_list_forward_node #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_node_retired_p2 (
-      .node(node_p2),
-      .next_in(ns_next),
-      .prev_in(ns_prev),
-      .info_in(ns_info),
-      .sbe_in(ns_sbe),
-      .dbe_in(ns_dbe),
-      .wr_next_we(next_we_p7),
-      .wr_next_addr(next_addr_p7),
-      .wr_next_data(next_data_p7),
-      .wr_prev_we(prev_we_p7),
-      .wr_prev_addr(prev_addr_p7),
-      .wr_prev_data(prev_data_p7),
-      .wr_info_we(info_we_p7),
-      .wr_info_addr(info_addr_p7),
-      .wr_info_data(info_data_p7),
-      .next_out(next_retired_p2),
-      .prev_out(prev_retired_p2),
-      .info_out(info_retired_p2),
-      .sbe_out(sbe_retired_p2),
-      .dbe_out(dbe_retired_p2),
-      .hit_out(retired_hit_unused_p2)
-  );
+  // P2 to P4 node correct
 
   wire [NODE_AW-1:0] next_fwd_p2;
   wire [NODE_AW-1:0] prev_fwd_p2;
   wire [INFO_W-1:0] info_fwd_p2;
   wire [2:0] sbe_fwd_p2;
   wire [2:0] dbe_fwd_p2;
-  wire [2:0] forward_hit_unused_p2;
-
-  mg_list_forward_node #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_node_fwd_p2 (
-      .node(node_p2),
-      .next_in(next_retired_p2),
-      .prev_in(prev_retired_p2),
-      .info_in(info_retired_p2),
-      .sbe_in(sbe_retired_p2),
-      .dbe_in(dbe_retired_p2),
-      .wr_next_we(next_we_p6),
-      .wr_next_addr(next_addr_p6),
-      .wr_next_data(next_data_p6),
-      .wr_prev_we(prev_we_p6),
-      .wr_prev_addr(prev_addr_p6),
-      .wr_prev_data(prev_data_p6),
-      .wr_info_we(info_we_p6),
-      .wr_info_addr(info_addr_p6),
-      .wr_info_data(info_data_p6),
-      .next_out(next_fwd_p2),
-      .prev_out(prev_fwd_p2),
-      .info_out(info_fwd_p2),
-      .sbe_out(sbe_fwd_p2),
-      .dbe_out(dbe_fwd_p2),
-      .hit_out(forward_hit_unused_p2)
-  );
-
-  // Cascade destination from the order key, one level below the source
-  wire [HYPER_SHIFT-1:0] wheel_key_p2 = info_fwd_p2[INFO_KEY_LSB+:HYPER_SHIFT];
-  reg [LIST_W-1:0] move_list_p2;
-
-  always @(*) begin
-    if (list_p2 >= L3_FIRST) begin
-      move_list_p2 = L2_FIRST + {{(LIST_W - L2_BITS) {1'b0}}, wheel_key_p2[SUPER_SHIFT+:L2_BITS]};
-    end else if (list_p2 >= L2_FIRST) begin
-      move_list_p2 = L1_FIRST + {{(LIST_W - L1_BITS) {1'b0}}, wheel_key_p2[PAGE_SHIFT+:L1_BITS]};
-    end else begin
-      move_list_p2 = L0_FIRST + {{(LIST_W - L0_BITS) {1'b0}}, wheel_key_p2[0+:L0_BITS]};
-    end
-  end
-
-  // List whose entry is read at P3
-  wire is_unlink_p2 = (code_p2 == LOP_UNLINK);
-  wire is_move_p2 = (code_p2 == LOP_MOVE);
-  wire [LIST_W-1:0] entry_list_p2 = is_unlink_p2 ? info_fwd_p2[INFO_LIST_LSB+:LIST_W] :
-    is_move_p2 ? move_list_p2 : list_p2;
-
-  assign le_move_valid_p2 = valid_p2 & is_move_p2;
-  assign le_move_list_p2  = move_list_p2;
-
-  // P3 slot read
-
+  wire [LIST_W-1:0] move_list_p2;
+  wire [LIST_W-1:0] entry_list_p2;
   wire [NODE_AW-1:0] next_fwd_p3;
   wire [NODE_AW-1:0] prev_fwd_p3;
   wire [INFO_W-1:0] info_fwd_p3;
   wire [2:0] sbe_fwd_p3;
   wire [2:0] dbe_fwd_p3;
   wire [2:0] hit_fwd_p3;
-
-  mg_list_forward_node #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_node_fwd_p3 (
-      .node(node_p3),
-      .next_in(next_p3),
-      .prev_in(prev_p3),
-      .info_in(info_p3),
-      .sbe_in(word_sbe_p3),
-      .dbe_in(word_dbe_p3),
-      .wr_next_we(next_we_p6),
-      .wr_next_addr(next_addr_p6),
-      .wr_next_data(next_data_p6),
-      .wr_prev_we(prev_we_p6),
-      .wr_prev_addr(prev_addr_p6),
-      .wr_prev_data(prev_data_p6),
-      .wr_info_we(info_we_p6),
-      .wr_info_addr(info_addr_p6),
-      .wr_info_data(info_data_p6),
-      .next_out(next_fwd_p3),
-      .prev_out(prev_fwd_p3),
-      .info_out(info_fwd_p3),
-      .sbe_out(sbe_fwd_p3),
-      .dbe_out(dbe_fwd_p3),
-      .hit_out(hit_fwd_p3)
-  );
-
-  // An UNLINK follows its node when an older operation moves it to another
-  // list. That operation wrote the new list's entry, so entry forwarding on
-  // the new list id supplies the right value.
-  wire relist_p3 = (code_p3 == LOP_UNLINK) & hit_fwd_p3[NS_INFO];
-  wire [LIST_W-1:0] entry_list_fwd_p3 = relist_p3 ? info_fwd_p3[INFO_LIST_LSB+:LIST_W] :
-    entry_list_p3;
-
-  assign le_st_rd_en = valid_p3 & ((code_p3 == LOP_LINK) | (code_p3 == LOP_UNLINK) |
-    (code_p3 == LOP_MOVE) | (code_p3 == LOP_TICK) | (code_p3 == LOP_CLOSE) |
-    (code_p3 == LOP_PUSH) | (code_p3 == LOP_CHECKOUT) | (code_p3 == LOP_SCRUB));
-  assign le_st_rd_list = entry_list_p3;
-
-  // P4 slot correct
-
+  wire [LIST_W-1:0] entry_list_fwd_p3;
   wire [NODE_AW-1:0] next_fwd_p4;
   wire [NODE_AW-1:0] prev_fwd_p4;
   wire [INFO_W-1:0] info_fwd_p4;
   wire [2:0] sbe_fwd_p4;
   wire [2:0] dbe_fwd_p4;
   wire [2:0] hit_fwd_p4;
+  wire [LIST_W-1:0] entry_list_fwd_p4;
 
-  mg_list_forward_node #(
+  mg_list_node_correct #(
       .NODE_AW  (NODE_AW),
       .L0_BITS  (L0_BITS),
       .L1_BITS  (L1_BITS),
@@ -640,222 +489,103 @@ module mg_list_pipe (
       .SESS_BITS(SESS_BITS),
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
-  ) u_node_fwd_p4 (
-      .node(node_p4),
-      .next_in(next_p4),
-      .prev_in(prev_p4),
-      .info_in(info_p4),
-      .sbe_in(word_sbe_p4),
-      .dbe_in(word_dbe_p4),
-      .wr_next_we(next_we_p6),
-      .wr_next_addr(next_addr_p6),
-      .wr_next_data(next_data_p6),
-      .wr_prev_we(prev_we_p6),
-      .wr_prev_addr(prev_addr_p6),
-      .wr_prev_data(prev_data_p6),
-      .wr_info_we(info_we_p6),
-      .wr_info_addr(info_addr_p6),
-      .wr_info_data(info_data_p6),
-      .next_out(next_fwd_p4),
-      .prev_out(prev_fwd_p4),
-      .info_out(info_fwd_p4),
-      .sbe_out(sbe_fwd_p4),
-      .dbe_out(dbe_fwd_p4),
-      .hit_out(hit_fwd_p4)
+  ) u_node_correct (
+      .code_p2(code_p2),
+      .node_p2(node_p2),
+      .list_p2(list_p2),
+      .ns_next(ns_next),
+      .ns_prev(ns_prev),
+      .ns_info(ns_info),
+      .ns_sbe(ns_sbe),
+      .ns_dbe(ns_dbe),
+      .code_p3(code_p3),
+      .node_p3(node_p3),
+      .next_p3(next_p3),
+      .prev_p3(prev_p3),
+      .info_p3(info_p3),
+      .word_sbe_p3(word_sbe_p3),
+      .word_dbe_p3(word_dbe_p3),
+      .entry_list_p3(entry_list_p3),
+      .code_p4(code_p4),
+      .node_p4(node_p4),
+      .next_p4(next_p4),
+      .prev_p4(prev_p4),
+      .info_p4(info_p4),
+      .word_sbe_p4(word_sbe_p4),
+      .word_dbe_p4(word_dbe_p4),
+      .entry_list_p4(entry_list_p4),
+      .next_we_p6(next_we_p6),
+      .next_addr_p6(next_addr_p6),
+      .next_data_p6(next_data_p6),
+      .prev_we_p6(prev_we_p6),
+      .prev_addr_p6(prev_addr_p6),
+      .prev_data_p6(prev_data_p6),
+      .info_we_p6(info_we_p6),
+      .info_addr_p6(info_addr_p6),
+      .info_data_p6(info_data_p6),
+      .next_we_p7(next_we_p7),
+      .next_addr_p7(next_addr_p7),
+      .next_data_p7(next_data_p7),
+      .prev_we_p7(prev_we_p7),
+      .prev_addr_p7(prev_addr_p7),
+      .prev_data_p7(prev_data_p7),
+      .info_we_p7(info_we_p7),
+      .info_addr_p7(info_addr_p7),
+      .info_data_p7(info_data_p7),
+      .next_fwd_p2(next_fwd_p2),
+      .prev_fwd_p2(prev_fwd_p2),
+      .info_fwd_p2(info_fwd_p2),
+      .sbe_fwd_p2(sbe_fwd_p2),
+      .dbe_fwd_p2(dbe_fwd_p2),
+      .move_list_p2(move_list_p2),
+      .entry_list_p2(entry_list_p2),
+      .next_fwd_p3(next_fwd_p3),
+      .prev_fwd_p3(prev_fwd_p3),
+      .info_fwd_p3(info_fwd_p3),
+      .sbe_fwd_p3(sbe_fwd_p3),
+      .dbe_fwd_p3(dbe_fwd_p3),
+      .hit_fwd_p3(hit_fwd_p3),
+      .entry_list_fwd_p3(entry_list_fwd_p3),
+      .next_fwd_p4(next_fwd_p4),
+      .prev_fwd_p4(prev_fwd_p4),
+      .info_fwd_p4(info_fwd_p4),
+      .sbe_fwd_p4(sbe_fwd_p4),
+      .dbe_fwd_p4(dbe_fwd_p4),
+      .hit_fwd_p4(hit_fwd_p4),
+      .entry_list_fwd_p4(entry_list_fwd_p4)
   );
 
-  wire relist_p4 = (code_p4 == LOP_UNLINK) & hit_fwd_p4[NS_INFO];
-  wire [LIST_W-1:0] entry_list_fwd_p4 = relist_p4 ? info_fwd_p4[INFO_LIST_LSB+:LIST_W] :
-    entry_list_p4;
+  assign le_move_valid_p2 = valid_p2 & (code_p2 == LOP_MOVE);
+  assign le_move_list_p2  = move_list_p2;
 
-  // The entry was read at the edge where the retired record landed, and the
-  // RAM is read-first, so that record is applied before the P6 write.
-  wire [ENTRY_W-1:0] entry_retired_p4;
-  wire entry_sbe_retired_p4;
-  wire entry_dbe_retired_p4;
-  wire entry_retired_hit_unused_p4;
+  // P3 slot read
 
-  mg_list_forward_entry #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_entry_retired_p4 (
-      .list(entry_list_fwd_p4),
-      .entry_in(st_entry),
-      .sbe_in(st_sbe),
-      .dbe_in(st_dbe),
-      .wr_en(st_en_p7),
-      .wr_list(st_list_p7),
-      .wr_entry(st_entry_p7),
-      .co_we(co_we_p7),
-      .co_list(co_list_p7),
-      .co_entry(co_entry_p7),
-      .entry_out(entry_retired_p4),
-      .sbe_out(entry_sbe_retired_p4),
-      .dbe_out(entry_dbe_retired_p4),
-      .hit_out(entry_retired_hit_unused_p4)
-  );
+  assign le_st_rd_en = valid_p3 & ((code_p3 == LOP_LINK) | (code_p3 == LOP_UNLINK) |
+    (code_p3 == LOP_MOVE) | (code_p3 == LOP_TICK) | (code_p3 == LOP_CLOSE) |
+    (code_p3 == LOP_PUSH) | (code_p3 == LOP_CHECKOUT) | (code_p3 == LOP_SCRUB));
+  assign le_st_rd_list = entry_list_p3;
+
+  // P4 slot correct and P5 final values
 
   wire [ENTRY_W-1:0] entry_fwd_p4;
   wire entry_sbe_fwd_p4;
   wire entry_dbe_fwd_p4;
-  wire entry_hit_unused_p4;
-
-  mg_list_forward_entry #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_entry_fwd_p4 (
-      .list(entry_list_fwd_p4),
-      .entry_in(entry_retired_p4),
-      .sbe_in(entry_sbe_retired_p4),
-      .dbe_in(entry_dbe_retired_p4),
-      .wr_en(st_en_p6),
-      .wr_list(st_list_p6),
-      .wr_entry(st_entry_p6),
-      .co_we(co_we_p6),
-      .co_list(co_list_p6),
-      .co_entry(co_entry_p6),
-      .entry_out(entry_fwd_p4),
-      .sbe_out(entry_sbe_fwd_p4),
-      .dbe_out(entry_dbe_fwd_p4),
-      .hit_out(entry_hit_unused_p4)
-  );
-
-  // Source list of POP, MOVE and CHECKIN from its checkout register, which
-  // already holds every write up to the last edge
-  wire source_reg_p4 = (src_p4 == SRC_TE) ? (CO_CASC != 0) : (CO_EMIT != 0);
-  wire [ENTRY_W-1:0] source_entry_p4 = st_co_entry[source_reg_p4*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] source_fwd_p4;
-  wire source_sbe_unused_p4;
-  wire source_dbe_unused_p4;
-  wire source_hit_unused_p4;
-
-  mg_list_forward_entry #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_source_fwd_p4 (
-      .list(list_p4),
-      .entry_in(source_entry_p4),
-      .sbe_in(1'b0),
-      .dbe_in(1'b0),
-      .wr_en(st_en_p6),
-      .wr_list(st_list_p6),
-      .wr_entry(st_entry_p6),
-      .co_we(co_we_p6),
-      .co_list(co_list_p6),
-      .co_entry(co_entry_p6),
-      .entry_out(source_fwd_p4),
-      .sbe_out(source_sbe_unused_p4),
-      .dbe_out(source_dbe_unused_p4),
-      .hit_out(source_hit_unused_p4)
-  );
-
-  // P5 execute
-
   wire [NODE_AW-1:0] next_fwd_p5;
   wire [NODE_AW-1:0] prev_fwd_p5;
   wire [INFO_W-1:0] info_fwd_p5;
   wire [2:0] sbe_fwd_p5;
   wire [2:0] dbe_fwd_p5;
-  wire [2:0] hit_fwd_p5;
-
-  mg_list_forward_node #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_node_fwd_p5 (
-      .node(node_p5),
-      .next_in(next_p5),
-      .prev_in(prev_p5),
-      .info_in(info_p5),
-      .sbe_in(word_sbe_p5),
-      .dbe_in(word_dbe_p5),
-      .wr_next_we(next_we_p6),
-      .wr_next_addr(next_addr_p6),
-      .wr_next_data(next_data_p6),
-      .wr_prev_we(prev_we_p6),
-      .wr_prev_addr(prev_addr_p6),
-      .wr_prev_data(prev_data_p6),
-      .wr_info_we(info_we_p6),
-      .wr_info_addr(info_addr_p6),
-      .wr_info_data(info_data_p6),
-      .next_out(next_fwd_p5),
-      .prev_out(prev_fwd_p5),
-      .info_out(info_fwd_p5),
-      .sbe_out(sbe_fwd_p5),
-      .dbe_out(dbe_fwd_p5),
-      .hit_out(hit_fwd_p5)
-  );
-
-  wire relist_p5 = (code_p5 == LOP_UNLINK) & hit_fwd_p5[NS_INFO];
-  wire [LIST_W-1:0] entry_list_fwd_p5 = relist_p5 ? info_fwd_p5[INFO_LIST_LSB+:LIST_W] :
-    entry_list_p5;
-  wire late_info_fwd_p5 = late_info_p5 | hit_fwd_p5[NS_INFO];
-
+  wire [LIST_W-1:0] entry_list_fwd_p5;
+  wire late_info_fwd_p5;
   wire [ENTRY_W-1:0] entry_fwd_p5;
   wire entry_sbe_fwd_p5;
   wire entry_dbe_fwd_p5;
-  wire entry_hit_unused_p5;
-
-  mg_list_forward_entry #(
-      .NODE_AW  (NODE_AW),
-      .L0_BITS  (L0_BITS),
-      .L1_BITS  (L1_BITS),
-      .L2_BITS  (L2_BITS),
-      .L3_BITS  (L3_BITS),
-      .POOL_BITS(POOL_BITS),
-      .SESS_BITS(SESS_BITS),
-      .DATE_BITS(DATE_BITS),
-      .WIN_BITS (WIN_BITS)
-  ) u_entry_fwd_p5 (
-      .list(entry_list_fwd_p5),
-      .entry_in(entry_p5),
-      .sbe_in(entry_sbe_p5),
-      .dbe_in(entry_dbe_p5),
-      .wr_en(st_en_p6),
-      .wr_list(st_list_p6),
-      .wr_entry(st_entry_p6),
-      .co_we(co_we_p6),
-      .co_list(co_list_p6),
-      .co_entry(co_entry_p6),
-      .entry_out(entry_fwd_p5),
-      .sbe_out(entry_sbe_fwd_p5),
-      .dbe_out(entry_dbe_fwd_p5),
-      .hit_out(entry_hit_unused_p5)
-  );
-
   wire [ENTRY_W-1:0] source_fwd_p5;
-  wire source_sbe_unused_p5;
-  wire source_dbe_unused_p5;
-  wire source_hit_unused_p5;
+  wire clear_held_p5;
+  wire clear_reg_p5;
 
-  mg_list_forward_entry #(
+  mg_list_entry_correct #(
       .NODE_AW  (NODE_AW),
       .L0_BITS  (L0_BITS),
       .L1_BITS  (L1_BITS),
@@ -865,52 +595,73 @@ module mg_list_pipe (
       .SESS_BITS(SESS_BITS),
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
-  ) u_source_fwd_p5 (
-      .list(list_p5),
-      .entry_in(source_entry_p5),
-      .sbe_in(1'b0),
-      .dbe_in(1'b0),
-      .wr_en(st_en_p6),
-      .wr_list(st_list_p6),
-      .wr_entry(st_entry_p6),
-      .co_we(co_we_p6),
-      .co_list(co_list_p6),
-      .co_entry(co_entry_p6),
-      .entry_out(source_fwd_p5),
-      .sbe_out(source_sbe_unused_p5),
-      .dbe_out(source_dbe_unused_p5),
-      .hit_out(source_hit_unused_p5)
+  ) u_entry_correct (
+      .entry_list_fwd_p4(entry_list_fwd_p4),
+      .src_p4(src_p4),
+      .list_p4(list_p4),
+      .st_entry(st_entry),
+      .st_sbe(st_sbe),
+      .st_dbe(st_dbe),
+      .st_co_valid(st_co_valid),
+      .st_co_list(st_co_list),
+      .st_co_entry(st_co_entry),
+      .code_p5(code_p5),
+      .node_p5(node_p5),
+      .list_p5(list_p5),
+      .next_p5(next_p5),
+      .prev_p5(prev_p5),
+      .info_p5(info_p5),
+      .word_sbe_p5(word_sbe_p5),
+      .word_dbe_p5(word_dbe_p5),
+      .entry_list_p5(entry_list_p5),
+      .late_info_p5(late_info_p5),
+      .entry_p5(entry_p5),
+      .entry_sbe_p5(entry_sbe_p5),
+      .entry_dbe_p5(entry_dbe_p5),
+      .source_entry_p5(source_entry_p5),
+      .next_we_p6(next_we_p6),
+      .next_addr_p6(next_addr_p6),
+      .next_data_p6(next_data_p6),
+      .prev_we_p6(prev_we_p6),
+      .prev_addr_p6(prev_addr_p6),
+      .prev_data_p6(prev_data_p6),
+      .info_we_p6(info_we_p6),
+      .info_addr_p6(info_addr_p6),
+      .info_data_p6(info_data_p6),
+      .st_en_p6(st_en_p6),
+      .st_list_p6(st_list_p6),
+      .st_entry_p6(st_entry_p6),
+      .st_kind_p6(st_kind_p6),
+      .st_reg_p6(st_reg_p6),
+      .co_we_p6(co_we_p6),
+      .co_list_p6(co_list_p6),
+      .co_entry_p6(co_entry_p6),
+      .st_en_p7(st_en_p7),
+      .st_list_p7(st_list_p7),
+      .st_entry_p7(st_entry_p7),
+      .co_we_p7(co_we_p7),
+      .co_list_p7(co_list_p7),
+      .co_entry_p7(co_entry_p7),
+      .entry_fwd_p4(entry_fwd_p4),
+      .entry_sbe_fwd_p4(entry_sbe_fwd_p4),
+      .entry_dbe_fwd_p4(entry_dbe_fwd_p4),
+      .source_fwd_p4(source_fwd_p4),
+      .next_fwd_p5(next_fwd_p5),
+      .prev_fwd_p5(prev_fwd_p5),
+      .info_fwd_p5(info_fwd_p5),
+      .sbe_fwd_p5(sbe_fwd_p5),
+      .dbe_fwd_p5(dbe_fwd_p5),
+      .entry_list_fwd_p5(entry_list_fwd_p5),
+      .late_info_fwd_p5(late_info_fwd_p5),
+      .entry_fwd_p5(entry_fwd_p5),
+      .entry_sbe_fwd_p5(entry_sbe_fwd_p5),
+      .entry_dbe_fwd_p5(entry_dbe_fwd_p5),
+      .source_fwd_p5(source_fwd_p5),
+      .clear_held_p5(clear_held_p5),
+      .clear_reg_p5(clear_reg_p5)
   );
 
-  // A CLEAR of a checked-out list writes the RAM and frees the register.
-  // Registers hold every write up to the last edge, and the P6 write is
-  // folded in here because the CLEAR lands one edge later.
-  reg clear_held_p5;
-  reg clear_reg_p5;
-  reg holder_valid;
-  reg [LIST_W-1:0] holder_list;
-  integer holder;
-
-  always @(*) begin
-    clear_held_p5 = 1'b0;
-    clear_reg_p5  = 1'b0;
-    for (holder = 0; holder < CO_COUNT; holder = holder + 1) begin
-      holder_valid = st_co_valid[holder];
-      holder_list  = st_co_list[holder*LIST_W+:LIST_W];
-      if (st_en_p6 && (st_reg_p6 == (holder != 0))) begin
-        if (st_kind_p6 == ST_WR_CHECKOUT) begin
-          holder_valid = 1'b1;
-          holder_list  = st_list_p6;
-        end else if (st_kind_p6 == ST_WR_CHECKIN) begin
-          holder_valid = 1'b0;
-        end
-      end
-      if (holder_valid && (holder_list == list_p5)) begin
-        clear_held_p5 = 1'b1;
-        clear_reg_p5  = (holder != 0);
-      end
-    end
-  end
+  // P5 execute
 
   wire next_we_p5;
   wire [NODE_AW-1:0] next_addr_p5;
@@ -1041,6 +792,72 @@ module mg_list_pipe (
 
   // P6 write
 
+  mg_list_write_record #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_write_record (
+      .clk(clk),
+      .rst_n(rst_n),
+      .next_we_p5(next_we_p5),
+      .next_addr_p5(next_addr_p5),
+      .next_data_p5(next_data_p5),
+      .prev_we_p5(prev_we_p5),
+      .prev_addr_p5(prev_addr_p5),
+      .prev_data_p5(prev_data_p5),
+      .info_we_p5(info_we_p5),
+      .info_addr_p5(info_addr_p5),
+      .info_data_p5(info_data_p5),
+      .st_en_p5(st_en_p5),
+      .st_list_p5(st_list_p5),
+      .st_entry_p5(st_entry_p5),
+      .st_kind_p5(st_kind_p5),
+      .st_reg_p5(st_reg_p5),
+      .co_we_p5(co_we_p5),
+      .co_reg_p5(co_reg_p5),
+      .co_list_p5(co_list_p5),
+      .co_entry_p5(co_entry_p5),
+      .next_we_p6(next_we_p6),
+      .next_addr_p6(next_addr_p6),
+      .next_data_p6(next_data_p6),
+      .prev_we_p6(prev_we_p6),
+      .prev_addr_p6(prev_addr_p6),
+      .prev_data_p6(prev_data_p6),
+      .info_we_p6(info_we_p6),
+      .info_addr_p6(info_addr_p6),
+      .info_data_p6(info_data_p6),
+      .st_en_p6(st_en_p6),
+      .st_list_p6(st_list_p6),
+      .st_entry_p6(st_entry_p6),
+      .st_kind_p6(st_kind_p6),
+      .st_reg_p6(st_reg_p6),
+      .co_we_p6(co_we_p6),
+      .co_reg_p6(co_reg_p6),
+      .co_list_p6(co_list_p6),
+      .co_entry_p6(co_entry_p6),
+      .next_we_p7(next_we_p7),
+      .next_addr_p7(next_addr_p7),
+      .next_data_p7(next_data_p7),
+      .prev_we_p7(prev_we_p7),
+      .prev_addr_p7(prev_addr_p7),
+      .prev_data_p7(prev_data_p7),
+      .info_we_p7(info_we_p7),
+      .info_addr_p7(info_addr_p7),
+      .info_data_p7(info_data_p7),
+      .st_en_p7(st_en_p7),
+      .st_list_p7(st_list_p7),
+      .st_entry_p7(st_entry_p7),
+      .co_we_p7(co_we_p7),
+      .co_list_p7(co_list_p7),
+      .co_entry_p7(co_entry_p7)
+  );
+
   assign le_ns_next_we = next_we_p6;
   assign le_ns_next_addr = next_addr_p6;
   assign le_ns_next_data = next_data_p6;
@@ -1071,16 +888,6 @@ module mg_list_pipe (
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
       valid_p6 <= 1'b0;
-      next_we_p6 <= 1'b0;
-      prev_we_p6 <= 1'b0;
-      info_we_p6 <= 1'b0;
-      st_en_p6 <= 1'b0;
-      co_we_p6 <= 1'b0;
-      next_we_p7 <= 1'b0;
-      prev_we_p7 <= 1'b0;
-      info_we_p7 <= 1'b0;
-      st_en_p7 <= 1'b0;
-      co_we_p7 <= 1'b0;
       pair_ok <= 1'b0;
       cascade_chain <= {NODE_AW{1'b0}};
       emit_chain <= {NODE_AW{1'b0}};
@@ -1091,16 +898,6 @@ module mg_list_pipe (
       valid_p4   <= valid_p3;
       valid_p5   <= valid_p4;
       valid_p6   <= valid_p5;
-      next_we_p6 <= next_we_p5;
-      prev_we_p6 <= prev_we_p5;
-      info_we_p6 <= info_we_p5;
-      st_en_p6   <= st_en_p5;
-      co_we_p6   <= co_we_p5;
-      next_we_p7 <= next_we_p6;
-      prev_we_p7 <= prev_we_p6;
-      info_we_p7 <= info_we_p6;
-      st_en_p7   <= st_en_p6;
-      co_we_p7   <= co_we_p6;
 
       // Outcome of the UNLINK half of an amend, for its LINK half
       if (valid_p5 && (code_p5 == LOP_UNLINK) && pair_p5) begin
@@ -1196,30 +993,7 @@ module mg_list_pipe (
       entry_dbe_p5 <= 1'b0;
       source_entry_p5 <= {ENTRY_W{1'b0}};
 
-      next_addr_p6 <= {NODE_AW{1'b0}};
-      next_data_p6 <= {NODE_AW{1'b0}};
-      prev_addr_p6 <= {NODE_AW{1'b0}};
-      prev_data_p6 <= {NODE_AW{1'b0}};
-      info_addr_p6 <= {NODE_AW{1'b0}};
-      info_data_p6 <= {INFO_W{1'b0}};
-      st_list_p6 <= {LIST_W{1'b0}};
-      st_entry_p6 <= {ENTRY_W{1'b0}};
-      st_kind_p6 <= ST_WR_NORMAL;
-      st_reg_p6 <= 1'b0;
-      co_reg_p6 <= 1'b0;
-      co_list_p6 <= {LIST_W{1'b0}};
-      co_entry_p6 <= {ENTRY_W{1'b0}};
 
-      next_addr_p7 <= {NODE_AW{1'b0}};
-      next_data_p7 <= {NODE_AW{1'b0}};
-      prev_addr_p7 <= {NODE_AW{1'b0}};
-      prev_data_p7 <= {NODE_AW{1'b0}};
-      info_addr_p7 <= {NODE_AW{1'b0}};
-      info_data_p7 <= {INFO_W{1'b0}};
-      st_list_p7 <= {LIST_W{1'b0}};
-      st_entry_p7 <= {ENTRY_W{1'b0}};
-      co_list_p7 <= {LIST_W{1'b0}};
-      co_entry_p7 <= {ENTRY_W{1'b0}};
     end else begin
       // P0 to P1
       src_p1 <= src_p0;
@@ -1299,33 +1073,6 @@ module mg_list_pipe (
       entry_sbe_p5 <= entry_sbe_fwd_p4;
       entry_dbe_p5 <= entry_dbe_fwd_p4;
       source_entry_p5 <= source_fwd_p4;
-
-      // P5 to P6
-      next_addr_p6 <= next_addr_p5;
-      next_data_p6 <= next_data_p5;
-      prev_addr_p6 <= prev_addr_p5;
-      prev_data_p6 <= prev_data_p5;
-      info_addr_p6 <= info_addr_p5;
-      info_data_p6 <= info_data_p5;
-      st_list_p6 <= st_list_p5;
-      st_entry_p6 <= st_entry_p5;
-      st_kind_p6 <= st_kind_p5;
-      st_reg_p6 <= st_reg_p5;
-      co_reg_p6 <= co_reg_p5;
-      co_list_p6 <= co_list_p5;
-      co_entry_p6 <= co_entry_p5;
-
-      // P6 to the retired record
-      next_addr_p7 <= next_addr_p6;
-      next_data_p7 <= next_data_p6;
-      prev_addr_p7 <= prev_addr_p6;
-      prev_data_p7 <= prev_data_p6;
-      info_addr_p7 <= info_addr_p6;
-      info_data_p7 <= info_data_p6;
-      st_list_p7 <= st_list_p6;
-      st_entry_p7 <= st_entry_p6;
-      co_list_p7 <= co_list_p6;
-      co_entry_p7 <= co_entry_p6;
     end
   end
 

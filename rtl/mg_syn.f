@@ -10,6 +10,9 @@ rtl/mg_list_engine.v
 rtl/mg_list_arbiter.v
 rtl/mg_list_scoreboard.v
 rtl/mg_list_pipe.v
+rtl/mg_list_node_correct.v
+rtl/mg_list_entry_correct.v
+rtl/mg_list_write_record.v
 rtl/mg_list_execute.v
 rtl/mg_list_forward_node.v
 rtl/mg_list_forward_entry.v
