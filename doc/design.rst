@@ -301,12 +301,83 @@ divider. Each pass of the tracker takes the largest step of m * 4^j ticks (m
 from 1 to 3) that fits, in four cycles, and a single tick forward is taken two
 stages early, so a normal tick edge is seen within 3 cycles. A step of up to
 2^26 ticks converges in at most 57 cycles and any step in at most 93
-(``dv/unit/tick``). cur moves toward
-now_tick only through TICK operations. A TICK advances cur by one tick, or
-over a run of empty level 0 slots found with the find-next-set, never past
-now_tick or the end of the page. The list engine pushes the final slot onto
-the due queue when it holds orders. A forward time step therefore expires
-every skipped tick in order, and a backward step leaves cur alone.
+(``dv/unit/tick``).
+
+cur moves toward now_tick only through TICK operations. A TICK advances cur by
+one tick, or over a run of empty level 0 slots found with the find-next-set,
+and never past now_tick, the end of the page or the close tick of the oldest
+waiting CLOSE. The list engine pushes the final slot onto the due queue when
+it holds orders. A forward time step therefore expires every skipped tick in
+order, and a backward step leaves cur alone.
+
+A TICK passes through these steps. Each one ends in a register.
+
+==========  ======  ==========================================================
+Step        Cycles  Work
+==========  ======  ==========================================================
+launch      1       cur behind now_tick, frontier and due queue allow it
+search      2       find-next-set over level 0 from the slot of cur+1
+result      1       result registered with its comparisons against the limit
+select      1       target, next target, pushed flag and check range selected
+offer       1+      operation held until the grant
+==========  ======  ==========================================================
+
+The limit is the now slot when now_tick lies in the page of cur+1, and the
+close tick of the oldest waiting CLOSE when that lies in the page. It is kept
+in registers and holds still in the result cycle, so the select step only
+chooses between precomputed values. cur+1, its page plus one and every
+frontier plus one are kept in registers as well. A normal tick edge leads to
+the TICK grant 9 cycles later in the unit testbench, and to its due push 14
+cycles later.
+
+The grant of the list engine only selects. In the grant cycle cur, the
+frontiers, the operation valid and the launch flags (cur behind now_tick, a
+level 0 cascade needed) take values computed before. The TICK sequencer, the
+cascade and the close queue see a registered copy of the grant one cycle
+later, and launch their next step from there. The list engine's results and
+the emitter's level 0 flags are registered on entry too. So a sequencer never
+loads an operation in the cycle of a grant, and the engine offers at most one
+operation every two cycles. The cascade decides its next MOVE from the counts
+as they stand after the grant it takes in, so MOVEs on one source still issue
+two cycles apart.
+
+Close queue
+~~~~~~~~~~~
+
+Every FE CLOSE that issues is queued in mg_close_queue with the list its
+bucket is bound to, its close tick and a late flag (class DAY on the issue
+bus). The front end places a CLOSE against cur and the arbiter grants neither
+a TICK in that cycle nor the front end in the next, so the queue reads cur
+and the bucket binding one cycle after the issue and still sees the values
+the CLOSE was placed against. A waiting close tick always lies within H of
+cur, so WHEEL_BITS + 1 bits of it are enough. The queue rebuilds bit
+WHEEL_BITS from cur when the low bits of T_c are at or below those of cur.
+
+The head decides what the engine may do.
+
+- While the head is due (late, reached by cur, or more than 2^SESS_BITS
+  closes waiting), no TICK is launched or loaded, and the engine issues a
+  PUSH of the head list ahead of any cascade operation.
+- While the head waits, every TICK stops at its close tick when that lies in
+  the page.
+- A TICK offered in the cycle after a CLOSE issued is withdrawn, because its
+  target may pass the new close tick. For three cycles after an enqueue or a
+  pop the head flags are not current, so no TICK or PUSH is loaded.
+
+A list waits in the queue only while it is bound to a closed bucket or
+unbound after a ROLL, and the ring always holds 2^DATE_BITS lists, so at most
+2^POOL_BITS - 2^DATE_BITS closes (32 at full size) wait, and the queue has
+that many entries. It is cleared only by reset, so it is kept through a defer
+and a rebuild, and the waiting closes are pushed in order after SNAP_END.
+
+For example, with cur at 1,000, now_tick at 2,000, a CLOSE for 1,950 and
+orders at 1,001, 1,500, 1,949, 1,950, 1,951 and 1,990, the TICKs push the slots
+of 1,001 to 1,950, stop there, the PUSH follows and the TICKs then push 1,951
+and 1,990. A late CLOSE waits behind a waiting one, and otherwise its PUSH is
+granted 6 cycles after the issue when the list engine is idle.
+
+Cascades
+~~~~~~~~
 
 Cascades are scheduled from the frontiers, never from an edge. Tick cur+1
 needs F0 = (cur+1)>>8, F0 needs F1 = (F0+1)>>6 and F1 needs F2 = (F1+1)>>6,
@@ -316,14 +387,43 @@ slot, checks the empty entry back in and sets F0 = Q. It first waits until no
 level 0 list of page Q-1 is on the due queue or checked out by the emitter, so
 the level 0 slots of page Q are empty. An insert for page Q during the cascade
 lands at the tail of the checked-out source, so the cascade carries it down
-in sequence order. The upper cascades work the same way with 256 and 2^14
-ticks of slack. An empty source slot costs an ADVANCE and no checkout, so an
-empty page costs about two operations. Because F0 never runs more than one
-page ahead of cur, a forward step over the whole horizon on an empty wheel
-still takes one TICK and one ADVANCE per page, about 2.1 million cycles at
-full size (``make test``, horizon_empty). Every
-list therefore holds its nodes in insertion order, and a level 0 slot holds
-its cascaded orders ahead of direct inserts, which is (tick, sequence) order.
+in sequence order. An empty source slot costs an ADVANCE and no checkout.
+Every list therefore holds its nodes in insertion order, and a level 0 slot
+holds its cascaded orders ahead of direct inserts, which is (tick, sequence)
+order.
+
+The cascade into page Q starts after the TICK of the last tick of page Q-1,
+so at the real rate it has one tick (600,000 cycles at 600 MHz) before the
+first tick of page Q. The cascade from level 2 into level 1 starts when F0
+reaches the last page of a level 1 period, 256 ticks ahead of its first tick,
+and the one from level 3 into level 2 starts 2^14 ticks ahead. A cascade moves
+one order every two cycles when it has the list engine to itself, so the last
+cascade before a boundary could move all 65,536 orders in about 131,000
+cycles, well inside the tick, once the lists of the page's last tick have been
+sent. The unit testbench runs each boundary at the real rate with 4,000 orders
+for the boundary page in the upper slot, idle and under full-rate traffic (an
+event every two cycles, inserts 30 to 3,000 ticks ahead, about 4,000 more
+orders resting). The first TICK of a page, of a level 1 period and of a level
+2 period is granted 8 cycles after the edge in every case, and the cascades
+end this many cycles after the edge of the tick that starts them.
+
+=======================  ==========  ======  ====================
+Cascade                  Slack       Idle    Full-rate traffic
+=======================  ==========  ======  ====================
+level 1 into level 0     1 tick      8,028   12,882 to 13,147
+level 2 into level 1     256 ticks   8,034   27,021 and 205,422
+level 3 into level 2     2^14 ticks  8,040   27,013
+=======================  ==========  ======  ====================
+
+Under traffic the longer upper cascades come from inserts that land in the
+checked-out source while it drains, and they have 256 or 2^14 ticks of slack.
+A stream that files new orders into the page being cascaded at one every two
+cycles would keep that cascade from ending, because it moves orders no faster.
+
+Because F0 never runs more than one page ahead of cur, a forward step over
+the whole horizon on an empty wheel still takes one TICK and one ADVANCE per
+page, 11.1 cycles per page and about 2.9 million cycles at full size
+(``dv/unit/tick``).
 
 Session and date manager
 ------------------------

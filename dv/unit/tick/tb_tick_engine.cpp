@@ -89,6 +89,7 @@ struct Node {
   uint64_t tick = 0;
   int list = -1;
   bool live = false;
+  bool kept = false;
 };
 
 // A CLOSE as the tick engine must serve it
@@ -156,6 +157,10 @@ class Bench {
   int drain_max = 0;
   int room_limit = 1 << 30;
   uint64_t insert_span = kHorizon;
+  uint64_t insert_min = 1;
+  size_t resting_target = 0;
+  bool first_priority = false;
+  bool real_rate = false;
   bool enable = false;
   bool hold = false;
   double fault_rate = 0.0;
@@ -221,6 +226,11 @@ class Bench {
     top_->au_hold = held;
     top_->rg_enable = enable;
     top_->au_init_done = 1;
+    if (real_rate) {
+      real_phase_ += 5;
+      time_ns_ += real_phase_ / 3;
+      real_phase_ %= 3;
+    }
     top_->time_ns = time_ns_;
 
     // Arbitration. CLOSE takes effect in every audit state.
@@ -229,6 +239,7 @@ class Bench {
                          uniform() < close_share * fe_rate));
     bool fe_take = close_wanted || !insert_requests_.empty() ||
                    (!held && fe_rate > 0 && uniform() < fe_rate);
+    if (first_priority && top_->te_op_valid && top_->te_op_first && !held) fe_take = false;
     bool te_grant = false;
     if (top_->te_op_valid && !fe_take && !held && uniform() >= refuse_rate) {
       te_grant = true;
@@ -561,9 +572,10 @@ class Bench {
   void issue_fe(uint64_t cur, uint64_t f0, uint64_t f1, uint64_t f2) {
     Op op{cycle + kExecDelay, kSrcFe, 0, 0, 0, false, 0, false};
     bool directed = !insert_requests_.empty();
-    if (!free_.empty() && (directed || uniform() < insert_share)) {
+    bool room = resting_target == 0 || kNodes - free_.size() < resting_target;
+    if (!free_.empty() && (directed || (room && uniform() < insert_share))) {
       uint64_t span = std::min<uint64_t>(insert_span, kHorizon - 1);
-      uint64_t tick = cur + 1 + (rng_() % span);
+      uint64_t tick = cur + insert_min + (rng_() % span);
       if (directed) {
         tick = insert_requests_.front();
         insert_requests_.pop_front();
@@ -586,6 +598,7 @@ class Bench {
       free_.pop_back();
       nodes_[node].tick = tick;
       nodes_[node].live = true;
+      nodes_[node].kept = directed;
       nodes_[node].list = -1;
       op.code = kLopLink;
       op.list = list;
@@ -596,7 +609,7 @@ class Bench {
       std::vector<int> candidates;
       for (int attempt = 0; attempt < 8; attempt++) {
         int node = static_cast<int>(rng_() % kNodes);
-        if (nodes_[node].live && nodes_[node].list >= 0) {
+        if (nodes_[node].live && nodes_[node].list >= 0 && !nodes_[node].kept) {
           candidates.push_back(node);
           break;
         }
@@ -761,6 +774,7 @@ class Bench {
   std::deque<uint64_t> insert_requests_;
   std::deque<std::pair<uint64_t, int>> rebinds_;
   uint64_t due_since_ = 0;
+  uint64_t real_phase_ = 0;
 };
 
 int passed = 0;
@@ -995,6 +1009,101 @@ void close_catch_up(uint64_t seed) {
   check(bench.errors == 0, "close catch-up model errors");
 }
 
+// The first TICK of a page, of a level 1 period and of a level 2 period,
+// with time at the real rate (600,000 cycles a tick) through every cascade
+// the boundary needs and the boundary page's orders in an upper slot. Time
+// jumps to just before each of those cascades, and the cascade has to end
+// before the edge of the boundary tick.
+struct Boundary {
+  std::vector<uint64_t> cascades;
+  uint64_t grant;
+  uint64_t push;
+};
+
+bool boundary(uint64_t seed, int level, bool traffic, int orders, Boundary& out) {
+  const uint64_t page = uint64_t{1} << L0B;
+  const uint64_t super = uint64_t{1} << kSuperShift;
+  const uint64_t hyper = uint64_t{1} << kHyperShift;
+  const uint64_t base = (kBaseTick >> kHyperShift << kHyperShift) + 4 * hyper;
+  const uint64_t edge = base + (level < 2 ? 5 * super : 0) + (level < 1 ? 7 * page : 0);
+  const uint64_t cycles_per_tick = 600000;
+
+  // Ticks whose TICK starts a cascade the boundary needs, oldest first
+  std::vector<uint64_t> points;
+  if (level == 2) points.push_back(edge - super - page - 1);
+  if (level >= 1) points.push_back(edge - page - 1);
+  points.push_back(edge - 1);
+
+  Bench bench(seed);
+  bench.first_priority = true;
+  bench.insert_min = 30;
+  bench.insert_span = 3000;
+  bench.resting_target = orders + 4000;
+  start_at(bench, points[0] - 2);
+  for (int index = 0; index < orders; index++) bench.insert_at(edge + index % page);
+  run(bench, orders + 200);
+
+  out = Boundary{{}, 0, 0};
+  bench.real_rate = true;
+  for (size_t index = 0; index < points.size(); index++) {
+    uint64_t point = points[index];
+    int done_level = level - static_cast<int>(index);
+    uint64_t goal = edge >> (done_level == 2 ? kHyperShift : done_level == 1 ? kSuperShift : L0B);
+    bench.fe_rate = 0;
+    bench.time_ns_ = point * kNsPerTick - 20000;
+    while (bench.top()->te_cur + 1 < point && bench.time_ns_ < point * kNsPerTick) bench.step();
+    bench.fe_rate = traffic ? 0.5 : 0.0;
+    while (bench.time_ns_ < point * kNsPerTick) bench.step();
+    uint64_t crossed = bench.cycle;
+    auto reached = [&] {
+      uint64_t frontier = done_level == 2   ? bench.top()->te_f2
+                          : done_level == 1 ? bench.top()->te_f1
+                                            : bench.top()->te_f0;
+      return frontier >= goal;
+    };
+    while (!reached() && bench.cycle - crossed < 2 * cycles_per_tick) bench.step();
+    if (!reached()) {
+      printf("  cascade for the edge of tick %lu not done: cur %lu f0 %lu f1 %lu f2 %lu goal %lu\n",
+             static_cast<unsigned long>(point), static_cast<unsigned long>(bench.top()->te_cur),
+             static_cast<unsigned long>(bench.top()->te_f0),
+             static_cast<unsigned long>(bench.top()->te_f1),
+             static_cast<unsigned long>(bench.top()->te_f2), static_cast<unsigned long>(goal));
+      return false;
+    }
+    out.cascades.push_back(bench.cycle - crossed);
+  }
+
+  while (bench.time_ns_ < edge * kNsPerTick) bench.step();
+  uint64_t crossed = bench.cycle;
+  while (bench.last_tick_grant_target < edge && bench.cycle - crossed < 1000) bench.step();
+  out.grant = bench.last_tick_grant_cycle - crossed;
+  while (bench.last_push_cycle < crossed && bench.cycle - crossed < 1000) bench.step();
+  out.push = bench.last_push_cycle - crossed;
+  bench.fe_rate = 0;
+  bench.real_rate = false;
+  return bench.errors == 0 && bench.last_push_cycle >= crossed;
+}
+
+void boundaries(uint64_t seed) {
+  const char* names[3] = {"page", "level 1 period", "level 2 period"};
+  const int orders = 4000;
+  int first = getenv("TB_BOUNDARY") ? atoi(getenv("TB_BOUNDARY")) : 0;
+  for (int level = first; level < 3; level++) {
+    for (int traffic = 0; traffic < 2; traffic++) {
+      Boundary result;
+      bool ok = boundary(seed + level, level, traffic != 0, orders, result);
+      printf("first tick of a %s, %d orders, %s: cascades end", names[level], orders,
+             traffic ? "full-rate traffic" : "idle");
+      for (uint64_t cycles : result.cascades) printf(" %lu", static_cast<unsigned long>(cycles));
+      printf(" cycles after their tick edges, edge to TICK grant %lu cycles, to due push %lu "
+             "cycles\n",
+             static_cast<unsigned long>(result.grant), static_cast<unsigned long>(result.push));
+      check(ok, "boundary cascades end within a tick and the boundary slot is pushed");
+      check(result.grant <= 12, "boundary edge to TICK grant");
+    }
+  }
+}
+
 // Random traffic, time steps, refusals, holds and faults
 void random_traffic(uint64_t seed, uint64_t cycles) {
   Bench bench(seed);
@@ -1099,6 +1208,7 @@ int main(int argc, char** argv) {
     close_full(seed);
     close_skip(seed);
     close_catch_up(seed);
+    boundaries(seed);
   }
   for (int run = 0; run < seeds; run++) random_traffic(seed + run, cycles);
   printf("%d passed, %d failed\n", passed, failed);
