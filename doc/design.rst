@@ -420,9 +420,12 @@ checked-out source while it drains, and they have 256 or 2^14 ticks of slack.
 A stream that files new orders into the page being cascaded at one every two
 cycles would keep that cascade from ending, because it moves orders no faster.
 
+While a TICK that should end its page (now_tick lies beyond it) is searching,
+the engine already checks the level 1 source of the next page and holds the
+result until that TICK is granted and the level 0 lists allow the cascade.
 Because F0 never runs more than one page ahead of cur, a forward step over
 the whole horizon on an empty wheel still takes one TICK and one ADVANCE per
-page, 11.1 cycles per page and about 2.9 million cycles at full size
+page, 8.2 cycles per page and about 2.15 million cycles at full size
 (``dv/unit/tick``).
 
 Session and date manager

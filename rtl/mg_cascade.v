@@ -15,6 +15,7 @@ module mg_cascade (
     te_casc_start_src,
     te_casc_start_slot,
     te_casc_fns_valid,
+    te_casc_go,
     st_fns_found,
     st_fns_index,
     te_tick_busy,
@@ -61,6 +62,7 @@ module mg_cascade (
   localparam [CS_W-1:0] CS_CHECKOUT = 3'd3;
   localparam [CS_W-1:0] CS_MOVE = 3'd4;
   localparam [CS_W-1:0] CS_CHECKIN = 3'd5;
+  localparam [CS_W-1:0] CS_HELD = 3'd6;
 
   // The slot bitmaps lag a LINK by 7 issue cycles and the scoreboard covers
   // 16, so an ADVANCE decided from a find-next-set result must issue within
@@ -87,6 +89,7 @@ module mg_cascade (
   input [LIST_W-1:0] te_casc_start_src;
   input [L0_BITS-1:0] te_casc_start_slot;
   input te_casc_fns_valid;
+  input te_casc_go;
   input st_fns_found;
   input [L0_BITS-1:0] st_fns_index;
   input te_tick_busy;
@@ -125,6 +128,7 @@ module mg_cascade (
   reg [NODE_AW-1:0] last_head;
   reg [COUNT_W-1:0] last_count;
   reg [WAIT_W-1:0] checkin_wait;
+  reg held_occupied;
 
   // Results of our own operations
   wire in_move = (state == CS_MOVE);
@@ -158,8 +162,13 @@ module mg_cascade (
     ~(move_result & ~move_ok);
   wire load_checkin_from_move = move_phase_ready & can_load & (uncovered == 0) & (moves_out == 0);
   wire load_checkin_again = (state == CS_CHECKIN) & can_load & ~te_casc_granted;
-  wire load_advance = check_result & can_load & ~occupied;
-  wire load_checkout = check_result & can_load & occupied;
+  // A source check that cannot go on at once is held until the frontier
+  // behind it is needed and the port is free, for as long as it is fresh.
+  wire held = (state == CS_HELD);
+  wire held_stale = held & (age >= AGE_FRESH);
+  wire start_ok = can_load & te_casc_go;
+  wire load_advance = start_ok & ((check_result & ~occupied) | (held & ~held_stale & ~held_occupied));
+  wire load_checkout = start_ok & ((check_result & occupied) | (held & ~held_stale & held_occupied));
   wire load_checkin = load_checkin_from_move | load_checkin_again;
 
   // Withdrawals: a stale ADVANCE, or a CHECKIN that a late LINK or a
@@ -201,6 +210,7 @@ module mg_cascade (
       last_head <= {NODE_AW{1'b0}};
       last_count <= {COUNT_W{1'b0}};
       checkin_wait <= {WAIT_W{1'b0}};
+      held_occupied <= 1'b0;
     end else if (te_abandon) begin
       state <= CS_IDLE;
       pending <= 1'b0;
@@ -234,6 +244,19 @@ module mg_cascade (
             state   <= CS_CHECKOUT;
             pending <= 1'b1;
           end else if (check_result) begin
+            state <= CS_HELD;
+            held_occupied <= occupied;
+          end
+        end
+
+        CS_HELD: begin
+          if (load_advance) begin
+            state   <= CS_ADVANCE;
+            pending <= 1'b1;
+          end else if (load_checkout) begin
+            state   <= CS_CHECKOUT;
+            pending <= 1'b1;
+          end else if (held_stale) begin
             state <= CS_IDLE;
           end
         end

@@ -357,8 +357,15 @@ module mg_tick_engine (
   wire te_pick0 = te_need0_q & ~te_need1_q & ~te_l0_pending_q & te_settled;
   wire te_pick1 = te_need1_q & ~te_need2_q;
   wire te_pick2 = te_need2_q;
-  wire te_casc_launch = te_casc_idle & ~te_blocked & ~te_abandon & ~te_tick_busy & ~te_push_busy &
-    te_port_free & (te_pick0 | te_pick1 | te_pick2);
+  wire te_casc_normal = ~te_tick_busy & te_port_free & (te_pick0 | te_pick1 | te_pick2);
+
+  // While a TICK that should end the page searches, the level 0 source is
+  // checked already, and the check is held until that TICK is granted.
+  wire te_casc_early = (te_tick_state == TK_WAIT) & ~te_same_page_q & ~te_need0_q & ~te_need1_q &
+    ~te_need2_q;
+  wire te_casc_launch = te_casc_idle & ~te_blocked & ~te_abandon & ~te_push_busy &
+    (te_casc_normal | te_casc_early);
+  wire te_casc_go = (te_casc_level != 2'd0) | (te_need0_q & ~te_l0_pending_q & te_settled);
   wire [L1_BITS-1:0] te_src1_slot = te_f0_q[L1_BITS-1:0] + 1'b1;
   wire [L2_BITS-1:0] te_src2_slot = te_f1_q[L2_BITS-1:0] + 1'b1;
   wire [L3_BITS-1:0] te_src3_slot = te_f2_q[L3_BITS-1:0] + 1'b1;
@@ -368,7 +375,7 @@ module mg_tick_engine (
   reg [L0_BITS-1:0] te_casc_pick_slot;
   reg [1:0] te_casc_pick_fns;
   always @(*) begin
-    if (te_pick0) begin
+    if (te_pick0 | te_casc_early) begin
       te_casc_pick_level = 2'd0;
       te_casc_pick_src   = L1_BASE + {{(LIST_W - L1_BITS) {1'b0}}, te_src1_slot};
       te_casc_pick_slot  = {{(L0_BITS - L1_BITS) {1'b0}}, te_src1_slot};
@@ -408,6 +415,7 @@ module mg_tick_engine (
       .te_casc_start_src  (te_casc_pick_src),
       .te_casc_start_slot (te_casc_pick_slot),
       .te_casc_fns_valid  (te_fns_casc_tag[FNS_LAT-1] & st_fns_valid),
+      .te_casc_go         (te_casc_go),
       .st_fns_found       (st_fns_found),
       .st_fns_index       (st_fns_index),
       .te_tick_busy       (te_tick_busy | te_push_busy),
