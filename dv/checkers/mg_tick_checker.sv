@@ -92,6 +92,15 @@ module mg_tick_checker (
 
   wire tick_grant = le_te_grant & te_op_valid & (te_op_code == LOP_TICK);
   wire [PAGE_W:0] cur_page_next = {1'b0, te_cur[TICK_W-1:PAGE_SHIFT]} + 1'b1;
+  // Only the upper bits of the increments are compared.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TICK_W:0] cur_plus = {1'b0, te_cur} + 1'b1;
+  wire [PAGE_W:0] f0_plus = {1'b0, te_f0} + 1'b1;
+  wire [SUPER_W:0] f1_plus = {1'b0, te_f1} + 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PAGE_W:0] f0_wanted = cur_plus[TICK_W:PAGE_SHIFT];
+  wire [SUPER_W:0] f1_wanted = f0_plus[PAGE_W:L1_BITS];
+  wire [HYPER_W:0] f2_wanted = f1_plus[SUPER_W:L2_BITS];
   wire [SUPER_W:0] f0_super_next = {1'b0, te_f0[PAGE_W-1:L1_BITS]} + 1'b1;
   wire [HYPER_W:0] f1_hyper_next = {1'b0, te_f1[SUPER_W-1:L2_BITS]} + 1'b1;
   localparam BUNDLE_W = LOP_W + NODE_AW + 3 * LIST_W + 3;
@@ -162,6 +171,32 @@ module mg_tick_checker (
 
   f2_no_alias :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, te_f2} <= f1_hyper_next);
+
+  // A frontier moves only to the group that the one below it needs next
+  f0_moves_to_cur_page :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_started
+  ) && (te_f0 != $past(
+      te_f0
+  )) |-> {1'b0, te_f0} == f0_wanted);
+
+  f1_moves_to_f0_group :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_started
+  ) && (te_f1 != $past(
+      te_f1
+  )) |-> {1'b0, te_f1} == $past(
+      f1_wanted
+  ));
+
+  f2_moves_to_f1_group :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      te_started
+  ) && (te_f2 != $past(
+      te_f2
+  )) |-> {1'b0, te_f2} == $past(
+      f2_wanted
+  ));
 
   frontiers_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
