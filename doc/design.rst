@@ -336,8 +336,8 @@ level 0 cascade needed) take values computed before. The TICK sequencer, the
 cascade and the close queue see a registered copy of the grant one cycle
 later, and launch their next step from there. The list engine's results and
 the emitter's level 0 flags are registered on entry too. So a sequencer never
-loads an operation in the cycle of a grant, and the engine offers at most one
-operation every two cycles. The cascade decides its next MOVE from the counts
+loads an operation in the cycle of a grant, and the engine is granted at most
+every other cycle. The cascade decides its next MOVE from the counts
 as they stand after the grant it takes in, so MOVEs on one source still issue
 two cycles apart.
 
@@ -361,8 +361,8 @@ The head decides what the engine may do.
 - While the head waits, every TICK stops at its close tick when that lies in
   the page.
 - A TICK offered in the cycle after a CLOSE issued is withdrawn, because its
-  target may pass the new close tick. For three cycles after an enqueue or a
-  pop the head flags are not current, so no TICK or PUSH is loaded.
+  target may pass the new close tick. For the four cycles after an enqueue or
+  a pop the head flags are not current, so no TICK or PUSH is loaded then.
 
 A list waits in the queue only while it is bound to a closed bucket or
 unbound after a ROLL, and the ring always holds 2^DATE_BITS lists, so at most
@@ -371,9 +371,9 @@ that many entries. It is cleared only by reset, so it is kept through a defer
 and a rebuild, and the waiting closes are pushed in order after SNAP_END.
 
 For example, with cur at 1,000, now_tick at 2,000, a CLOSE for 1,950 and
-orders at 1,001, 1,500, 1,949, 1,950, 1,951 and 1,990, the TICKs push the slots
-of 1,001 to 1,950, stop there, the PUSH follows and the TICKs then push 1,951
-and 1,990. A late CLOSE waits behind a waiting one, and otherwise its PUSH is
+orders at 1,001, 1,500, 1,949, 1,950, 1,951 and 1,990, the TICKs push the
+slots of 1,001, 1,500, 1,949 and 1,950 and stop there, the PUSH follows, and
+the TICKs then push 1,951 and 1,990. A late CLOSE waits behind a waiting one, and otherwise its PUSH is
 granted 6 cycles after the issue when the list engine is idle.
 
 Cascades
