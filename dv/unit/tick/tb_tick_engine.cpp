@@ -955,6 +955,26 @@ void close_full(uint64_t seed) {
   check(bench.errors == 0, "close full model errors");
 }
 
+// Under a defer closes are still queued, and they leave in order afterwards
+void close_defer(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 1200);
+  bench.hold = true;
+  bench.close_at(cur + 3, false);
+  bench.close_at(cur - 5, true);
+  bench.time_ns_ = (cur + 10) * kNsPerTick;
+  run(bench, 2000);
+  check(bench.push_grants == 0 && bench.top()->te_cur == cur, "nothing issues under a defer");
+  check(bench.closes_waiting() == 2, "closes are queued under a defer");
+  bench.hold = false;
+  settle(bench, 10000);
+  check(bench.push_log.size() == 2 && bench.push_log[0].tick == cur + 3 &&
+            bench.push_log[0].cur == cur + 3 && bench.push_log[1].cur == cur + 3,
+        "deferred closes leave in order at their close tick");
+  check(bench.top()->te_cur == cur + 10, "deferred ticks follow");
+  check(bench.errors == 0, "close defer model errors");
+}
+
 // A TICK that skips empty slots stops at the close tick
 void close_skip(uint64_t seed) {
   Bench bench(seed);
@@ -1207,6 +1227,7 @@ int main(int argc, char** argv) {
     close_order(seed);
     close_full(seed);
     close_skip(seed);
+    close_defer(seed);
     close_catch_up(seed);
     boundaries(seed);
   }
