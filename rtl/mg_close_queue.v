@@ -192,11 +192,11 @@ module mg_close_queue (
     end
   end
 
-  assign te_close_take = take;
-  assign te_close_hold = take | (settle != {SETTLE_W{1'b0}}) | due_q;
+  assign te_close_take  = take;
+  assign te_close_hold  = take | (settle != {SETTLE_W{1'b0}}) | due_q;
   assign te_close_ready = due_q & (settle == {SETTLE_W{1'b0}});
-  assign te_close_list = head_list_q;
-  assign te_close_clip = clip_q;
-  assign te_close_slot = slot_q;
+  assign te_close_list  = head_list_q;
+  assign te_close_clip  = clip_q;
+  assign te_close_slot  = slot_q;
 
 endmodule

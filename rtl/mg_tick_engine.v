@@ -562,14 +562,14 @@ module mg_tick_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_page_plus <= {PAGE_W{1'b0}};
-      te_f0_plus <= {PAGE_W{1'b0}};
-      te_f1_plus <= {SUPER_W{1'b0}};
-      te_f2_plus <= {HYPER_W{1'b0}};
+      te_f0_plus   <= {PAGE_W{1'b0}};
+      te_f1_plus   <= {SUPER_W{1'b0}};
+      te_f2_plus   <= {HYPER_W{1'b0}};
     end else begin
       te_page_plus <= te_next_page + 1'b1;
-      te_f0_plus <= te_f0_q + 1'b1;
-      te_f1_plus <= te_f1_q + 1'b1;
-      te_f2_plus <= te_f2_q + 1'b1;
+      te_f0_plus   <= te_f0_q + 1'b1;
+      te_f1_plus   <= te_f1_q + 1'b1;
+      te_f2_plus   <= te_f2_q + 1'b1;
     end
   end
 
