@@ -9,7 +9,7 @@ module mg_due_queue (
     em_due_front,
     em_due_front_list,
     em_due_pop,
-    em_due_valid,
+    em_due_stored_head,
     em_due_head,
     em_due_head_index,
     em_due_retire,
@@ -48,7 +48,7 @@ module mg_due_queue (
 
   // head
   input em_due_pop;
-  output em_due_valid;
+  output [LIST_W-1:0] em_due_stored_head;
   output [LIST_W-1:0] em_due_head;
   output [DUE_AW-1:0] em_due_head_index;
 
@@ -75,8 +75,8 @@ module mg_due_queue (
 
   // An empty queue passes a push straight to the head, so a list pushed at P5
   // can be checked out in the same cycle.
-  assign em_due_valid = !em_due_empty || le_due_push;
-  assign em_due_head = em_due_empty ? le_due_list : em_due_mem[em_due_rd];
+  assign em_due_stored_head = em_due_mem[em_due_rd];
+  assign em_due_head = em_due_empty ? le_due_list : em_due_stored_head;
   assign em_due_head_index = em_due_rd;
 
   // Checked-out lists lie between the retire and the read pointer
@@ -113,13 +113,39 @@ module mg_due_queue (
     end
   end
 
-  // Pointers
-  // The overdue list goes ahead of every unretired list. It comes only while
-  // the emitter is rewound, so the read pointer moves with it.
+  // Pointers and counts
+  // The push comes late from the list engine and the pop from the grant, so
+  // both only select between values made from registers. The overdue list
+  // goes ahead of every unretired list. It comes only while the emitter is
+  // rewound, so the read pointer moves with it.
   wire [DUE_AW-1:0] em_due_ret_next = em_due_front ? em_due_before :
     em_due_retire ? em_due_ret + 1'b1 : em_due_ret;
-  wire [DUE_AW:0] em_due_held_next = em_due_held + {{DUE_AW{1'b0}}, le_due_push} +
-    {{DUE_AW{1'b0}}, em_due_front} - {{DUE_AW{1'b0}}, em_due_retire};
+  wire [DUE_AW-1:0] em_due_wr_up = em_due_wr + 1'b1;
+  wire [DUE_AW-1:0] em_due_rd_up = em_due_rd + 1'b1;
+
+  // Unretired lists: a push and the front push add, a retirement takes off
+  wire em_due_grow = em_due_front && !em_due_retire;
+  wire em_due_shrink = em_due_retire && !em_due_front;
+  wire [DUE_AW:0] em_due_held_up = em_due_held + 1'b1;
+  wire [DUE_AW:0] em_due_held_up2 = em_due_held + {{(DUE_AW - 1) {1'b0}}, 2'd2};
+  wire [DUE_AW:0] em_due_held_down = em_due_held - 1'b1;
+  reg [DUE_AW:0] em_due_held_next;
+
+  always @(*) begin
+    case ({
+      le_due_push, em_due_grow, em_due_shrink
+    })
+      3'b110: em_due_held_next = em_due_held_up2;
+      3'b100, 3'b010: em_due_held_next = em_due_held_up;
+      3'b001: em_due_held_next = em_due_held_down;
+      default: em_due_held_next = em_due_held;
+    endcase
+  end
+
+  wire [DUE_AW:0] em_due_count_up = em_due_count + 1'b1;
+  wire [DUE_AW:0] em_due_count_down = em_due_count - 1'b1;
+  wire [DUE_AW:0] em_due_l0_up = em_due_l0_count + 1'b1;
+  wire [DUE_AW:0] em_due_l0_down = em_due_l0_count - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,20 +159,26 @@ module mg_due_queue (
       em_due_ret  <= em_due_ret_next;
       em_due_held <= em_due_held_next;
       if (le_due_push) begin
-        em_due_wr <= em_due_wr + 1'b1;
+        em_due_wr <= em_due_wr_up;
       end
       if (em_due_rewind || em_due_front) begin
         em_due_rd <= em_due_ret_next;
         em_due_count <= em_due_held_next;
       end else begin
         if (em_due_pop) begin
-          em_due_rd <= em_due_rd + 1'b1;
+          em_due_rd <= em_due_rd_up;
         end
-        em_due_count <= em_due_count + {{DUE_AW{1'b0}}, le_due_push} -
-          {{DUE_AW{1'b0}}, em_due_pop};
+        if (le_due_push && !em_due_pop) begin
+          em_due_count <= em_due_count_up;
+        end else if (em_due_pop && !le_due_push) begin
+          em_due_count <= em_due_count_down;
+        end
       end
-      em_due_l0_count <= em_due_l0_count + {{DUE_AW{1'b0}}, em_push_l0} -
-        {{DUE_AW{1'b0}}, em_retire_l0};
+      if (em_push_l0 && !em_retire_l0) begin
+        em_due_l0_count <= em_due_l0_up;
+      end else if (em_retire_l0 && !em_push_l0) begin
+        em_due_l0_count <= em_due_l0_down;
+      end
     end
   end
 

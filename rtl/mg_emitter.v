@@ -235,83 +235,47 @@ module mg_emitter (
   end
 
   // Results for this unit
+  // A result or grant reaches a register here through a select only. The
+  // next operation is chosen from registers while the current one waits for
+  // its grant, and the result of a CHECKOUT loads the first POP directly.
+  // The status comes last in the list engine, so it only sets flags.
   wire em_res = le_res_valid && (le_res_src == SRC_EM);
+  wire em_res_ok = (le_res_status == RES_OK);
   wire em_res_pop = em_res && (le_res_code == LOP_POP);
-  wire em_res_pop_ok = em_res_pop && (le_res_status == RES_OK);
-  wire em_res_pop_miss = em_res_pop && (le_res_status != RES_OK);
+  wire em_res_pop_ok = em_res_pop && em_res_ok;
+  wire em_res_pop_miss = em_res_pop && !em_res_ok;
   wire em_res_checkout = em_res && (le_res_code == LOP_CHECKOUT);
   wire em_res_checkin = em_res && (le_res_code == LOP_CHECKIN);
   wire em_res_fault = em_res && (le_res_status == RES_FAULT);
 
-  // Request key of a popped order
-  wire [REQ_KEY_W-1:0] em_time_key;
-  reg [REQ_KEY_W-1:0] em_res_req_key;
-
-  generate
-    if (WHEEL_BITS < REQ_KEY_W) begin : g_time_key
-      localparam HIGH_W = REQ_KEY_W - WHEEL_BITS;
-
-      // cur one cycle late is still at or past the tick of every due order
-      reg [WHEEL_BITS-1:0] em_cur_low;
-      reg [HIGH_W-1:0] em_cur_high;
-      reg [HIGH_W-1:0] em_cur_high_less;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          em_cur_low <= {WHEEL_BITS{1'b0}};
-          em_cur_high <= {HIGH_W{1'b0}};
-          em_cur_high_less <= {HIGH_W{1'b0}};
-        end else begin
-          em_cur_low <= te_cur[WHEEL_BITS-1:0];
-          em_cur_high <= te_cur[REQ_KEY_W-1:WHEEL_BITS];
-          em_cur_high_less <= te_cur[REQ_KEY_W-1:WHEEL_BITS] - 1'b1;
-        end
-      end
-
-      // The tick is the latest one at or before cur with the stored low bits
-      wire em_key_wrapped = le_res_key[WHEEL_BITS-1:0] > em_cur_low;
-      assign em_time_key = {
-        em_key_wrapped ? em_cur_high_less : em_cur_high, le_res_key[WHEEL_BITS-1:0]
-      };
-    end else begin : g_time_key_wide
-      assign em_time_key = le_res_key[REQ_KEY_W-1:0];
-    end
-  endgenerate
-
-  always @(*) begin
-    em_res_req_key = {REQ_KEY_W{1'b0}};
-    case (le_res_class)
-      CLASS_TIME: em_res_req_key = em_time_key;
-      CLASS_DAY: em_res_req_key[SESS_W-1:0] = le_res_key[SESS_W-1:0];
-      default: em_res_req_key[DATE_W-1:0] = le_res_key[DATE_W-1:0];
-    endcase
-  end
-
   // Operation register and grants
   reg [WIN_BITS-1:0] em_op_slot;
-  wire em_op_granted = em_op_valid && le_em_grant;
   wire em_op_free = !em_op_valid || le_em_grant;
   wire em_op_pop = em_op_valid && (em_op_code == LOP_POP);
-  wire em_grant_pop = em_op_granted && (em_op_code == LOP_POP);
-  wire em_grant_checkin = em_op_granted && (em_op_code == LOP_CHECKIN);
-  wire em_grant_unlink = em_op_granted && (em_op_code == LOP_UNLINK);
+  wire em_op_checkin = em_op_valid && (em_op_code == LOP_CHECKIN);
+  wire em_op_unlink = em_op_valid && (em_op_code == LOP_UNLINK);
+  wire em_grant_pop = le_em_grant && em_op_pop;
+  wire em_grant_checkin = le_em_grant && em_op_checkin;
+  wire em_grant_unlink = le_em_grant && em_op_unlink;
 
   // POPs granted and not yet answered
   reg [FLIGHT_W-1:0] em_pop_flight;
-  wire [FLIGHT_W-1:0] em_pop_open = em_pop_flight + {{(FLIGHT_W - 1) {1'b0}}, em_op_pop};
-  wire [FLIGHT_W-1:0] em_pop_after = em_pop_open - {{(FLIGHT_W - 1) {1'b0}}, em_res_pop};
+  wire [FLIGHT_W-1:0] em_flight_up = em_pop_flight + 1'b1;
+  wire [FLIGHT_W-1:0] em_flight_down = em_pop_flight - 1'b1;
+  wire em_flight_empty = (em_pop_flight == {FLIGHT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_pop_flight <= {FLIGHT_W{1'b0}};
-    end else begin
-      em_pop_flight <= em_pop_flight + {{(FLIGHT_W - 1) {1'b0}}, em_grant_pop} -
-        {{(FLIGHT_W - 1) {1'b0}}, em_res_pop};
+    end else if (em_grant_pop && !em_res_pop) begin
+      em_pop_flight <= em_flight_up;
+    end else if (em_res_pop && !em_grant_pop) begin
+      em_pop_flight <= em_flight_down;
     end
   end
 
   // Submodule wires
-  wire em_due_valid;
+  wire [LIST_W-1:0] em_due_stored_head;
   wire [LIST_W-1:0] em_due_head;
   wire [DUE_AW-1:0] em_due_head_index;
   wire em_due_taken;
@@ -329,7 +293,7 @@ module mg_emitter (
   wire [NODE_AW-1:0] em_pf_head_node;
   wire [GEN_W-1:0] em_pf_head_gen;
   wire [CLASS_W-1:0] em_pf_head_class;
-  wire [REQ_KEY_W-1:0] em_pf_head_key;
+  wire [KEY_W-1:0] em_pf_head_key;
   wire [DUE_AW-1:0] em_pf_head_index;
   wire [PF_AW:0] em_pf_used;
   wire em_pf_oldest;
@@ -371,68 +335,92 @@ module mg_emitter (
 
   // Prefetch credits
   wire [CREDIT_W-1:0] em_reserved = {1'b0, em_pf_used} + {{(CREDIT_W - 1) {1'b0}}, em_out_full} +
-    {{(CREDIT_W - FLIGHT_W) {1'b0}}, em_pop_open};
+    {{(CREDIT_W - FLIGHT_W) {1'b0}}, em_pop_flight} + {{(CREDIT_W - 1) {1'b0}}, em_op_pop};
   wire em_credit = (em_reserved < PF_CREDITS);
 
   // Drained-list sequencer
+  // em_seq_left counts the POPs still to issue from the count of the last
+  // restart. While em_seq_counted is set it still includes the restart POP,
+  // which keeps the raw count off the subtractor.
   reg [SEQ_W-1:0] em_seq_state;
   reg [LIST_W-1:0] em_seq_list;
   reg [DUE_AW-1:0] em_seq_index;
   reg [NODE_AW-1:0] em_seq_head;
   reg [COUNT_W-1:0] em_seq_count;
   reg [COUNT_W-1:0] em_seq_left;
+  reg em_seq_counted;
   reg em_seq_wait;
   reg em_seq_first;
   reg em_stall;
   reg em_ret_valid;
   reg [DUE_AW-1:0] em_ret_index;
 
-  // The CHECKOUT result starts the drain in the cycle it arrives, and every
-  // POP result is seen in its own cycle, so the next operation loads at once.
-  wire em_checkout_done = (em_seq_state == SEQ_OPEN) && em_res_checkout && !em_res_fault;
-  wire em_draining = (em_seq_state == SEQ_DRAIN) || em_checkout_done;
-  wire em_res_list = em_res_pop || em_checkout_done;
-  wire [NODE_AW-1:0] em_now_head = em_res_list ? le_res_head : em_seq_head;
-  wire [COUNT_W-1:0] em_now_count = em_res_list ? le_res_count : em_seq_count;
-  wire [COUNT_W-1:0] em_now_left = em_checkout_done ? {COUNT_W{1'b0}} : em_seq_left;
-  wire em_now_wait = em_seq_wait || em_res_pop_miss || em_checkout_done;
-  wire em_now_first = em_seq_first || em_checkout_done;
-  wire em_now_idle = (em_seq_state == SEQ_IDLE) || ((em_seq_state == SEQ_CLOSE) && em_grant_checkin);
+  wire em_seq_idle = (em_seq_state == SEQ_IDLE);
+  wire em_seq_open = (em_seq_state == SEQ_OPEN);
+  wire em_seq_drain = (em_seq_state == SEQ_DRAIN);
+  wire em_seq_close = (em_seq_state == SEQ_CLOSE);
+  wire em_count_zero = (em_seq_count == {COUNT_W{1'b0}});
+  wire em_left_zero = (em_seq_left == {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] em_left_less = em_seq_left - 1'b1;
 
-  // Restart from the latest head once every POP is back, after the CHECKOUT,
-  // a mismatch, or when the expected count has been popped.
-  wire em_restart = em_draining && (em_now_wait || (em_now_left == {COUNT_W{1'b0}})) &&
-    (em_pop_after == {FLIGHT_W{1'b0}});
+  // First POP, straight from the CHECKOUT result. Nothing else is loaded
+  // while the CHECKOUT is open, so the operation register is free then. The
+  // POP goes out before the count is looked at. On an empty list it only
+  // returns a mismatch, and the restart that follows checks the list in.
+  // A fault result is followed by the hold in the next cycle, which drops
+  // whatever was loaded with it.
+  wire em_checkout_done = em_seq_open && em_res_checkout;
+  wire em_may_issue = !au_hold && !em_stall;
+  wire em_first_pop = em_checkout_done && em_credit && !em_op_valid && em_may_issue;
 
-  // Operation choice
-  wire em_may_load = em_op_free && !au_hold && !em_stall && !em_res_fault;
-  wire em_want_checkin = em_restart && (em_now_count == {COUNT_W{1'b0}});
-  wire em_want_restart_pop = em_restart && (em_now_count != {COUNT_W{1'b0}}) && em_credit;
-  wire em_want_chain_pop = em_draining && !em_now_wait && (em_now_left != {COUNT_W{1'b0}}) &&
-    !em_grant_pop && em_credit;
+  // Next operation, as if the current one were granted in this cycle
+  // A restart waits until every POP is back, after the CHECKOUT, a mismatch
+  // or when the expected count has been popped. A list is treated as closed
+  // while its CHECKIN waits for the grant, so the next CHECKOUT can follow it.
+  wire em_restart = em_seq_drain && !em_seq_counted && (em_seq_wait || em_left_zero) &&
+    em_flight_empty && !em_op_pop;
+  wire em_want_checkin = em_restart && em_count_zero;
+  wire em_want_restart_pop = em_restart && !em_count_zero && em_credit;
+  wire em_want_chain_pop = em_seq_drain && !em_seq_counted && !em_seq_wait && !em_left_zero &&
+    !em_op_pop && em_credit;
+
   // The prefetch queue never holds orders of the overdue list and of an
   // ordinary list at once, so one flag gives the overdue bit of every entry.
-  // A checkout that would change the flag waits until the queue is empty.
+  // A checkout that would change the flag waits until the queue is empty. The
+  // overdue list only ever enters at the front, so a list pushed straight to
+  // the head is never the overdue one.
   reg em_pf_overdue;
-  wire em_head_overdue = ss_overdue_valid && (em_due_head == ss_overdue_list);
-  wire em_pf_mixed = (em_pf_used != {(PF_AW + 1) {1'b0}}) && (em_head_overdue != em_pf_overdue);
-  wire em_want_checkout = em_now_idle && em_due_valid && (em_pop_flight == {FLIGHT_W{1'b0}}) &&
-    !em_pf_mixed;
-  wire em_want_unlink = em_unlink_valid && !em_grant_unlink;
+  wire em_due_stored = (em_due_level != {(DUE_AW + 1) {1'b0}});
+  wire em_pf_busy = (em_pf_used != {(PF_AW + 1) {1'b0}});
+  wire em_head_overdue = ss_overdue_valid && em_due_stored &&
+    (em_due_stored_head == ss_overdue_list);
+  wire em_pf_mixed = em_pf_busy && (em_head_overdue != em_pf_overdue);
+  wire em_can_checkout = (em_seq_idle || em_seq_close) && em_flight_empty;
+  wire em_want_stored = em_can_checkout && em_due_stored && !em_pf_mixed;
+  wire em_want_pushed = em_can_checkout && !em_due_stored && !(em_pf_busy && em_pf_overdue);
+  wire em_want_unlink = em_unlink_valid && !em_op_unlink && !em_seq_open;
 
-  wire em_load_checkin = em_may_load && em_want_checkin;
-  wire em_load_restart_pop = em_may_load && em_want_restart_pop;
-  wire em_load_chain_pop = em_may_load && em_want_chain_pop;
-  wire em_load_checkout = em_may_load && em_want_checkout;
-  wire em_load_seq = em_load_checkin || em_load_restart_pop || em_load_chain_pop ||
-    em_load_checkout;
-  wire em_load_unlink = em_may_load && !em_load_seq && em_want_unlink;
+  wire em_next_checkin = em_want_checkin;
+  wire em_next_restart_pop = !em_want_checkin && em_want_restart_pop;
+  wire em_next_chain_pop = !em_want_checkin && !em_want_restart_pop && em_want_chain_pop;
+  wire em_next_seq = em_want_checkin || em_want_restart_pop || em_want_chain_pop;
+  wire em_next_stored = !em_next_seq && em_want_stored;
+  wire em_next_pushed = !em_next_seq && em_want_pushed && le_due_push;
+  wire em_next_checkout = em_next_stored || em_next_pushed;
+  wire em_next_unlink = !em_next_seq && !em_next_checkout && em_want_unlink;
+
+  // Loads, when the register is free
+  wire em_load = em_op_free && em_may_issue;
+  wire em_load_checkin = em_load && em_next_checkin;
+  wire em_load_restart_pop = em_load && em_next_restart_pop;
+  wire em_load_chain_pop = em_load && em_next_chain_pop;
+  wire em_load_checkout = em_load && em_next_checkout;
+  wire em_load_unlink = em_load && em_next_unlink;
 
   assign em_due_pop = em_load_checkout;
 
-  // A hold rewinds the due queue to its oldest unretired list. SNAP_END puts
-  // the overdue list in front of everything, while the hold still keeps the
-  // sequencer idle.
+  // SNAP_END puts the overdue list in front of everything, while the hold
+  // still keeps the sequencer idle.
   assign em_due_front = fe_snap_end && ss_overdue_valid;
 
   always @(posedge clk or negedge rst_n) begin
@@ -455,32 +443,41 @@ module mg_emitter (
       em_op_slot  <= {WIN_BITS{1'b0}};
     end else if (au_hold) begin
       em_op_valid <= 1'b0;
+    end else if (em_checkout_done) begin
+      em_op_valid <= em_first_pop;
+      em_op_code  <= LOP_POP;
+      em_op_node  <= le_res_head;
+      em_op_gen   <= {GEN_W{1'b0}};
+      em_op_list  <= em_seq_list;
+      em_op_chain <= 1'b0;
+      em_op_first <= 1'b1;
     end else if (em_op_free) begin
-      em_op_valid <= em_load_seq || em_load_unlink;
+      em_op_valid <= em_load_checkin || em_load_restart_pop || em_load_chain_pop ||
+        em_load_checkout || em_load_unlink;
       em_op_node  <= {NODE_AW{1'b0}};
       em_op_gen   <= {GEN_W{1'b0}};
       em_op_list  <= em_seq_list;
       em_op_chain <= 1'b0;
       em_op_first <= 1'b0;
-      if (em_load_checkin) begin
+      em_op_slot  <= em_unlink_slot;
+      if (em_next_checkin) begin
         em_op_code <= LOP_CHECKIN;
-      end else if (em_load_restart_pop) begin
+      end else if (em_next_restart_pop) begin
         em_op_code  <= LOP_POP;
-        em_op_node  <= em_now_head;
-        em_op_first <= em_now_first;
-      end else if (em_load_chain_pop) begin
+        em_op_node  <= em_seq_head;
+        em_op_first <= em_seq_first;
+      end else if (em_next_chain_pop) begin
         em_op_code  <= LOP_POP;
         em_op_chain <= 1'b1;
-      end else if (em_load_checkout) begin
+      end else if (em_next_checkout) begin
         em_op_code  <= LOP_CHECKOUT;
         em_op_list  <= em_due_head;
         em_op_first <= 1'b1;
-      end else if (em_load_unlink) begin
+      end else begin
         em_op_code <= LOP_UNLINK;
         em_op_node <= em_unlink_node;
         em_op_gen  <= em_unlink_gen;
         em_op_list <= {LIST_W{1'b0}};
-        em_op_slot <= em_unlink_slot;
       end
     end
   end
@@ -493,11 +490,13 @@ module mg_emitter (
       em_seq_head <= {NODE_AW{1'b0}};
       em_seq_count <= {COUNT_W{1'b0}};
       em_seq_left <= {COUNT_W{1'b0}};
+      em_seq_counted <= 1'b0;
       em_seq_wait <= 1'b0;
       em_seq_first <= 1'b0;
       em_stall <= 1'b0;
     end else if (au_hold) begin
       em_seq_state <= SEQ_IDLE;
+      em_seq_counted <= 1'b0;
       em_seq_wait <= 1'b0;
       em_seq_first <= 1'b0;
       em_stall <= 1'b0;
@@ -507,28 +506,35 @@ module mg_emitter (
         em_stall <= 1'b1;
       end
 
-      if (em_res_list) begin
+      if (em_res_pop || em_checkout_done) begin
         em_seq_head  <= le_res_head;
         em_seq_count <= le_res_count;
-      end
-      if (em_checkout_done) begin
-        em_seq_state <= SEQ_DRAIN;
-        em_seq_left  <= {COUNT_W{1'b0}};
-        em_seq_wait  <= 1'b1;
-        em_seq_first <= 1'b1;
       end
       if (em_res_pop_miss) begin
         em_seq_wait <= 1'b1;
       end
 
-      if (em_load_restart_pop) begin
-        em_seq_left  <= em_now_count - 1'b1;
-        em_seq_wait  <= 1'b0;
-        em_seq_first <= 1'b0;
+      if (em_seq_counted) begin
+        em_seq_left <= em_left_zero ? em_seq_left : em_left_less;
+        em_seq_counted <= 1'b0;
       end
       if (em_load_chain_pop) begin
-        em_seq_left <= em_seq_left - 1'b1;
+        em_seq_left <= em_left_less;
       end
+      if (em_load_restart_pop) begin
+        em_seq_left <= em_seq_count;
+        em_seq_counted <= 1'b1;
+        em_seq_wait <= 1'b0;
+        em_seq_first <= 1'b0;
+      end
+      if (em_checkout_done) begin
+        em_seq_state <= SEQ_DRAIN;
+        em_seq_left <= le_res_count;
+        em_seq_counted <= em_first_pop;
+        em_seq_wait <= !em_first_pop;
+        em_seq_first <= !em_first_pop;
+      end
+
       if (em_load_checkin) begin
         em_seq_state <= SEQ_CLOSE;
       end
@@ -588,9 +594,58 @@ module mg_emitter (
   assign em_l0_pending = (em_due_l0_count != {(DUE_AW + 1) {1'b0}});
   assign em_l0_room = (em_due_l0_count + L0_MARGIN <= DUE_L0_LIMIT);
 
-  // Prefetch writes. Popped orders are kept through a hold and dropped by the
+  // Prefetch writes. Every POP result writes the free entry, and only a good
+  // one takes it. Popped orders are kept through a hold and dropped by the
   // snapshot, like the rest of the queue.
+  wire em_pf_fill = em_res_pop && !fe_snap_begin;
+
   assign em_pf_write = em_res_pop_ok && !fe_snap_begin;
+
+  // Request key of the prefetch head
+  // The queue keeps the stored key, and the request key is made on the way
+  // to the request register, away from the result bus.
+  wire [REQ_KEY_W-1:0] em_time_key;
+  reg [REQ_KEY_W-1:0] em_head_req_key;
+
+  generate
+    if (WHEEL_BITS < REQ_KEY_W) begin : g_time_key
+      localparam HIGH_W = REQ_KEY_W - WHEEL_BITS;
+
+      // cur one cycle late is still at or past the tick of every due order
+      reg [WHEEL_BITS-1:0] em_cur_low;
+      reg [HIGH_W-1:0] em_cur_high;
+      reg [HIGH_W-1:0] em_cur_high_less;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          em_cur_low <= {WHEEL_BITS{1'b0}};
+          em_cur_high <= {HIGH_W{1'b0}};
+          em_cur_high_less <= {HIGH_W{1'b0}};
+        end else begin
+          em_cur_low <= te_cur[WHEEL_BITS-1:0];
+          em_cur_high <= te_cur[REQ_KEY_W-1:WHEEL_BITS];
+          em_cur_high_less <= te_cur[REQ_KEY_W-1:WHEEL_BITS] - 1'b1;
+        end
+      end
+
+      // The tick is the latest one at or before cur with the stored low bits
+      wire em_key_wrapped = em_pf_head_key[WHEEL_BITS-1:0] > em_cur_low;
+      assign em_time_key = {
+        em_key_wrapped ? em_cur_high_less : em_cur_high, em_pf_head_key[WHEEL_BITS-1:0]
+      };
+    end else begin : g_time_key_wide
+      assign em_time_key = em_pf_head_key[REQ_KEY_W-1:0];
+    end
+  endgenerate
+
+  always @(*) begin
+    em_head_req_key = {REQ_KEY_W{1'b0}};
+    case (em_pf_head_class)
+      CLASS_TIME: em_head_req_key = em_time_key;
+      CLASS_DAY: em_head_req_key[SESS_W-1:0] = em_pf_head_key[SESS_W-1:0];
+      default: em_head_req_key[DATE_W-1:0] = em_pf_head_key[DATE_W-1:0];
+    endcase
+  end
 
   // Request register moves
   wire em_handshake = m_exp_tvalid && m_exp_tready;
@@ -641,7 +696,7 @@ module mg_emitter (
       em_out_node <= em_pf_head_node;
       em_out_gen <= em_pf_head_gen;
       em_out_class <= em_pf_head_class;
-      em_out_key <= em_pf_head_key;
+      em_out_key <= em_head_req_key;
       em_out_overdue <= em_pf_overdue;
       em_out_index <= em_pf_head_index;
     end
@@ -702,7 +757,7 @@ module mg_emitter (
       .em_due_front     (em_due_front),
       .em_due_front_list(ss_overdue_list),
       .em_due_pop       (em_due_pop),
-      .em_due_valid     (em_due_valid),
+      .em_due_stored_head(em_due_stored_head),
       .em_due_head      (em_due_head),
       .em_due_head_index(em_due_head_index),
       .em_due_retire    (em_due_retire),
@@ -729,11 +784,12 @@ module mg_emitter (
   ) u_prefetch (
       .clk              (clk),
       .rst_n            (rst_n),
+      .em_pf_fill       (em_pf_fill),
       .em_pf_write      (em_pf_write),
       .em_pf_write_node (le_res_node),
       .em_pf_write_gen  (le_res_gen),
       .em_pf_write_class(le_res_class),
-      .em_pf_write_key  (em_res_req_key),
+      .em_pf_write_key  (le_res_key),
       .em_pf_write_index(em_seq_index),
       .em_pf_take       (em_pf_take),
       .em_pf_abandon    (fe_snap_begin),

@@ -2,6 +2,7 @@
 module mg_prefetch (
     clk,
     rst_n,
+    em_pf_fill,
     em_pf_write,
     em_pf_write_node,
     em_pf_write_gen,
@@ -49,12 +50,13 @@ module mg_prefetch (
   input clk;
   input rst_n;
 
-  // popped order at P5
+  // popped order at P5, written on every POP result and kept on a good one
+  input em_pf_fill;
   input em_pf_write;
   input [NODE_AW-1:0] em_pf_write_node;
   input [GEN_W-1:0] em_pf_write_gen;
   input [CLASS_W-1:0] em_pf_write_class;
-  input [REQ_KEY_W-1:0] em_pf_write_key;
+  input [KEY_W-1:0] em_pf_write_key;
   input [DUE_AW-1:0] em_pf_write_index;
 
   // head
@@ -64,7 +66,7 @@ module mg_prefetch (
   output [NODE_AW-1:0] em_pf_head_node;
   output [GEN_W-1:0] em_pf_head_gen;
   output [CLASS_W-1:0] em_pf_head_class;
-  output [REQ_KEY_W-1:0] em_pf_head_key;
+  output [KEY_W-1:0] em_pf_head_key;
   output [DUE_AW-1:0] em_pf_head_index;
   output reg [PF_AW:0] em_pf_used;
   output em_pf_remove;
@@ -87,7 +89,7 @@ module mg_prefetch (
   reg [NODE_AW-1:0] em_pf_node[0:PREFETCH_DEPTH-1];
   reg [GEN_W-1:0] em_pf_gen[0:PREFETCH_DEPTH-1];
   reg [CLASS_W-1:0] em_pf_class[0:PREFETCH_DEPTH-1];
-  reg [REQ_KEY_W-1:0] em_pf_key[0:PREFETCH_DEPTH-1];
+  reg [KEY_W-1:0] em_pf_key[0:PREFETCH_DEPTH-1];
   reg [DUE_AW-1:0] em_pf_index[0:PREFETCH_DEPTH-1];
   reg [PF_AW-1:0] em_pf_rd;
   reg [PF_AW-1:0] em_pf_wr;
@@ -125,9 +127,12 @@ module mg_prefetch (
   assign em_pf_head_key = em_pf_key[em_pf_rd];
   assign em_pf_head_index = em_pf_index[em_pf_rd];
 
+  wire [PF_AW:0] em_pf_used_up = em_pf_used + 1'b1;
+  wire [PF_AW:0] em_pf_used_down = em_pf_used - 1'b1;
+
   // Entry data
   always @(posedge clk) begin
-    if (em_pf_write) begin
+    if (em_pf_fill) begin
       em_pf_node[em_pf_wr]  <= em_pf_write_node;
       em_pf_gen[em_pf_wr]   <= em_pf_write_gen;
       em_pf_class[em_pf_wr] <= em_pf_write_class;
@@ -161,7 +166,11 @@ module mg_prefetch (
       if (em_pf_remove) begin
         em_pf_rd <= em_pf_rd + 1'b1;
       end
-      em_pf_used <= em_pf_used + {{PF_AW{1'b0}}, em_pf_write} - {{PF_AW{1'b0}}, em_pf_remove};
+      if (em_pf_write && !em_pf_remove) begin
+        em_pf_used <= em_pf_used_up;
+      end else if (em_pf_remove && !em_pf_write) begin
+        em_pf_used <= em_pf_used_down;
+      end
     end
   end
 

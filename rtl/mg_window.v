@@ -278,9 +278,10 @@ module mg_window (
       em_win_kill_hit[i] = le_kill_valid && em_win_open[i] && !em_win_killed[i] &&
         !em_win_amended[i] && !em_win_close[i] && (em_win_node[i] == le_kill_node) &&
         (em_win_gen[i] == le_kill_gen);
+      // An entry waiting for its UNLINK stays busy through the grant cycle,
+      // which keeps the grant away from TVALID.
       em_win_busy_next[i] = !em_win_abandon && ((em_win_open[i] && !em_win_close[i]) ||
-        (em_win_close[i] && em_rsp_to_unlink) || (em_win_unlink[i] && !au_hold &&
-        !(em_unlink_take && (em_unlink_take_slot == i[WIN_BITS-1:0]))));
+        (em_win_close[i] && em_rsp_to_unlink) || (em_win_unlink[i] && !au_hold));
       em_win_check_hit[i] = em_win_busy_next[i] && (em_win_node[i] == em_win_check_node) &&
         (em_win_gen[i] == em_win_check_gen);
     end

@@ -34,6 +34,7 @@ module mg_emitter_checker (
     em_due_level,
     em_due_held,
     em_due_retire,
+    em_checkout_done,
     em_pf_write,
     em_pf_remove,
     em_pf_used,
@@ -88,6 +89,7 @@ module mg_emitter_checker (
   input [DUE_AW:0] em_due_level;
   input [DUE_AW:0] em_due_held;
   input em_due_retire;
+  input em_checkout_done;
   input em_pf_write;
   input em_pf_remove;
   input [PF_AW:0] em_pf_used;
@@ -311,6 +313,11 @@ module mg_emitter_checker (
       {em_op_code, em_op_node, em_op_gen, em_op_list, em_op_chain, em_op_first}
   ));
 
+  // The first POP is loaded straight from the CHECKOUT result, into an
+  // operation register that nothing else may hold then
+  first_pop_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) em_checkout_done |-> !em_op_valid);
+
   pop_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) past_valid && $past(
       pop_granted
@@ -370,6 +377,7 @@ bind mg_emitter mg_emitter_checker #(
     .em_due_level (em_due_level),
     .em_due_held  (em_due_held),
     .em_due_retire(em_due_retire),
+    .em_checkout_done(em_checkout_done),
     .em_pf_write  (em_pf_write),
     .em_pf_remove (em_pf_remove),
     .em_pf_used   (em_pf_used),
