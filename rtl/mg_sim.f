@@ -23,6 +23,7 @@ rtl/mg_time_track.v
 rtl/mg_cascade.v
 rtl/mg_session.v
 rtl/mg_emitter.v
+rtl/mg_drain.v
 rtl/mg_due_queue.v
 rtl/mg_prefetch.v
 rtl/mg_window.v

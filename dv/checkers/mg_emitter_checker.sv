@@ -132,14 +132,14 @@ module mg_emitter_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrivals  <= 0;
+      arrivals <= 0;
       arrivals_q <= 0;
-      settles   <= 0;
+      settles <= 0;
       settles_q <= 0;
     end else begin
       if (s_evt_tvalid && s_evt_tready && s_evt_tlast) arrivals <= arrivals + 1;
       if (fe_evt_settled) settles <= settles + 1;
-      settles_q <= settles;
+      settles_q  <= settles;
       arrivals_q <= arrivals;
     end
   end
@@ -346,40 +346,40 @@ bind mg_emitter mg_emitter_checker #(
     .DATE_BITS(DATE_BITS),
     .WIN_BITS (WIN_BITS)
 ) u_emitter_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_exp_tvalid (m_exp_tvalid),
-    .m_exp_tready (m_exp_tready),
-    .m_exp_tdata  (m_exp_tdata),
-    .m_exp_tlast  (m_exp_tlast),
-    .s_rsp_tvalid (s_rsp_tvalid),
-    .s_rsp_tready (s_rsp_tready),
-    .s_rsp_tdata  (s_rsp_tdata),
-    .s_evt_tvalid (s_evt_tvalid),
-    .s_evt_tready (s_evt_tready),
-    .s_evt_tlast  (s_evt_tlast),
-    .fe_evt_settled(fe_evt_settled),
-    .em_win_open  (u_window.em_win_open),
-    .em_win_pending(em_win_pending),
-    .em_op_valid  (em_op_valid),
-    .em_op_code   (em_op_code),
-    .em_op_node   (em_op_node),
-    .em_op_gen    (em_op_gen),
-    .em_op_list   (em_op_list),
-    .em_op_chain  (em_op_chain),
-    .em_op_first  (em_op_first),
-    .le_em_grant  (le_em_grant),
-    .au_hold      (au_hold),
-    .fe_snap_begin(fe_snap_begin),
-    .le_due_push  (le_due_push),
-    .em_due_pop   (em_due_pop),
-    .em_due_front (em_due_front),
-    .em_due_level (em_due_level),
-    .em_due_held  (em_due_held),
-    .em_due_retire(em_due_retire),
-    .em_checkout_done(em_checkout_done),
-    .em_pf_write  (em_pf_write),
-    .em_pf_remove (em_pf_remove),
-    .em_pf_used   (em_pf_used),
-    .em_win_level (em_win_level)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .m_exp_tvalid    (m_exp_tvalid),
+    .m_exp_tready    (m_exp_tready),
+    .m_exp_tdata     (m_exp_tdata),
+    .m_exp_tlast     (m_exp_tlast),
+    .s_rsp_tvalid    (s_rsp_tvalid),
+    .s_rsp_tready    (s_rsp_tready),
+    .s_rsp_tdata     (s_rsp_tdata),
+    .s_evt_tvalid    (s_evt_tvalid),
+    .s_evt_tready    (s_evt_tready),
+    .s_evt_tlast     (s_evt_tlast),
+    .fe_evt_settled  (fe_evt_settled),
+    .em_win_open     (u_window.em_win_open),
+    .em_win_pending  (em_win_pending),
+    .em_op_valid     (em_op_valid),
+    .em_op_code      (em_op_code),
+    .em_op_node      (em_op_node),
+    .em_op_gen       (em_op_gen),
+    .em_op_list      (em_op_list),
+    .em_op_chain     (em_op_chain),
+    .em_op_first     (em_op_first),
+    .le_em_grant     (le_em_grant),
+    .au_hold         (au_hold),
+    .fe_snap_begin   (fe_snap_begin),
+    .le_due_push     (le_due_push),
+    .em_due_pop      (em_due_pop),
+    .em_due_front    (em_due_front),
+    .em_due_level    (em_due_level),
+    .em_due_held     (em_due_held),
+    .em_due_retire   (em_due_retire),
+    .em_checkout_done(u_drain.em_checkout_done),
+    .em_pf_write     (em_pf_write),
+    .em_pf_remove    (em_pf_remove),
+    .em_pf_used      (em_pf_used),
+    .em_win_level    (em_win_level)
 );

@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build/unit/emitter
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 
-RTL := $(ROOT)/rtl/mg_emitter.v $(ROOT)/rtl/mg_due_queue.v $(ROOT)/rtl/mg_prefetch.v \
+RTL := $(ROOT)/rtl/mg_emitter.v $(ROOT)/rtl/mg_drain.v $(ROOT)/rtl/mg_due_queue.v $(ROOT)/rtl/mg_prefetch.v \
   $(ROOT)/rtl/mg_window.v $(ROOT)/dv/checkers/mg_emitter_checker.sv
 TB := $(abspath tb_emitter.cpp)
 

@@ -39,6 +39,7 @@ enum { CLASS_TIME = 0, CLASS_DAY = 1, CLASS_GTD = 2 };
 static uint64_t mask(int bits) { return bits >= 64 ? ~0ull : ((1ull << bits) - 1); }
 
 static bool trace = std::getenv("TB_TRACE") != nullptr;
+static bool port_hash = std::getenv("TB_PORT_HASH") != nullptr;
 
 // One bit of a port, narrow or wide
 template <class T>
@@ -178,6 +179,42 @@ class Bench {
   uint64_t first_tvalid = 0;
   bool held_valid = false;
   uint64_t held_data = 0;
+  uint64_t outputs_hash = 1469598103934665603ull;
+
+  // Every output, every cycle, for comparing two builds of the design
+  void hash_word(uint64_t value) {
+    for (int i = 0; i < 8; i++) {
+      outputs_hash ^= (value >> (8 * i)) & 0xff;
+      outputs_hash *= 1099511628211ull;
+    }
+  }
+
+  void hash_outputs() {
+    hash_word(top->m_exp_tvalid);
+    hash_word(top->m_exp_tdata);
+    hash_word(top->m_exp_tlast);
+    hash_word(top->s_rsp_tready);
+    hash_word(top->em_op_valid);
+    hash_word(top->em_op_code);
+    hash_word(top->em_op_node);
+    hash_word(top->em_op_gen);
+    hash_word(top->em_op_list);
+    hash_word(top->em_op_chain);
+    hash_word(top->em_op_first);
+    hash_word(top->em_q_live);
+    hash_word(top->em_pool_ret_valid);
+    hash_word(top->em_pool_ret_list);
+    hash_word(top->em_l0_pending);
+    hash_word(top->em_l0_room);
+    for (int s = 0; s < L0_SLOTS; s++) hash_word(port_bit(top->em_l0_queued, s));
+    hash_word(top->em_cnt_request);
+    hash_word(top->em_cnt_accept);
+    hash_word(top->em_cnt_stale_reject);
+    hash_word(top->em_cnt_protocol);
+    hash_word(top->em_cnt_dropped);
+    hash_word(top->em_win_level);
+    hash_word(top->em_due_level);
+  }
 
   explicit Bench(const std::string& test_name, uint64_t seed = 1) : rng(seed), name(test_name) {
     ctx.reset(new VerilatedContext);
@@ -694,6 +731,7 @@ class Bench {
                     (int)((top->m_exp_tdata >> 8) & 0xffff));
     }
     if (top->m_exp_tvalid && first_tvalid == 0) first_tvalid = cyc;
+    if (port_hash) hash_outputs();
 
     // A request, once valid, stays valid and unchanged until its handshake
     if (held_valid && (!top->m_exp_tvalid || (uint64_t)top->m_exp_tdata != held_data))
@@ -761,6 +799,7 @@ static int passed = 0;
 static int failed = 0;
 
 static void report(Bench& b) {
+  if (port_hash) std::printf("HASH %s %016llx\n", b.name.c_str(), (unsigned long long)b.outputs_hash);
   if (b.errors == 0) {
     passed++;
     std::printf("PASS %s\n", b.name.c_str());
@@ -1399,6 +1438,8 @@ static void test_committed_event(const char* name, int code) {
     if (b.errors) {
       report(b);
       broken++;
+    } else if (port_hash) {
+      std::printf("HASH %s %016llx\n", b.name.c_str(), (unsigned long long)b.outputs_hash);
     }
   }
   std::printf("  %s: %d runs removed, %d dropped, %d committed\n", name, removed, dropped, marked);
