@@ -343,24 +343,129 @@ is filed in a closed bucket.
 Expiry emitter
 --------------
 
-The due queue is a FIFO of list ids in the order they became due, with room
-for every pool list so that a CLOSE never waits. A TICK may push only while
-the level 0 lists on the queue, the drained one included, leave room for the
-TICKs still in flight. The emitter checks out the list at its head, POPs its
-nodes two cycles apart into a four-entry prefetch queue and sends a request
-whenever the grant is high and the next tag is free. The request register
-counts as a fifth prefetch credit, which keeps one POP every two cycles. A
-sent request holds one of 32 window entries until its reply.
+The emitter turns due lists into requests. mg_drain checks out the list at
+the head of the due queue and POPs its nodes into the prefetch queue, the
+request register in mg_emitter offers the head of that queue on m_exp, and
+mg_window holds every sent request until its reply.
+
+==============  ==========================================================
+Module          Holds
+==============  ==========================================================
+mg_emitter      request register and tag count, retirement, reply and
+                event-arrival registers, counter pulses
+mg_drain        drained-list sequencer, list operation register, POPs in
+                flight, prefetch credits
+mg_due_queue    FIFO of due list ids, level 0 occupancy by slot
+mg_prefetch     four popped orders, oldest first
+mg_window       one entry per tag, held stale-rejects
+==============  ==========================================================
+
+Draining a list
+~~~~~~~~~~~~~~~
+
+The sequencer checks out the head of the due queue, POPs the list's nodes two
+cycles apart and checks the list back in when a restart finds it empty. The
+first POP is loaded straight from the CHECKOUT result, before its count has
+been looked at, so the first request of an idle block follows its due push
+within 14 cycles. A POP on an empty list only returns a mismatch, and the restart
+that follows loads the CHECKIN. Every later POP is chained, which means the
+list engine takes its node from the raw next pointer of the POP before it. The
+sequencer counts the POPs it still expects from the list's count and restarts
+from the reported head after a mismatch or once the count is used up.
+
+The prefetch queue has four entries and the request register counts as a
+fifth credit. A POP is loaded only while POPs in flight, prefetched orders and
+the request register leave a credit, which is enough for one POP every two
+cycles at one grant in two. The queue keeps a popped order's stored key, and
+the full request key (the tick from cur and the stored low bits) is made on
+the way to the request register.
+
+A grant or a result reaches a register in the emitter through a select only,
+because both arrive late in the cycle. The next operation is chosen from
+registers while the current one waits for its grant, as if that one were
+granted in this cycle, so a POP is never followed by a POP in the next cycle.
+The result status comes last, so it only sets flags (a mismatch, a fault, a
+prefetch entry taking its data). A restart is decided one cycle after the
+result that calls for it.
+
+Requests
+~~~~~~~~
+
+TVALID rises once the next tag is free and no window entry holds the same
+order, which happens when an amended order comes due again before the first
+reply. A request is committed from the cycle TVALID rises. TVALID and TDATA
+then stay until the handshake, whatever happens to the order.
 
 The list engine asks the emitter at P5 whether a POPPED node is live, and
-tells it when an event kills a prefetched, committed or sent request. A
-committed request (TVALID high) cannot be withdrawn, so it is marked like a
-sent one. A request for an order that still has a window entry waits with
-TVALID low, which happens when an amended order comes due again before the
-first reply. After the accept of an amended request the emitter issues an
-UNLINK in a free slot between its POPs, and the tag stays busy until then.
-A drained list counts as checked out until its CHECKIN result, and a pool
-list then goes back to the session manager.
+tells it when an event kills a prefetched, committed or sent request.
+
+==========================  =============================================
+Request when killed         Effect
+==========================  =============================================
+prefetched or waiting       dropped and counted in CNT_DROPPED
+committed or sent           marked killed or amended, still sent
+==========================  =============================================
+
+After the accept of an amended request the emitter issues an UNLINK between
+its POPs, and the tag stays busy through the cycle of that grant. While a
+CHECKOUT is open no UNLINK is loaded, which keeps the operation register free
+for the first POP.
+
+Retirement
+~~~~~~~~~~
+
+The due queue has a retire, a read and a write pointer. A list checked out at
+the read pointer keeps its entry until it retires, so a fault can still put
+it back.
+
+==================  ======================================================
+Entries             Lists
+==================  ======================================================
+retire to read      checked out, being drained, or with orders that wait
+                    uncommitted in the prefetch queue or request register
+read to write       waiting to be checked out
+==================  ======================================================
+
+Every prefetch entry and the request register carry the due-queue index of
+their list. The oldest list retires once its CHECKIN result is back and none
+of its orders waits uncommitted, one list per cycle and in queue order, so
+an empty list behind a stalled one waits for it. A pool list returns to the
+session manager when it retires. The level 0 count that limits TICK pushes,
+em_l0_pending that holds back cascades and em_l0_queued that snapshot
+records use all cover the unretired lists, so no cascade refills a level 0
+slot whose list a fault could still put back.
+
+Nothing retires while au_defer is high, and every cycle of it sets the read
+pointer back to the retire pointer. For example, take a CLOSE whose four DAY
+orders are all popped while TREADY is low. The first one is committed and the
+other three wait. A double-bit error raises FAULT, SNAP_BEGIN drops the three,
+and the list is back at the front of the due queue, still bound to its bucket,
+so the snapshot records join it and are sent first after SNAP_END. Likewise,
+orders for ticks 10, 11 and 12 that wait in the prefetch queue leave in that
+order after a rebuild even when the snapshot lists them the other way round,
+because each joins its own level 0 list again. At SNAP_END the overdue list
+goes in front of the retire pointer.
+
+Replies
+~~~~~~~
+
+A reply is registered before it is matched against its window entry. An
+accept closes the entry at once. A stale-reject may close it only after every
+event whose last beat came in the reply's handshake cycle or earlier has
+taken effect, so that a CANCEL, FILL or AMEND the book executed before it
+answered still finds the order live. The emitter counts TLAST beats of
+s_evt (registered, one cycle late) and settle pulses from the front end
+(fe_evt_settled), both modulo 2^EVT_COUNT_W. A stale-reject stores the beat
+count as its target in a FIFO of held replies and closes once the settle count
+has reached it, one per cycle. With nothing held and every beat settled it
+closes at once.
+
+For example, an AMEND that waits behind 15 queued events while its
+stale-reject arrives in the cycle of its last beat is applied first, marks
+the window entry amended and refiles the order. The stale-reject then closes
+the entry without an UNLINK, and the order stays filed under its new expiry.
+A held entry stays live for the liveness lookup and a second reply for its
+tag is a protocol error. SNAP_BEGIN empties the FIFO with the window.
 
 Audit and recovery
 ------------------
