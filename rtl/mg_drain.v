@@ -268,7 +268,6 @@ module mg_drain (
       em_op_list  <= {LIST_W{1'b0}};
       em_op_chain <= 1'b0;
       em_op_first <= 1'b0;
-      em_op_slot  <= {WIN_BITS{1'b0}};
     end else if (au_hold) begin
       em_op_valid <= 1'b0;
     end else if (em_checkout_done) begin
@@ -287,7 +286,6 @@ module mg_drain (
       em_op_list <= em_seq_list;
       em_op_chain <= 1'b0;
       em_op_first <= 1'b0;
-      em_op_slot <= em_unlink_slot;
       if (em_next_checkin) begin
         em_op_code <= LOP_CHECKIN;
       end else if (em_next_restart_pop) begin
@@ -307,6 +305,15 @@ module mg_drain (
         em_op_gen  <= em_unlink_gen;
         em_op_list <= {LIST_W{1'b0}};
       end
+    end
+  end
+
+  // The slot matters only to a granted UNLINK, which loaded it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_op_slot <= {WIN_BITS{1'b0}};
+    end else if (em_op_free) begin
+      em_op_slot <= em_unlink_slot;
     end
   end
 

@@ -1,9 +1,9 @@
-// We check out each list from the due queue and POP its orders into a short
-// prefetch queue, chaining one POP every two cycles, and send them one per
-// grant with tags bound at the handshake. Replies close entries of the
-// request window, and a kill from the list engine drops a waiting request or
-// marks a committed or sent one. After a rebuild the overdue list goes to
-// the front of the due queue, and its requests carry the overdue bit.
+// We drain each due list into a short prefetch queue and send its orders one
+// per grant, with tags bound at the handshake. A list keeps its due-queue
+// entry until its last request is committed, so a fault can still put it
+// back. Replies close entries of the request window, a stale-reject only once
+// the events ahead of it have settled, and a kill from the list engine drops a
+// waiting request or marks a committed or sent one.
 module mg_emitter (
     clk,
     rst_n,
