@@ -1,9 +1,9 @@
-// We check out each list from the due queue and POP its orders into a short
-// prefetch queue, chaining one POP every two cycles, and send them one per
-// grant with tags bound at the handshake. Replies close entries of the
-// request window, and a kill from the list engine drops a waiting request or
-// marks a committed or sent one. After a rebuild the overdue list goes to
-// the front of the due queue, and its requests carry the overdue bit.
+// We drain each due list into a short prefetch queue and send its orders one
+// per grant, with tags bound at the handshake. A list keeps its due-queue
+// entry until its last request is committed, so a fault can still put it
+// back. Replies close entries of the request window, a stale-reject only once
+// the events ahead of it have settled, and a kill from the list engine drops a
+// waiting request or marks a committed or sent one.
 module mg_emitter (
     clk,
     rst_n,
@@ -175,13 +175,6 @@ module mg_emitter (
   reg m_exp_tvalid;
   reg [REQ_W-1:0] m_exp_tdata;
   reg s_rsp_tready;
-  reg em_op_valid;
-  reg [LOP_W-1:0] em_op_code;
-  reg [NODE_AW-1:0] em_op_node;
-  reg [GEN_W-1:0] em_op_gen;
-  reg [LIST_W-1:0] em_op_list;
-  reg em_op_chain;
-  reg em_op_first;
   reg em_pool_ret_valid;
   reg [LIST_W-1:0] em_pool_ret_list;
   reg em_cnt_request;
@@ -191,23 +184,10 @@ module mg_emitter (
   reg em_cnt_dropped;
 
   localparam PF_AW = mg_clog2(PREFETCH_DEPTH);
-  localparam FLIGHT_W = 3;
-  localparam CREDIT_W = PF_AW + 2;
-
-  // The request register counts as one more prefetch credit. The queue cannot
-  // overflow because its head always moves while that register is empty.
-  localparam PF_CREDITS = PREFETCH_DEPTH + 1;
 
   // Level 0 pushes that can land after em_l0_room was sampled: the TICK
   // being decided and six more in the pipeline or in a registered copy.
   localparam L0_MARGIN = 7;
-
-  // Drained-list sequencer states
-  localparam SEQ_W = 2;
-  localparam [SEQ_W-1:0] SEQ_IDLE = 2'd0;
-  localparam [SEQ_W-1:0] SEQ_OPEN = 2'd1;
-  localparam [SEQ_W-1:0] SEQ_DRAIN = 2'd2;
-  localparam [SEQ_W-1:0] SEQ_CLOSE = 2'd3;
 
   localparam [LIST_W-1:0] POOL_FIRST = LIST_POOL_BASE;
 
@@ -218,12 +198,12 @@ module mg_emitter (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_rsp_tready <= 1'b0;
-      em_rsp_valid <= 1'b0;
+      s_rsp_tready   <= 1'b0;
+      em_rsp_valid   <= 1'b0;
       em_evt_arrived <= 1'b0;
     end else begin
-      s_rsp_tready <= 1'b1;
-      em_rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+      s_rsp_tready   <= 1'b1;
+      em_rsp_valid   <= s_rsp_tvalid && s_rsp_tready;
       em_evt_arrived <= s_evt_tvalid && s_evt_tready && s_evt_tlast;
     end
   end
@@ -234,84 +214,17 @@ module mg_emitter (
     end
   end
 
-  // Results for this unit
-  wire em_res = le_res_valid && (le_res_src == SRC_EM);
-  wire em_res_pop = em_res && (le_res_code == LOP_POP);
-  wire em_res_pop_ok = em_res_pop && (le_res_status == RES_OK);
-  wire em_res_pop_miss = em_res_pop && (le_res_status != RES_OK);
-  wire em_res_checkout = em_res && (le_res_code == LOP_CHECKOUT);
-  wire em_res_checkin = em_res && (le_res_code == LOP_CHECKIN);
-  wire em_res_fault = em_res && (le_res_status == RES_FAULT);
-
-  // Request key of a popped order
-  wire [REQ_KEY_W-1:0] em_time_key;
-  reg [REQ_KEY_W-1:0] em_res_req_key;
-
-  generate
-    if (WHEEL_BITS < REQ_KEY_W) begin : g_time_key
-      localparam HIGH_W = REQ_KEY_W - WHEEL_BITS;
-
-      // cur one cycle late is still at or past the tick of every due order
-      reg [WHEEL_BITS-1:0] em_cur_low;
-      reg [HIGH_W-1:0] em_cur_high;
-      reg [HIGH_W-1:0] em_cur_high_less;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          em_cur_low <= {WHEEL_BITS{1'b0}};
-          em_cur_high <= {HIGH_W{1'b0}};
-          em_cur_high_less <= {HIGH_W{1'b0}};
-        end else begin
-          em_cur_low <= te_cur[WHEEL_BITS-1:0];
-          em_cur_high <= te_cur[REQ_KEY_W-1:WHEEL_BITS];
-          em_cur_high_less <= te_cur[REQ_KEY_W-1:WHEEL_BITS] - 1'b1;
-        end
-      end
-
-      // The tick is the latest one at or before cur with the stored low bits
-      wire em_key_wrapped = le_res_key[WHEEL_BITS-1:0] > em_cur_low;
-      assign em_time_key = {
-        em_key_wrapped ? em_cur_high_less : em_cur_high, le_res_key[WHEEL_BITS-1:0]
-      };
-    end else begin : g_time_key_wide
-      assign em_time_key = le_res_key[REQ_KEY_W-1:0];
-    end
-  endgenerate
-
-  always @(*) begin
-    em_res_req_key = {REQ_KEY_W{1'b0}};
-    case (le_res_class)
-      CLASS_TIME: em_res_req_key = em_time_key;
-      CLASS_DAY: em_res_req_key[SESS_W-1:0] = le_res_key[SESS_W-1:0];
-      default: em_res_req_key[DATE_W-1:0] = le_res_key[DATE_W-1:0];
-    endcase
-  end
-
-  // Operation register and grants
-  reg [WIN_BITS-1:0] em_op_slot;
-  wire em_op_granted = em_op_valid && le_em_grant;
-  wire em_op_free = !em_op_valid || le_em_grant;
-  wire em_op_pop = em_op_valid && (em_op_code == LOP_POP);
-  wire em_grant_pop = em_op_granted && (em_op_code == LOP_POP);
-  wire em_grant_checkin = em_op_granted && (em_op_code == LOP_CHECKIN);
-  wire em_grant_unlink = em_op_granted && (em_op_code == LOP_UNLINK);
-
-  // POPs granted and not yet answered
-  reg [FLIGHT_W-1:0] em_pop_flight;
-  wire [FLIGHT_W-1:0] em_pop_open = em_pop_flight + {{(FLIGHT_W - 1) {1'b0}}, em_op_pop};
-  wire [FLIGHT_W-1:0] em_pop_after = em_pop_open - {{(FLIGHT_W - 1) {1'b0}}, em_res_pop};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      em_pop_flight <= {FLIGHT_W{1'b0}};
-    end else begin
-      em_pop_flight <= em_pop_flight + {{(FLIGHT_W - 1) {1'b0}}, em_grant_pop} -
-        {{(FLIGHT_W - 1) {1'b0}}, em_res_pop};
-    end
-  end
-
   // Submodule wires
-  wire em_due_valid;
+  wire [WIN_BITS-1:0] em_op_slot;
+  wire em_grant_unlink;
+  wire em_pf_overdue;
+  wire em_res_pop;
+  wire em_res_pop_ok;
+  wire em_seq_active;
+  wire [DUE_AW-1:0] em_seq_index;
+  wire em_ret_valid;
+  wire [DUE_AW-1:0] em_ret_index;
+  wire [LIST_W-1:0] em_due_stored_head;
   wire [LIST_W-1:0] em_due_head;
   wire [DUE_AW-1:0] em_due_head_index;
   wire em_due_taken;
@@ -329,7 +242,7 @@ module mg_emitter (
   wire [NODE_AW-1:0] em_pf_head_node;
   wire [GEN_W-1:0] em_pf_head_gen;
   wire [CLASS_W-1:0] em_pf_head_class;
-  wire [REQ_KEY_W-1:0] em_pf_head_key;
+  wire [KEY_W-1:0] em_pf_head_key;
   wire [DUE_AW-1:0] em_pf_head_index;
   wire [PF_AW:0] em_pf_used;
   wire em_pf_oldest;
@@ -369,195 +282,9 @@ module mg_emitter (
   reg [DUE_AW-1:0] em_out_index;
   reg [TAG_W-1:0] em_send_count;
 
-  // Prefetch credits
-  wire [CREDIT_W-1:0] em_reserved = {1'b0, em_pf_used} + {{(CREDIT_W - 1) {1'b0}}, em_out_full} +
-    {{(CREDIT_W - FLIGHT_W) {1'b0}}, em_pop_open};
-  wire em_credit = (em_reserved < PF_CREDITS);
-
-  // Drained-list sequencer
-  reg [SEQ_W-1:0] em_seq_state;
-  reg [LIST_W-1:0] em_seq_list;
-  reg [DUE_AW-1:0] em_seq_index;
-  reg [NODE_AW-1:0] em_seq_head;
-  reg [COUNT_W-1:0] em_seq_count;
-  reg [COUNT_W-1:0] em_seq_left;
-  reg em_seq_wait;
-  reg em_seq_first;
-  reg em_stall;
-  reg em_ret_valid;
-  reg [DUE_AW-1:0] em_ret_index;
-
-  // The CHECKOUT result starts the drain in the cycle it arrives, and every
-  // POP result is seen in its own cycle, so the next operation loads at once.
-  wire em_checkout_done = (em_seq_state == SEQ_OPEN) && em_res_checkout && !em_res_fault;
-  wire em_draining = (em_seq_state == SEQ_DRAIN) || em_checkout_done;
-  wire em_res_list = em_res_pop || em_checkout_done;
-  wire [NODE_AW-1:0] em_now_head = em_res_list ? le_res_head : em_seq_head;
-  wire [COUNT_W-1:0] em_now_count = em_res_list ? le_res_count : em_seq_count;
-  wire [COUNT_W-1:0] em_now_left = em_checkout_done ? {COUNT_W{1'b0}} : em_seq_left;
-  wire em_now_wait = em_seq_wait || em_res_pop_miss || em_checkout_done;
-  wire em_now_first = em_seq_first || em_checkout_done;
-  wire em_now_idle = (em_seq_state == SEQ_IDLE) || ((em_seq_state == SEQ_CLOSE) && em_grant_checkin);
-
-  // Restart from the latest head once every POP is back, after the CHECKOUT,
-  // a mismatch, or when the expected count has been popped.
-  wire em_restart = em_draining && (em_now_wait || (em_now_left == {COUNT_W{1'b0}})) &&
-    (em_pop_after == {FLIGHT_W{1'b0}});
-
-  // Operation choice
-  wire em_may_load = em_op_free && !au_hold && !em_stall && !em_res_fault;
-  wire em_want_checkin = em_restart && (em_now_count == {COUNT_W{1'b0}});
-  wire em_want_restart_pop = em_restart && (em_now_count != {COUNT_W{1'b0}}) && em_credit;
-  wire em_want_chain_pop = em_draining && !em_now_wait && (em_now_left != {COUNT_W{1'b0}}) &&
-    !em_grant_pop && em_credit;
-  // The prefetch queue never holds orders of the overdue list and of an
-  // ordinary list at once, so one flag gives the overdue bit of every entry.
-  // A checkout that would change the flag waits until the queue is empty.
-  reg em_pf_overdue;
-  wire em_head_overdue = ss_overdue_valid && (em_due_head == ss_overdue_list);
-  wire em_pf_mixed = (em_pf_used != {(PF_AW + 1) {1'b0}}) && (em_head_overdue != em_pf_overdue);
-  wire em_want_checkout = em_now_idle && em_due_valid && (em_pop_flight == {FLIGHT_W{1'b0}}) &&
-    !em_pf_mixed;
-  wire em_want_unlink = em_unlink_valid && !em_grant_unlink;
-
-  wire em_load_checkin = em_may_load && em_want_checkin;
-  wire em_load_restart_pop = em_may_load && em_want_restart_pop;
-  wire em_load_chain_pop = em_may_load && em_want_chain_pop;
-  wire em_load_checkout = em_may_load && em_want_checkout;
-  wire em_load_seq = em_load_checkin || em_load_restart_pop || em_load_chain_pop ||
-    em_load_checkout;
-  wire em_load_unlink = em_may_load && !em_load_seq && em_want_unlink;
-
-  assign em_due_pop = em_load_checkout;
-
-  // A hold rewinds the due queue to its oldest unretired list. SNAP_END puts
-  // the overdue list in front of everything, while the hold still keeps the
-  // sequencer idle.
+  // SNAP_END puts the overdue list in front of everything, while the hold
+  // still keeps the sequencer idle.
   assign em_due_front = fe_snap_end && ss_overdue_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      em_pf_overdue <= 1'b0;
-    end else if (em_load_checkout) begin
-      em_pf_overdue <= em_head_overdue;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      em_op_valid <= 1'b0;
-      em_op_code  <= LOP_NOP;
-      em_op_node  <= {NODE_AW{1'b0}};
-      em_op_gen   <= {GEN_W{1'b0}};
-      em_op_list  <= {LIST_W{1'b0}};
-      em_op_chain <= 1'b0;
-      em_op_first <= 1'b0;
-      em_op_slot  <= {WIN_BITS{1'b0}};
-    end else if (au_hold) begin
-      em_op_valid <= 1'b0;
-    end else if (em_op_free) begin
-      em_op_valid <= em_load_seq || em_load_unlink;
-      em_op_node  <= {NODE_AW{1'b0}};
-      em_op_gen   <= {GEN_W{1'b0}};
-      em_op_list  <= em_seq_list;
-      em_op_chain <= 1'b0;
-      em_op_first <= 1'b0;
-      if (em_load_checkin) begin
-        em_op_code <= LOP_CHECKIN;
-      end else if (em_load_restart_pop) begin
-        em_op_code  <= LOP_POP;
-        em_op_node  <= em_now_head;
-        em_op_first <= em_now_first;
-      end else if (em_load_chain_pop) begin
-        em_op_code  <= LOP_POP;
-        em_op_chain <= 1'b1;
-      end else if (em_load_checkout) begin
-        em_op_code  <= LOP_CHECKOUT;
-        em_op_list  <= em_due_head;
-        em_op_first <= 1'b1;
-      end else if (em_load_unlink) begin
-        em_op_code <= LOP_UNLINK;
-        em_op_node <= em_unlink_node;
-        em_op_gen  <= em_unlink_gen;
-        em_op_list <= {LIST_W{1'b0}};
-        em_op_slot <= em_unlink_slot;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      em_seq_state <= SEQ_IDLE;
-      em_seq_list <= {LIST_W{1'b0}};
-      em_seq_index <= {DUE_AW{1'b0}};
-      em_seq_head <= {NODE_AW{1'b0}};
-      em_seq_count <= {COUNT_W{1'b0}};
-      em_seq_left <= {COUNT_W{1'b0}};
-      em_seq_wait <= 1'b0;
-      em_seq_first <= 1'b0;
-      em_stall <= 1'b0;
-    end else if (au_hold) begin
-      em_seq_state <= SEQ_IDLE;
-      em_seq_wait <= 1'b0;
-      em_seq_first <= 1'b0;
-      em_stall <= 1'b0;
-    end else begin
-      // A fault result stops issuing until the hold takes over
-      if (em_res_fault) begin
-        em_stall <= 1'b1;
-      end
-
-      if (em_res_list) begin
-        em_seq_head  <= le_res_head;
-        em_seq_count <= le_res_count;
-      end
-      if (em_checkout_done) begin
-        em_seq_state <= SEQ_DRAIN;
-        em_seq_left  <= {COUNT_W{1'b0}};
-        em_seq_wait  <= 1'b1;
-        em_seq_first <= 1'b1;
-      end
-      if (em_res_pop_miss) begin
-        em_seq_wait <= 1'b1;
-      end
-
-      if (em_load_restart_pop) begin
-        em_seq_left  <= em_now_count - 1'b1;
-        em_seq_wait  <= 1'b0;
-        em_seq_first <= 1'b0;
-      end
-      if (em_load_chain_pop) begin
-        em_seq_left <= em_seq_left - 1'b1;
-      end
-      if (em_load_checkin) begin
-        em_seq_state <= SEQ_CLOSE;
-      end
-      if (em_grant_checkin) begin
-        em_seq_state <= SEQ_IDLE;
-      end
-      if (em_load_checkout) begin
-        em_seq_state <= SEQ_OPEN;
-        em_seq_list  <= em_due_head;
-        em_seq_index <= em_due_head_index;
-      end
-    end
-  end
-
-  // CHECKIN in flight
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      em_ret_valid <= 1'b0;
-      em_ret_index <= {DUE_AW{1'b0}};
-    end else begin
-      if (em_res_checkin) begin
-        em_ret_valid <= 1'b0;
-      end
-      if (em_grant_checkin) begin
-        em_ret_valid <= 1'b1;
-        em_ret_index <= em_seq_index;
-      end
-    end
-  end
 
   // Retirement
   // The oldest checked-out list retires once its drain is over and none of
@@ -565,7 +292,7 @@ module mg_emitter (
   // register. Until then a fault can still put it back, so it keeps its
   // level 0 slot and its pool binding. Nothing retires in a hold, which keeps
   // the rewound queue as it was at the fault.
-  wire em_oldest_seq = (em_seq_state != SEQ_IDLE) && (em_seq_index == em_due_oldest);
+  wire em_oldest_seq = em_seq_active && (em_seq_index == em_due_oldest);
   wire em_oldest_ret = em_ret_valid && (em_ret_index == em_due_oldest);
   wire em_oldest_out = em_out_full && !m_exp_tvalid && (em_out_index == em_due_oldest);
 
@@ -588,9 +315,58 @@ module mg_emitter (
   assign em_l0_pending = (em_due_l0_count != {(DUE_AW + 1) {1'b0}});
   assign em_l0_room = (em_due_l0_count + L0_MARGIN <= DUE_L0_LIMIT);
 
-  // Prefetch writes. Popped orders are kept through a hold and dropped by the
+  // Prefetch writes. Every POP result writes the free entry, and only a good
+  // one takes it. Popped orders are kept through a hold and dropped by the
   // snapshot, like the rest of the queue.
+  wire em_pf_fill = em_res_pop && !fe_snap_begin;
+
   assign em_pf_write = em_res_pop_ok && !fe_snap_begin;
+
+  // Request key of the prefetch head
+  // The queue keeps the stored key, and the request key is made on the way
+  // to the request register, away from the result bus.
+  wire [REQ_KEY_W-1:0] em_time_key;
+  reg  [REQ_KEY_W-1:0] em_head_req_key;
+
+  generate
+    if (WHEEL_BITS < REQ_KEY_W) begin : g_time_key
+      localparam HIGH_W = REQ_KEY_W - WHEEL_BITS;
+
+      // cur one cycle late is still at or past the tick of every due order
+      reg [WHEEL_BITS-1:0] em_cur_low;
+      reg [HIGH_W-1:0] em_cur_high;
+      reg [HIGH_W-1:0] em_cur_high_less;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          em_cur_low <= {WHEEL_BITS{1'b0}};
+          em_cur_high <= {HIGH_W{1'b0}};
+          em_cur_high_less <= {HIGH_W{1'b0}};
+        end else begin
+          em_cur_low <= te_cur[WHEEL_BITS-1:0];
+          em_cur_high <= te_cur[REQ_KEY_W-1:WHEEL_BITS];
+          em_cur_high_less <= te_cur[REQ_KEY_W-1:WHEEL_BITS] - 1'b1;
+        end
+      end
+
+      // The tick is the latest one at or before cur with the stored low bits
+      wire em_key_wrapped = em_pf_head_key[WHEEL_BITS-1:0] > em_cur_low;
+      assign em_time_key = {
+        em_key_wrapped ? em_cur_high_less : em_cur_high, em_pf_head_key[WHEEL_BITS-1:0]
+      };
+    end else begin : g_time_key_wide
+      assign em_time_key = em_pf_head_key[REQ_KEY_W-1:0];
+    end
+  endgenerate
+
+  always @(*) begin
+    em_head_req_key = {REQ_KEY_W{1'b0}};
+    case (em_pf_head_class)
+      CLASS_TIME: em_head_req_key = em_time_key;
+      CLASS_DAY: em_head_req_key[SESS_W-1:0] = em_pf_head_key[SESS_W-1:0];
+      default: em_head_req_key[DATE_W-1:0] = em_pf_head_key[DATE_W-1:0];
+    endcase
+  end
 
   // Request register moves
   wire em_handshake = m_exp_tvalid && m_exp_tready;
@@ -641,7 +417,7 @@ module mg_emitter (
       em_out_node <= em_pf_head_node;
       em_out_gen <= em_pf_head_gen;
       em_out_class <= em_pf_head_class;
-      em_out_key <= em_pf_head_key;
+      em_out_key <= em_head_req_key;
       em_out_overdue <= em_pf_overdue;
       em_out_index <= em_pf_head_index;
     end
@@ -684,6 +460,59 @@ module mg_emitter (
   end
 
   // Units
+  mg_drain #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_drain (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .le_em_grant       (le_em_grant),
+      .le_res_valid      (le_res_valid),
+      .le_res_src        (le_res_src),
+      .le_res_code       (le_res_code),
+      .le_res_status     (le_res_status),
+      .le_res_head       (le_res_head),
+      .le_res_count      (le_res_count),
+      .au_hold           (au_hold),
+      .le_due_push       (le_due_push),
+      .em_due_head       (em_due_head),
+      .em_due_head_index (em_due_head_index),
+      .em_due_stored_head(em_due_stored_head),
+      .em_due_level      (em_due_level),
+      .ss_overdue_valid  (ss_overdue_valid),
+      .ss_overdue_list   (ss_overdue_list),
+      .em_pf_used        (em_pf_used),
+      .em_out_full       (em_out_full),
+      .em_unlink_valid   (em_unlink_valid),
+      .em_unlink_slot    (em_unlink_slot),
+      .em_unlink_node    (em_unlink_node),
+      .em_unlink_gen     (em_unlink_gen),
+      .em_op_valid       (em_op_valid),
+      .em_op_code        (em_op_code),
+      .em_op_node        (em_op_node),
+      .em_op_gen         (em_op_gen),
+      .em_op_list        (em_op_list),
+      .em_op_chain       (em_op_chain),
+      .em_op_first       (em_op_first),
+      .em_op_slot        (em_op_slot),
+      .em_grant_unlink   (em_grant_unlink),
+      .em_due_pop        (em_due_pop),
+      .em_pf_overdue     (em_pf_overdue),
+      .em_res_pop        (em_res_pop),
+      .em_res_pop_ok     (em_res_pop_ok),
+      .em_seq_active     (em_seq_active),
+      .em_seq_index      (em_seq_index),
+      .em_ret_valid      (em_ret_valid),
+      .em_ret_index      (em_ret_index)
+  );
+
   mg_due_queue #(
       .NODE_AW  (NODE_AW),
       .L0_BITS  (L0_BITS),
@@ -695,25 +524,25 @@ module mg_emitter (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_due_queue (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .le_due_push      (le_due_push),
-      .le_due_list      (le_due_list),
-      .em_due_front     (em_due_front),
-      .em_due_front_list(ss_overdue_list),
-      .em_due_pop       (em_due_pop),
-      .em_due_valid     (em_due_valid),
-      .em_due_head      (em_due_head),
-      .em_due_head_index(em_due_head_index),
-      .em_due_retire    (em_due_retire),
-      .em_due_rewind    (au_hold),
-      .em_due_taken     (em_due_taken),
-      .em_due_oldest    (em_due_oldest),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .le_due_push       (le_due_push),
+      .le_due_list       (le_due_list),
+      .em_due_front      (em_due_front),
+      .em_due_front_list (ss_overdue_list),
+      .em_due_pop        (em_due_pop),
+      .em_due_stored_head(em_due_stored_head),
+      .em_due_head       (em_due_head),
+      .em_due_head_index (em_due_head_index),
+      .em_due_retire     (em_due_retire),
+      .em_due_rewind     (au_hold),
+      .em_due_taken      (em_due_taken),
+      .em_due_oldest     (em_due_oldest),
       .em_due_oldest_list(em_due_oldest_list),
-      .em_due_count     (em_due_level),
-      .em_due_held      (em_due_held),
-      .em_due_l0_count  (em_due_l0_count),
-      .em_due_l0_queued (em_l0_queued)
+      .em_due_count      (em_due_level),
+      .em_due_held       (em_due_held),
+      .em_due_l0_count   (em_due_l0_count),
+      .em_due_l0_queued  (em_l0_queued)
   );
 
   mg_prefetch #(
@@ -727,34 +556,35 @@ module mg_emitter (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_prefetch (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .em_pf_write      (em_pf_write),
-      .em_pf_write_node (le_res_node),
-      .em_pf_write_gen  (le_res_gen),
-      .em_pf_write_class(le_res_class),
-      .em_pf_write_key  (em_res_req_key),
-      .em_pf_write_index(em_seq_index),
-      .em_pf_take       (em_pf_take),
-      .em_pf_abandon    (fe_snap_begin),
-      .em_pf_ready      (em_pf_ready),
-      .em_pf_head_node  (em_pf_head_node),
-      .em_pf_head_gen   (em_pf_head_gen),
-      .em_pf_head_class (em_pf_head_class),
-      .em_pf_head_key   (em_pf_head_key),
-      .em_pf_head_index (em_pf_head_index),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .em_pf_fill        (em_pf_fill),
+      .em_pf_write       (em_pf_write),
+      .em_pf_write_node  (le_res_node),
+      .em_pf_write_gen   (le_res_gen),
+      .em_pf_write_class (le_res_class),
+      .em_pf_write_key   (le_res_key),
+      .em_pf_write_index (em_seq_index),
+      .em_pf_take        (em_pf_take),
+      .em_pf_abandon     (fe_snap_begin),
+      .em_pf_ready       (em_pf_ready),
+      .em_pf_head_node   (em_pf_head_node),
+      .em_pf_head_gen    (em_pf_head_gen),
+      .em_pf_head_class  (em_pf_head_class),
+      .em_pf_head_key    (em_pf_head_key),
+      .em_pf_head_index  (em_pf_head_index),
       .em_pf_oldest_index(em_due_oldest),
-      .em_pf_oldest     (em_pf_oldest),
-      .em_pf_used       (em_pf_used),
-      .em_pf_remove     (em_pf_remove),
-      .le_q_node        (le_q_node),
-      .le_q_gen         (le_q_gen),
-      .le_q_any_gen     (le_q_any_gen),
-      .em_pf_live       (em_pf_live),
-      .le_kill_valid    (le_kill_valid),
-      .le_kill_node     (le_kill_node),
-      .le_kill_gen      (le_kill_gen),
-      .em_pf_killed     (em_pf_killed)
+      .em_pf_oldest      (em_pf_oldest),
+      .em_pf_used        (em_pf_used),
+      .em_pf_remove      (em_pf_remove),
+      .le_q_node         (le_q_node),
+      .le_q_gen          (le_q_gen),
+      .le_q_any_gen      (le_q_any_gen),
+      .em_pf_live        (em_pf_live),
+      .le_kill_valid     (le_kill_valid),
+      .le_kill_node      (le_kill_node),
+      .le_kill_gen       (le_kill_gen),
+      .em_pf_killed      (em_pf_killed)
   );
 
   mg_window #(

@@ -29,6 +29,7 @@ rtl/mg_cascade.v
 rtl/mg_close_queue.v
 rtl/mg_session.v
 rtl/mg_emitter.v
+rtl/mg_drain.v
 rtl/mg_due_queue.v
 rtl/mg_prefetch.v
 rtl/mg_window.v
