@@ -404,13 +404,22 @@ manager keeps what that takes, per bucket and in flops.
 ==================  ======================================================
 Field               Content
 ==================  ======================================================
-reopen date, valid  date of the ROLL that last reopened the bucket, clear
-                    after reset
+reopen age, valid   D minus the date of the ROLL that last reopened the
+                    bucket, valid bit clear after reset
 previous list       the list the bucket held before that ROLL
-previous date       that list's own reopen date, with its own valid bit
+previous age        D minus that list's own reopen date, with its own
+                    valid bit
 previous valid      set at the ROLL unless the list had already come back,
                     cleared when em_pool_ret returns the list
 ==================  ======================================================
+
+The dates are kept as ages because the placement compares distances back
+from D. Once a bucket has reopened only a ROLL moves D, since DATE can be
+written only before the first enable, so a ROLL clears the age of every
+bucket it reopens and adds one to every other age. The placement compares
+the record's distance back with the ages of all buckets at once and then
+selects the record's bucket, which keeps the session field off the wide
+muxes.
 
 A ROLL reopens every closed bucket, so all of them update their history in
 that cycle. A DAY record carries the date its order was filed on, and a GTD

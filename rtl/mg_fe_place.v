@@ -33,11 +33,11 @@ module mg_fe_place (
     ss_overdue_valid,
     ss_overdue_list,
     ss_reopen_valid,
-    ss_reopen_date,
+    ss_reopen_age,
     ss_prev_valid,
     ss_prev_list,
     ss_prev_dated,
-    ss_prev_date,
+    ss_prev_age,
     em_l0_queued,
     fe_place_code,
     fe_place_list,
@@ -98,11 +98,11 @@ module mg_fe_place (
   input ss_overdue_valid;
   input [LIST_W-1:0] ss_overdue_list;
   input [SESSIONS-1:0] ss_reopen_valid;
-  input [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  input [SESSIONS*DATE_W-1:0] ss_reopen_age;
   input [SESSIONS-1:0] ss_prev_valid;
   input [SESSIONS*LIST_W-1:0] ss_prev_list;
   input [SESSIONS-1:0] ss_prev_dated;
-  input [SESSIONS*DATE_W-1:0] ss_prev_date;
+  input [SESSIONS*DATE_W-1:0] ss_prev_age;
   input [L0_SLOTS-1:0] em_l0_queued;
 
   // result
@@ -187,11 +187,22 @@ module mg_fe_place (
     fe_rolled;
   wire fe_by_bucket = fe_day_record || fe_gtd_past;
   wire [DATE_W-1:0] fe_date_back = ss_date - fe_date;
-  wire [DATE_W-1:0] fe_reopen_back = ss_date - ss_reopen_date[fe_bucket*DATE_W+:DATE_W];
-  wire [DATE_W-1:0] fe_prev_back = ss_date - ss_prev_date[fe_bucket*DATE_W+:DATE_W];
-  wire fe_in_current = !ss_reopen_valid[fe_bucket] || fe_date_back <= fe_reopen_back;
+  wire [SESSIONS-1:0] fe_since_reopen;
+  wire [SESSIONS-1:0] fe_since_prev;
+
+  // Every bucket compares before the bucket is selected, which keeps the
+  // session field off the wide age muxes.
+  genvar bucket;
+  generate
+    for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_since
+      assign fe_since_reopen[bucket] = fe_date_back <= ss_reopen_age[bucket*DATE_W+:DATE_W];
+      assign fe_since_prev[bucket]   = fe_date_back <= ss_prev_age[bucket*DATE_W+:DATE_W];
+    end
+  endgenerate
+
+  wire fe_in_current = !ss_reopen_valid[fe_bucket] || fe_since_reopen[fe_bucket];
   wire fe_in_previous = ss_prev_valid[fe_bucket] &&
-    (!ss_prev_dated[fe_bucket] || fe_date_back <= fe_prev_back);
+    (!ss_prev_dated[fe_bucket] || fe_since_prev[fe_bucket]);
   wire fe_current_gone = !fe_bucket_open && ss_bucket_drained[fe_bucket];
   wire fe_bucket_lost = fe_in_current ? fe_current_gone : !fe_in_previous;
   wire [LIST_W-1:0] fe_record_list = fe_in_current ? fe_bucket_list :

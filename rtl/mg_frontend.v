@@ -25,11 +25,11 @@ module mg_frontend (
     ss_overdue_valid,
     ss_overdue_list,
     ss_reopen_valid,
-    ss_reopen_date,
+    ss_reopen_age,
     ss_prev_valid,
     ss_prev_list,
     ss_prev_dated,
-    ss_prev_date,
+    ss_prev_age,
     em_l0_queued,
     rg_enable,
     au_init_done,
@@ -110,11 +110,11 @@ module mg_frontend (
   input ss_overdue_valid;
   input [LIST_W-1:0] ss_overdue_list;
   input [SESSIONS-1:0] ss_reopen_valid;
-  input [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  input [SESSIONS*DATE_W-1:0] ss_reopen_age;
   input [SESSIONS-1:0] ss_prev_valid;
   input [SESSIONS*LIST_W-1:0] ss_prev_list;
   input [SESSIONS-1:0] ss_prev_dated;
-  input [SESSIONS*DATE_W-1:0] ss_prev_date;
+  input [SESSIONS*DATE_W-1:0] ss_prev_age;
 
   // level 0 lists waiting on the due queue
   input [L0_SLOTS-1:0] em_l0_queued;
@@ -385,11 +385,11 @@ module mg_frontend (
       .ss_overdue_valid (ss_overdue_valid),
       .ss_overdue_list  (ss_overdue_list),
       .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_date   (ss_reopen_date),
+      .ss_reopen_age    (ss_reopen_age),
       .ss_prev_valid    (ss_prev_valid),
       .ss_prev_list     (ss_prev_list),
       .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_date     (ss_prev_date),
+      .ss_prev_age      (ss_prev_age),
       .em_l0_queued     (em_l0_queued),
       .fe_place_code    (fe_r_place_code),
       .fe_place_list    (fe_r_place_list),
@@ -436,11 +436,11 @@ module mg_frontend (
       .ss_overdue_valid (ss_overdue_valid),
       .ss_overdue_list  (ss_overdue_list),
       .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_date   (ss_reopen_date),
+      .ss_reopen_age    (ss_reopen_age),
       .ss_prev_valid    (ss_prev_valid),
       .ss_prev_list     (ss_prev_list),
       .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_date     (ss_prev_date),
+      .ss_prev_age      (ss_prev_age),
       .em_l0_queued     (em_l0_queued),
       .fe_place_code    (fe_n_place_code),
       .fe_place_list    (fe_n_place_list),

@@ -30,11 +30,11 @@ module mg_session (
     ss_overdue_valid,
     ss_overdue_list,
     ss_reopen_valid,
-    ss_reopen_date,
+    ss_reopen_age,
     ss_prev_valid,
     ss_prev_list,
     ss_prev_dated,
-    ss_prev_date
+    ss_prev_age
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -89,11 +89,11 @@ module mg_session (
 
   // bucket history
   output [SESSIONS-1:0] ss_reopen_valid;
-  output [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  output [SESSIONS*DATE_W-1:0] ss_reopen_age;
   output [SESSIONS-1:0] ss_prev_valid;
   output [SESSIONS*LIST_W-1:0] ss_prev_list;
   output [SESSIONS-1:0] ss_prev_dated;
-  output [SESSIONS*DATE_W-1:0] ss_prev_date;
+  output [SESSIONS*DATE_W-1:0] ss_prev_age;
 
   // Reset bindings
   localparam BUCKET_RESET_BASE = LIST_POOL_BASE;
@@ -117,11 +117,11 @@ module mg_session (
   reg ss_overdue_held;
   reg [LIST_W-1:0] ss_overdue_list;
   reg [SESSIONS-1:0] ss_reopen_valid;
-  reg [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  reg [SESSIONS*DATE_W-1:0] ss_reopen_age;
   reg [SESSIONS-1:0] ss_prev_valid;
   reg [SESSIONS*LIST_W-1:0] ss_prev_list;
   reg [SESSIONS-1:0] ss_prev_dated;
-  reg [SESSIONS*DATE_W-1:0] ss_prev_date;
+  reg [SESSIONS*DATE_W-1:0] ss_prev_age;
 
   // Command decode
   wire ss_close = le_iss_valid & (le_iss_code == LOP_CLOSE);
@@ -326,7 +326,10 @@ module mg_session (
   // A ROLL reopens every closed bucket. The bucket keeps the date of that
   // ROLL, and the list it held before, with that list's own reopen date, for
   // as long as the list has not come back from the emitter. A snapshot record
-  // older than the reopening is filed into that previous list.
+  // older than the reopening is filed into that previous list. Both dates are
+  // kept as their distance back from D, which the placement compares
+  // directly. Once a bucket has reopened only a ROLL moves D, because DATE
+  // is written only before the first enable, so every age steps by one.
   generate
     for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_history
       wire [LIST_W-1:0] current = ss_bucket_list[bucket*LIST_W+:LIST_W];
@@ -351,9 +354,12 @@ module mg_session (
 
       always @(posedge clk) begin
         if (reopen) begin
-          ss_reopen_date[bucket*DATE_W+:DATE_W] <= ss_roll_date;
-          ss_prev_list[bucket*LIST_W+:LIST_W]   <= current;
-          ss_prev_date[bucket*DATE_W+:DATE_W]   <= ss_reopen_date[bucket*DATE_W+:DATE_W];
+          ss_reopen_age[bucket*DATE_W+:DATE_W] <= {DATE_W{1'b0}};
+          ss_prev_list[bucket*LIST_W+:LIST_W]  <= current;
+          ss_prev_age[bucket*DATE_W+:DATE_W]   <= ss_reopen_age[bucket*DATE_W+:DATE_W] + 1'b1;
+        end else if (ss_roll) begin
+          ss_reopen_age[bucket*DATE_W+:DATE_W] <= ss_reopen_age[bucket*DATE_W+:DATE_W] + 1'b1;
+          ss_prev_age[bucket*DATE_W+:DATE_W]   <= ss_prev_age[bucket*DATE_W+:DATE_W] + 1'b1;
         end
       end
     end

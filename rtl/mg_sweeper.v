@@ -152,11 +152,11 @@ module mg_sweeper (
   wire ss_overdue_valid;
   wire [LIST_W-1:0] ss_overdue_list;
   wire [SESSIONS-1:0] ss_reopen_valid;
-  wire [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  wire [SESSIONS*DATE_W-1:0] ss_reopen_age;
   wire [SESSIONS-1:0] ss_prev_valid;
   wire [SESSIONS*LIST_W-1:0] ss_prev_list;
   wire [SESSIONS-1:0] ss_prev_dated;
-  wire [SESSIONS*DATE_W-1:0] ss_prev_date;
+  wire [SESSIONS*DATE_W-1:0] ss_prev_age;
 
   // audit
   wire au_op_valid;
@@ -296,11 +296,11 @@ module mg_sweeper (
       .ss_overdue_valid (ss_overdue_valid),
       .ss_overdue_list  (ss_overdue_list),
       .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_date   (ss_reopen_date),
+      .ss_reopen_age    (ss_reopen_age),
       .ss_prev_valid    (ss_prev_valid),
       .ss_prev_list     (ss_prev_list),
       .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_date     (ss_prev_date),
+      .ss_prev_age      (ss_prev_age),
       .em_l0_queued     (em_l0_queued),
       .rg_enable        (rg_enable),
       .au_init_done     (au_init_done),
@@ -494,11 +494,11 @@ module mg_sweeper (
       .ss_overdue_valid (ss_overdue_valid),
       .ss_overdue_list  (ss_overdue_list),
       .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_date   (ss_reopen_date),
+      .ss_reopen_age    (ss_reopen_age),
       .ss_prev_valid    (ss_prev_valid),
       .ss_prev_list     (ss_prev_list),
       .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_date     (ss_prev_date)
+      .ss_prev_age      (ss_prev_age)
   );
 
   mg_audit #(

@@ -21,11 +21,11 @@ module mg_session_checker (
     ss_free_head,
     ss_overdue_take,
     ss_reopen_valid,
-    ss_reopen_date,
+    ss_reopen_age,
     ss_prev_valid,
     ss_prev_list,
     ss_prev_dated,
-    ss_prev_date
+    ss_prev_age
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -60,11 +60,11 @@ module mg_session_checker (
   input logic [POOL_BITS-1:0] ss_free_head;
   input logic ss_overdue_take;
   input logic [SESSIONS-1:0] ss_reopen_valid;
-  input logic [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  input logic [SESSIONS*DATE_W-1:0] ss_reopen_age;
   input logic [SESSIONS-1:0] ss_prev_valid;
   input logic [SESSIONS*LIST_W-1:0] ss_prev_list;
   input logic [SESSIONS-1:0] ss_prev_dated;
-  input logic [SESSIONS*DATE_W-1:0] ss_prev_date;
+  input logic [SESSIONS*DATE_W-1:0] ss_prev_age;
 
   localparam BOUND_COUNT = SESSIONS + DATES;
 
@@ -179,62 +179,68 @@ module mg_session_checker (
 
   // History against the bindings
   // A previous list is one that a CLOSE released and the emitter has not
-  // returned yet. A ROLL reopens exactly the closed buckets.
+  // returned yet. A ROLL reopens exactly the closed buckets. The ages are
+  // checked against dates we record ourselves at every ROLL.
   logic prev_released;
   logic prev_returned_only;
-  logic [SESSIONS-1:0] reopened;
-  logic reopen_dates_ok;
+  logic reopen_ok;
   logic prev_moved_ok;
+  logic ages_ok;
   logic quiet_history;
   logic [SESSIONS-1:0] closed_q;
   logic [SESSIONS*LIST_W-1:0] bucket_list_q;
-  logic [SESSIONS*DATE_W-1:0] reopen_date_q;
   logic [SESSIONS-1:0] reopen_valid_q;
   logic [SESSIONS-1:0] prev_valid_q;
   logic [SESSIONS*LIST_W-1:0] prev_list_q;
   logic roll_q;
   logic ret_valid_q;
   logic [LIST_W-1:0] ret_list_q;
-  logic [DATE_W-1:0] roll_date_q;
+  logic [DATE_W-1:0] reopen_date[SESSIONS];
+  logic [DATE_W-1:0] prev_date[SESSIONS];
 
   always_ff @(posedge clk) begin
     closed_q <= ~ss_open;
     bucket_list_q <= ss_bucket_list;
-    reopen_date_q <= ss_reopen_date;
     reopen_valid_q <= ss_reopen_valid;
     prev_valid_q <= ss_prev_valid;
     prev_list_q <= ss_prev_list;
     roll_q <= roll;
     ret_valid_q <= em_pool_ret_valid;
     ret_list_q <= em_pool_ret_list;
-    roll_date_q <= le_iss_key;
+    for (int bucket = 0; bucket < SESSIONS; bucket++) begin
+      if (roll && !ss_open[bucket]) begin
+        prev_date[bucket]   <= reopen_date[bucket];
+        reopen_date[bucket] <= le_iss_key;
+      end
+    end
   end
 
   always_comb begin
     prev_released = 1'b1;
     prev_returned_only = 1'b1;
-    reopen_dates_ok = 1'b1;
+    reopen_ok = 1'b1;
     prev_moved_ok = 1'b1;
+    ages_ok = 1'b1;
     quiet_history = 1'b1;
     for (int bucket = 0; bucket < SESSIONS; bucket++) begin
       logic [LIST_W-1:0] list;
       list = ss_prev_list[bucket*LIST_W+:LIST_W];
-      reopened[bucket] = roll_q && closed_q[bucket];
       if (ss_prev_valid[bucket] && !(in_pool(list) && released[pool_index(list)]))
         prev_released = 1'b0;
-      if (reopened[bucket]) begin
-        if (!ss_reopen_valid[bucket] || ss_reopen_date[bucket*DATE_W+:DATE_W] != roll_date_q)
-          reopen_dates_ok = 1'b0;
+      if (ss_reopen_valid[bucket] &&
+          ss_reopen_age[bucket*DATE_W+:DATE_W] != DATE_W'(ss_date - reopen_date[bucket]))
+        ages_ok = 1'b0;
+      if (ss_prev_valid[bucket] && ss_prev_dated[bucket] &&
+          ss_prev_age[bucket*DATE_W+:DATE_W] != DATE_W'(ss_date - prev_date[bucket]))
+        ages_ok = 1'b0;
+      if (roll_q && closed_q[bucket]) begin
+        if (!ss_reopen_valid[bucket]) reopen_ok = 1'b0;
         if (list != bucket_list_q[bucket*LIST_W+:LIST_W] ||
-            ss_prev_dated[bucket] != reopen_valid_q[bucket] ||
-            ss_reopen_valid[bucket] && reopen_valid_q[bucket] &&
-            ss_prev_date[bucket*DATE_W+:DATE_W] != reopen_date_q[bucket*DATE_W+:DATE_W])
+            ss_prev_dated[bucket] != reopen_valid_q[bucket])
           prev_moved_ok = 1'b0;
       end else begin
         if (ss_reopen_valid[bucket] != reopen_valid_q[bucket] ||
-            ss_reopen_valid[bucket] &&
-            ss_reopen_date[bucket*DATE_W+:DATE_W] != reopen_date_q[bucket*DATE_W+:DATE_W] ||
-            list != prev_list_q[bucket*LIST_W+:LIST_W] && prev_valid_q[bucket])
+            prev_valid_q[bucket] && list != prev_list_q[bucket*LIST_W+:LIST_W])
           quiet_history = 1'b0;
         if (prev_valid_q[bucket] && !ss_prev_valid[bucket] &&
             !(ret_valid_q && ret_list_q == prev_list_q[bucket*LIST_W+:LIST_W]))
@@ -243,6 +249,7 @@ module mg_session_checker (
       end
     end
   end
+
   wire [POOL_BITS:0] pop_count = roll ? (POOL_BITS + 1)'(closed_count) : '0;
 
   // Verible breaks every $past call across several lines, so the properties
@@ -301,8 +308,10 @@ module mg_session_checker (
   // Bucket history
   assert_prev_waiting : assert property (@(posedge clk)
     !rst_n || !past_valid || prev_released);
-  assert_reopen_date : assert property (@(posedge clk)
-    !rst_n || !past_valid || reopen_dates_ok);
+  assert_reopen : assert property (@(posedge clk)
+    !rst_n || !past_valid || reopen_ok);
+  assert_ages : assert property (@(posedge clk)
+    !rst_n || !past_valid || ages_ok);
   assert_prev_moved : assert property (@(posedge clk)
     !rst_n || !past_valid || prev_moved_ok);
   assert_quiet_history : assert property (@(posedge clk)
@@ -345,9 +354,9 @@ bind mg_session mg_session_checker #(
     .ss_free_head     (ss_free_head),
     .ss_overdue_take  (ss_overdue_take),
     .ss_reopen_valid  (ss_reopen_valid),
-    .ss_reopen_date   (ss_reopen_date),
+    .ss_reopen_age    (ss_reopen_age),
     .ss_prev_valid    (ss_prev_valid),
     .ss_prev_list     (ss_prev_list),
     .ss_prev_dated    (ss_prev_dated),
-    .ss_prev_date     (ss_prev_date)
+    .ss_prev_age      (ss_prev_age)
 );

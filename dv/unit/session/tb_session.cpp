@@ -424,12 +424,14 @@ class Bench {
     for (int bucket = 0; bucket < kSessions; bucket++) {
       const History& h = model_.history[bucket];
       ok &= field(top_->ss_reopen_valid, bucket, 1) == (h.reopened ? 1u : 0u);
-      if (h.reopened) ok &= field(top_->ss_reopen_date, bucket * 16, 16) == h.reopen_date;
+      uint16_t reopen_age = static_cast<uint16_t>(model_.date - h.reopen_date);
+      uint16_t prev_age = static_cast<uint16_t>(model_.date - h.prev_date);
+      if (h.reopened) ok &= field(top_->ss_reopen_age, bucket * 16, 16) == reopen_age;
       ok &= field(top_->ss_prev_valid, bucket, 1) == (h.prev_valid ? 1u : 0u);
       if (h.prev_valid) {
         ok &= field(top_->ss_prev_list, bucket * kListW, kListW) == static_cast<uint32_t>(h.prev_list);
         ok &= field(top_->ss_prev_dated, bucket, 1) == (h.prev_dated ? 1u : 0u);
-        if (h.prev_dated) ok &= field(top_->ss_prev_date, bucket * 16, 16) == h.prev_date;
+        if (h.prev_dated) ok &= field(top_->ss_prev_age, bucket * 16, 16) == prev_age;
       }
     }
     if (!ok) {

@@ -21,11 +21,11 @@ module tb_session_top (
     ss_overdue_valid,
     ss_overdue_list,
     ss_reopen_valid,
-    ss_reopen_date,
+    ss_reopen_age,
     ss_prev_valid,
     ss_prev_list,
     ss_prev_dated,
-    ss_prev_date,
+    ss_prev_age,
     rec_opcode,
     rec_class,
     rec_session,
@@ -70,11 +70,11 @@ module tb_session_top (
   output ss_overdue_valid;
   output [LIST_W-1:0] ss_overdue_list;
   output [SESSIONS-1:0] ss_reopen_valid;
-  output [SESSIONS*DATE_W-1:0] ss_reopen_date;
+  output [SESSIONS*DATE_W-1:0] ss_reopen_age;
   output [SESSIONS-1:0] ss_prev_valid;
   output [SESSIONS*LIST_W-1:0] ss_prev_list;
   output [SESSIONS-1:0] ss_prev_dated;
-  output [SESSIONS*DATE_W-1:0] ss_prev_date;
+  output [SESSIONS*DATE_W-1:0] ss_prev_age;
   input [OPC_W-1:0] rec_opcode;
   input [CLASS_W-1:0] rec_class;
   input [SESS_W-1:0] rec_session;
@@ -119,11 +119,11 @@ module tb_session_top (
       .ss_overdue_valid (ss_overdue_valid),
       .ss_overdue_list  (ss_overdue_list),
       .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_date   (ss_reopen_date),
+      .ss_reopen_age    (ss_reopen_age),
       .ss_prev_valid    (ss_prev_valid),
       .ss_prev_list     (ss_prev_list),
       .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_date     (ss_prev_date)
+      .ss_prev_age      (ss_prev_age)
   );
 
   // Records are DAY or GTD, so the wheel inputs are never used.
@@ -166,11 +166,11 @@ module tb_session_top (
       .ss_overdue_valid (ss_overdue_valid),
       .ss_overdue_list  (ss_overdue_list),
       .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_date   (ss_reopen_date),
+      .ss_reopen_age    (ss_reopen_age),
       .ss_prev_valid    (ss_prev_valid),
       .ss_prev_list     (ss_prev_list),
       .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_date     (ss_prev_date),
+      .ss_prev_age      (ss_prev_age),
       .em_l0_queued     ({L0_SLOTS{1'b0}}),
       .fe_place_code    (rec_code),
       .fe_place_list    (rec_list),
