@@ -57,6 +57,7 @@ module mg_tick_convert (
   localparam TICK_LOW_W = Q_W;
   localparam TICK_HIGH_W = TICK_W - TICK_LOW_W;
   localparam [33:0] ROUND_UP = 34'd1000000;
+  localparam SPLIT_W = 15;
 
   input clk;
   input rst_n;
@@ -70,6 +71,24 @@ module mg_tick_convert (
   output fe_conv_far_pos;
   output fe_conv_far_neg;
   output [PAYLOAD_W-1:0] fe_conv_payload;
+
+  // Both Q_W-bit adds are split in two halves with the upper half computed
+  // for either carry, because a single ripple over Q_W bits misses 600 MHz
+  // at the slow corner.
+  function [Q_W:0] split_add;
+    input [Q_W-1:0] a;
+    input [Q_W-1:0] b;
+    input carry_in;
+    reg [SPLIT_W:0] low;
+    reg [Q_W-SPLIT_W:0] high_plain;
+    reg [Q_W-SPLIT_W:0] high_carry;
+    begin
+      low = {1'b0, a[SPLIT_W-1:0]} + {1'b0, b[SPLIT_W-1:0]} + {{SPLIT_W{1'b0}}, carry_in};
+      high_plain = {1'b0, a[Q_W-1:SPLIT_W]} + {1'b0, b[Q_W-1:SPLIT_W]};
+      high_carry = {1'b0, a[Q_W-1:SPLIT_W]} + {1'b0, b[Q_W-1:SPLIT_W]} + 1'b1;
+      split_add = {low[SPLIT_W] ? high_carry : high_plain, low[SPLIT_W-1:0]};
+    end
+  endfunction
 
   function [2*PROD_W-1:0] csa;
     input [PROD_W-1:0] a;
@@ -231,7 +250,11 @@ module mg_tick_convert (
   wire [SEG0_W:0] fe_seg0 = {1'b0, fe_sum_s4[SEG0_W-1:0]} + {1'b0, fe_carry_s4[SEG0_W-1:0]};
   wire [SEG1_W:0] fe_seg1 = {1'b0, fe_sum_s5[SEG1_W-1:0]} + {1'b0, fe_carry_s5[SEG1_W-1:0]} +
     {{SEG1_W{1'b0}}, fe_seg0_carry_s5};
-  wire [Q_W-1:0] fe_quotient = fe_sum_s6 + fe_carry_s6 + {{(Q_W - 1) {1'b0}}, fe_seg1_carry_s6};
+  // The quotient is below 2^Q_W, so its add has no carry out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [Q_W:0] fe_quotient_sum = split_add(fe_sum_s6, fe_carry_s6, fe_seg1_carry_s6);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [Q_W-1:0] fe_quotient = fe_quotient_sum[Q_W-1:0];
 
   always @(posedge clk) begin
     if (fe_valid_q[3]) begin
@@ -265,8 +288,9 @@ module mg_tick_convert (
   reg [TICK_W-1:0] fe_tick_s8;
 
   wire fe_sub = fe_neg_q[5];
-  wire [TICK_LOW_W:0] fe_tick_low = {1'b0, fe_now_s7[TICK_LOW_W-1:0]} +
-    {1'b0, fe_quotient_s7 ^ {Q_W{fe_sub}}} + {{TICK_LOW_W{1'b0}}, fe_sub};
+  wire [TICK_LOW_W:0] fe_tick_low = split_add(
+      fe_now_s7[TICK_LOW_W-1:0], fe_quotient_s7 ^ {Q_W{fe_sub}}, fe_sub
+  );
   wire [TICK_HIGH_W-1:0] fe_now_high = fe_now_s7[TICK_W-1:TICK_LOW_W];
   wire [TICK_HIGH_W-1:0] fe_now_high_inc = fe_now_high + 1'b1;
   wire [TICK_HIGH_W-1:0] fe_now_high_dec = fe_now_high - 1'b1;
