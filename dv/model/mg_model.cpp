@@ -610,6 +610,16 @@ bool Model::detach(Filing& f, uint64_t cycle, uint64_t event_index) {
       f.state = kRemoved;
       return false;
     case kCloseList:
+      // A list still waiting for its close tick is not due yet
+      if (closes_[f.close_list].lo > cur_ceiling(cycle + params_.latency_max)) {
+        open_remove(f.id);
+        f.state = kRemoved;
+        return false;
+      }
+      f.ghost = true;
+      f.deadline = cycle + params_.request_window;
+      f.race_event = event_index;
+      return true;
     case kOverdue:
       f.ghost = true;
       f.deadline = cycle + params_.request_window;

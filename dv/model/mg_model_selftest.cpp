@@ -641,7 +641,17 @@ void close_ticks() {
   nine(m, t0);
   expect(throws_mismatch([&] { m.request(100, 1, kTime, t0 + 50); }), "oldest of nine waiting closes kept waiting");
 
-  // An empty CLOSE holds its pool list until it leaves the close FIFO
+  // A CANCEL while the CLOSE list waits removes the order for good
+  Bench q;
+  t0 = q.now_tick();
+  q.send(Event::day_order(kInsert, 1, 1, 1));
+  q.send(Event::day_order(kInsert, 2, 1, 1));
+  q.send(Event::close(1, close_ns(t0 + 20)));
+  q.send(Event::remove(kCancel, 1, 1));
+  q.jump((t0 + 21) * kNsPerTick);
+  expect(throws_mismatch([&] { q.request(1, 1, kDay, 1); }), "order cancelled on a waiting CLOSE list is requested");
+
+    // An empty CLOSE holds its pool list until it leaves the close FIFO
   Bench p;
   t0 = p.now_tick();
   p.send(Event::close(6, close_ns(t0 + 20)));
