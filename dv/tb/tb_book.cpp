@@ -298,7 +298,7 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
         if (model_.bucket_open(k)) open.push_back(k);
       if (open.empty()) return false;
       uint64_t close_ns = 0;
-      if (rng_() % 100 < mix.close_ahead && model_.waiting_closes() < 6) {
+      if (mix.close_ahead && rng_() % 100 < mix.close_ahead && model_.waiting_closes() < 6) {
         uint64_t tick = model_.cur_hi(horizon_cycle) + pick_ahead(mix);
         close_ns = (tick - 1) * mg::kNsPerTick + 1 + rng_() % mg::kNsPerTick;
       }

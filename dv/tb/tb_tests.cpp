@@ -344,6 +344,13 @@ void mix_common(Env& env, Grant grant, ReplyTiming timing, uint64_t cycles, Traf
     if (withhold) env.set_grant(chunk % 12 >= 8 ? Grant::kOff : Grant::kRandom, 0.5);
   });
   env.set_grant(Grant::kAlways);
+  // Let every waiting CLOSE reach its close tick
+  uint64_t last = env.model.last_close_tick();
+  if (last >= env.now_tick()) {
+    env.wait_events_sent();
+    uint64_t at = env.jump_time((last + 1) * kNsPerTick + 1);
+    env.run(at - env.cycle() + 100);
+  }
   env.final_checks();
   env.info(format("requests %" PRIu64 " accepts %" PRIu64 " stale-rejects %" PRIu64 " events %" PRIu64,
                   env.requests_sent, env.accepts, env.stale_rejects, env.model.events_seen()));
@@ -357,14 +364,23 @@ void test_mix_random(Env& env) { mix_common(env, Grant::kRandom, {1, 200, true},
 
 void test_mix_withhold(Env& env) { mix_common(env, Grant::kRandom, {2, 40, true}, 120000, order_mix(), true); }
 
-void test_mix_sessions(Env& env) {
+TrafficMix session_mix() {
   TrafficMix mix = order_mix();
   mix.time = 30;
   mix.day = 40;
   mix.gtd = 30;
   mix.close = 4;
   mix.roll = 6;
-  mix_common(env, Grant::kHalf, {1, 30, true}, 120000, mix);
+  return mix;
+}
+
+void test_mix_sessions(Env& env) { mix_common(env, Grant::kHalf, {1, 30, true}, 120000, session_mix()); }
+
+// Half the CLOSE events close up to 300 ticks ahead and wait for that tick
+void test_mix_close_ticks(Env& env) {
+  TrafficMix mix = session_mix();
+  mix.close_ahead = 50;
+  mix_common(env, Grant::kRandom, {1, 40, true}, 120000, mix);
 }
 
 void test_mix_errors(Env& env) {
@@ -708,6 +724,13 @@ void test_close_vs_tick(Env& env) {
 void test_dual(Env& env) {
   TrafficMix mix = order_mix();
   mix.bad = 2;
+  mix_common(env, Grant::kRandom, {1, 50, true}, 60000, mix);
+}
+
+void test_dual_close_ticks(Env& env) {
+  TrafficMix mix = session_mix();
+  mix.bad = 2;
+  mix.close_ahead = 50;
   mix_common(env, Grant::kRandom, {1, 50, true}, 60000, mix);
 }
 
@@ -1334,7 +1357,7 @@ void test_rebuild_events(Env& env) {
     env.send(Event::remove(mg::kFill, 21, env.book.find(21)->gen));
     env.send(Event::time_order(mg::kAmend, 22, env.book.find(22)->gen, expiry_in(env, base + 300)));
     env.send(Event::close(3));
-    env.send(Event::roll(11, 1));
+    env.send(Event::roll(11, 3));
   };
   auto misplaced_order = [&]() { env.send(env.book.snapshot_record(23, *env.book.find(23))); };
   auto settle = [&]() {
@@ -1376,15 +1399,24 @@ void test_rebuild_events(Env& env) {
   env.send(Event::raw(mg::kSnapBegin));
   insert_time(env, 9999, safe_tick(env) + 30);
   settle();
+  // CLOSE and ROLL keep their own checks in FAULT
+  unsigned closes = 0, rolls = 0;
   for (uint64_t i = 0; i < env.model.events_seen(); ++i) {
     const mg::EventRecord& r = env.model.record(i);
     if (r.cycle <= fault_at || r.cycle > end_at) continue;
     unsigned op = r.event.opcode();
-    unsigned want = op <= mg::kRoll ? mg::kErrRecovering : mg::kErrSnapMisplaced;
+    if (op == mg::kClose || op == mg::kRoll) {
+      if (r.possible == mg::kEffect) ++(op == mg::kClose ? closes : rolls);
+      else if (!(r.possible == mg::kRejected && r.logged && r.code != mg::kErrRecovering))
+        throw Fail(format("ev#%" PRIu64 " %s in FAULT neither took effect nor was logged", i, r.event.text().c_str()));
+      continue;
+    }
+    unsigned want = op <= mg::kAmend ? mg::kErrRecovering : mg::kErrSnapMisplaced;
     bool snapshot = op >= mg::kSnapBegin && r.possible == mg::kEffect;
     if (!snapshot && !(r.possible == mg::kRejected && r.logged && r.code == want))
       throw Fail(format("ev#%" PRIu64 " %s was not logged as %s", i, r.event.text().c_str(), mg::error_name(want)));
   }
+  if (closes < 2 || !rolls) throw Fail(format("%u CLOSE and %u ROLL took effect in FAULT, expected 2 and 1", closes, rolls));
   run_to_tick(env, safe_tick(env) + 40);
   env.final_checks();
 }
@@ -1670,9 +1702,15 @@ void test_ecc_double(Env& env) {
   env.drain_errlog();
   for (uint64_t i = 0; i < env.model.events_seen(); ++i) {
     const mg::EventRecord& r = env.model.record(i);
-    if (r.cycle > seen && !(r.possible == mg::kRejected && r.logged))
+    if (r.cycle <= seen) continue;
+    bool session = r.event.opcode() == mg::kClose || r.event.opcode() == mg::kRoll;
+    if (session && r.possible != mg::kEffect)
+      throw Fail(format("ev#%" PRIu64 " %s in FAULT did not take effect", i, r.event.text().c_str()));
+    if (!session && !(r.possible == mg::kRejected && r.logged))
       throw Fail(format("ev#%" PRIu64 " %s in FAULT was not logged as RECOVERING", i, r.event.text().c_str()));
   }
+  expect_reg(env, MG_GTD_DATE, 1, "DATE after a ROLL in FAULT");
+  expect_reg(env, MG_GTD_BUCKETS, 0xFF, "BUCKETS after a CLOSE and a ROLL in FAULT");
   mg::CounterView view = env.model.counters();
   uint32_t rejected = env.read(MG_GTD_CNT_REJECTED);
   if (!view.rejected.contains(rejected))
@@ -1684,6 +1722,494 @@ void test_ecc_double(Env& env) {
   if (!cancel.logged)
     throw Fail(format("ev#%" PRIu64 " %s met the double-bit error but was not logged RECOVERING (FAULT clear at %" PRIu64 ")",
                       cancel.index, cancel.event.text().c_str(), clear_at));
+}
+
+// Stale-rejects against events, CLOSE and ROLL against faults, prefetched
+// orders, replicas and withdrawn requests
+
+// Watches the requests of one handle
+struct Watch {
+  unsigned handle = 0;
+  std::vector<std::pair<uint64_t, mg::Request>> requests;
+  std::vector<std::pair<uint64_t, uint32_t>> replies;
+
+  void attach(Env& env) {
+    env.on_request = [this](uint64_t cycle, const mg::Request& q, uint32_t) {
+      if (q.handle == handle) requests.push_back({cycle, q});
+    };
+    env.on_reply = [this](uint64_t cycle, uint32_t data) {
+      if (((data >> 8) & 0xFFFF) == handle) replies.push_back({cycle, data});
+    };
+  }
+  void follow(unsigned h) {
+    handle = h;
+    requests.clear();
+    replies.clear();
+  }
+};
+
+uint32_t reply_word(const mg::Request& q, bool accept) {
+  return q.tag | (accept ? MG_GTD_RSP_ACCEPT : 0u) | q.handle << 8 | q.gen << 24;
+}
+
+// Fifteen AMENDs of far orders ahead of the event under test. With a gap of
+// two cycles from an idle queue, the sixteenth event's last beat is taken
+// 32 cycles after the call.
+uint64_t queue_behind(Env& env, const std::vector<unsigned>& fillers, const Event& event) {
+  env.wait_events_sent();
+  env.run(8);
+  uint64_t now = env.cycle();
+  for (unsigned h : fillers) env.send(env.book.amend(h, far_time(env, safe_tick(env) + 5000 + env.rng() % 2000)));
+  env.send(event);
+  return now + 32;
+}
+
+void check_last_beat(Env& env, uint64_t expected, const char* what) {
+  env.wait_events_sent();
+  const mg::EventRecord& r = env.model.record(env.model.events_seen() - 1);
+  if (r.cycle != expected)
+    throw Fail(format("%s: last beat taken at cycle %" PRIu64 ", the test placed it at %" PRIu64, what, r.cycle, expected));
+}
+
+void test_stale_overtake(Env& env) {
+  start(env, 20000);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 2, false};
+  Watch watch;
+  watch.attach(env);
+  std::vector<unsigned> fillers;
+  for (unsigned h = 100; h < 115; ++h) {
+    insert_time(env, h, safe_tick(env) + 5000 + env.rng() % 2000);
+    fillers.push_back(h);
+  }
+  env.wait_events_sent();
+
+  struct Case {
+    unsigned opcode;
+    unsigned reply_after;
+  };
+  const Case cases[] = {{mg::kAmend, 1}, {mg::kAmend, 0}, {mg::kCancel, 1}, {mg::kCancel, 0},
+                        {mg::kFill, 1},  {mg::kFill, 0},  {mg::kAmend, 3}};
+  unsigned round = 0;
+  for (const auto& c : cases) {
+    unsigned h = round == 0 ? 5 : 200 + round;
+    uint64_t tick = safe_tick(env) + 2;
+    // Three requests ahead of the first give it tag 3
+    if (round == 0)
+      for (unsigned k = 1; k <= 3; ++k) insert_time(env, k, tick);
+    watch.follow(h);
+    env.book.hold(h);
+    insert_time(env, h, tick + (round == 0 ? 1 : 0));
+    env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
+    mg::Request first = watch.requests[0].second;
+    if (round == 0 && (first.tag != 3 || first.gen != 1))
+      throw Fail(format("first request is h=%u g=%u with tag %u, the test needs g=1 and tag 3", h, first.gen, first.tag));
+
+    uint32_t stale_before = env.read(MG_GTD_CNT_STALE);
+    uint64_t moved = 0;
+    Event event;
+    if (c.opcode == mg::kAmend) {
+      moved = safe_tick(env) + 30;
+      event = env.book.amend(h, far_time(env, moved));
+    } else {
+      event = env.book.cancel(h, c.opcode == mg::kFill, env.cycle());
+    }
+    uint64_t last = queue_behind(env, fillers, event);
+    env.inject_reply(reply_word(first, false), last + c.reply_after - env.cycle());
+    check_last_beat(env, last, mg::opcode_name(c.opcode));
+    env.run(200);
+    if (watch.replies.size() != 1 || watch.replies[0].first != last + c.reply_after)
+      throw Fail(format("h=%u: stale-reject not taken at cycle %" PRIu64, h, last + c.reply_after));
+    uint32_t stale_after = env.read(MG_GTD_CNT_STALE);
+    if (stale_after != stale_before)
+      throw Fail(format("%s of h=%u ahead of its stale-reject %u cycles later was counted stale", mg::opcode_name(c.opcode),
+                        h, c.reply_after));
+    if (moved) {
+      run_to_tick(env, moved + 2);
+      env.run(400);
+      if (watch.requests.size() != 2 || watch.requests[1].second.key != uint32_t(moved))
+        throw Fail(format("h=%u: %zu requests, the AMEND ahead of the stale-reject must bring one for tick %" PRIu64,
+                          h, watch.requests.size(), moved));
+    } else {
+      env.run(400);
+      if (watch.requests.size() != 1) throw Fail(format("h=%u requested again after its %s", h, mg::opcode_name(c.opcode)));
+    }
+    env.drain_errlog();
+    ++round;
+  }
+
+  // An accept no later than the last beat of an INSERT that reuses the handle
+  for (unsigned lag : {0u, 1u, 6u}) {
+    unsigned h = 5;
+    watch.follow(h);
+    env.book.hold(h);
+    insert_time(env, h, safe_tick(env) + 2);
+    env.wait_until([&] { return !watch.requests.empty(); }, 20000, "the request before the reuse");
+    mg::Request first = watch.requests[0].second;
+    env.book.remove(h, env.cycle());
+    Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 40), env.cycle());
+    uint64_t last = queue_behind(env, fillers, reuse);
+    env.inject_reply(reply_word(first, true), last - lag - env.cycle());
+    check_last_beat(env, last, "INSERT");
+    const mg::EventRecord& r = env.model.record(env.model.events_seen() - 1);
+    if (r.possible != mg::kEffect) throw Fail(format("model does not file the INSERT of h=%u behind the accept", h));
+    env.run(200);
+    if (watch.replies.size() != 1 || watch.replies[0].first + lag != last)
+      throw Fail(format("h=%u: accept not taken %u cycles before the reuse's last beat", h, lag));
+    env.drain_errlog();
+    run_to_tick(env, mg::tick_of_expiry(reuse.expiry()) + 2);
+    env.run(200);
+    if (watch.requests.size() != 2 || watch.requests[1].second.gen != reuse.gen())
+      throw Fail(format("h=%u g=%u reused %u cycles after the accept was not requested", h, reuse.gen(), lag));
+  }
+  uint32_t high = env.read(MG_GTD_SKID_HIGH_WATER);
+  env.info(format("skid queue high water %u", high));
+  env.on_request = nullptr;
+  env.on_reply = nullptr;
+  env.final_checks();
+}
+
+// The request is committed with TVALID high and no grant when the order is
+// cancelled, filled or amended. It stays on the port unchanged.
+void test_withdrawn_request(Env& env) {
+  start(env, 20000);
+  env.book.timing = {2, 2, false};
+  Watch watch;
+  watch.attach(env);
+  struct Case {
+    unsigned opcode;
+    bool stale;
+  };
+  const Case cases[] = {{mg::kCancel, true}, {mg::kFill, true}, {mg::kAmend, false}, {mg::kAmend, true}};
+  unsigned h = 400;
+  for (const auto& c : cases) {
+    ++h;
+    watch.follow(h);
+    insert_time(env, h, safe_tick(env) + 2);
+    env.wait_events_sent();
+    env.set_grant(Grant::kOff);
+    env.wait_until([&] { return env.request_waiting(); }, 20000, "TVALID with the grant low");
+    uint64_t held = env.waiting_data();
+    if (mg::Request::decode(held).handle != h) throw Fail(format("waiting request is not for h=%u", h));
+    uint32_t stale_before = env.read(MG_GTD_CNT_STALE), events_before = env.read(MG_GTD_CNT_EVENTS);
+    uint64_t moved = 0;
+    if (c.opcode == mg::kAmend) {
+      moved = safe_tick(env) + (c.stale ? 8 : 60);
+      if (c.stale) env.book.hold(h);
+      env.send(env.book.amend(h, far_time(env, moved)));
+    } else {
+      env.send(env.book.cancel(h, c.opcode == mg::kFill, env.cycle()));
+    }
+    env.wait_events_sent();
+    env.run(300);
+    if (!env.request_waiting() || env.waiting_data() != held)
+      throw Fail(format("%s of h=%u withdrew or changed the committed request", mg::opcode_name(c.opcode), h));
+    env.set_grant(Grant::kAlways);
+    env.wait_until([&] { return !watch.requests.empty(); }, 1000, "the handshake of the held request");
+    const mg::Request& sent = watch.requests[0].second;
+    if (sent.handle != h || sent.key != mg::Request::decode(held).key) throw Fail("the handshake carried other data");
+    if (c.opcode == mg::kAmend && c.stale) env.inject_reply(reply_word(sent, false), 5);
+    env.run(200);
+    if (watch.replies.empty()) throw Fail(format("no reply for h=%u", h));
+    uint32_t stale_after = env.read(MG_GTD_CNT_STALE), events_after = env.read(MG_GTD_CNT_EVENTS);
+    if (stale_after != stale_before || events_after != events_before + 1)
+      throw Fail(format("%s of h=%u counted %u events and %u stale", mg::opcode_name(c.opcode), h,
+                        events_after - events_before, stale_after - stale_before));
+    if (moved) run_to_tick(env, moved + 2);
+    env.run(300);
+    size_t expect = c.opcode == mg::kAmend && c.stale ? 2 : 1;
+    if (watch.requests.size() != expect)
+      throw Fail(format("%s of h=%u: %zu requests, expected %zu", mg::opcode_name(c.opcode), h, watch.requests.size(),
+                        expect));
+  }
+  env.on_request = nullptr;
+  env.on_reply = nullptr;
+  env.final_checks();
+}
+
+std::vector<unsigned> handles_of(const RequestLog& log, bool overdue_too = true) {
+  std::vector<unsigned> seen;
+  for (const auto& entry : log.seen)
+    if (overdue_too || !entry.second.overdue) seen.push_back(entry.second.handle);
+  return seen;
+}
+
+void expect_sequence(const std::vector<unsigned>& seen, const std::vector<unsigned>& expected, const char* what) {
+  if (seen == expected) return;
+  size_t at = 0;
+  while (at < seen.size() && at < expected.size() && seen[at] == expected[at]) ++at;
+  throw Fail(format("%s: request %zu of %zu is h=%d, expected h=%d", what, at, expected.size(),
+                    at < seen.size() ? int(seen[at]) : -1, at < expected.size() ? int(expected[at]) : -1));
+}
+
+// Far TIME orders, one of which takes the double-bit error
+std::vector<unsigned> far_orders(Env& env, unsigned first, unsigned count) {
+  std::vector<unsigned> handles;
+  for (unsigned h = first; h < first + count; ++h) {
+    insert_time(env, h, safe_tick(env) + 20000 + env.rng() % 1000);
+    handles.push_back(h);
+  }
+  return handles;
+}
+
+void rebuild_now(Env& env) {
+  env.drain_errlog();
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+  send_snapshot(env);
+  wait_recovered(env);
+}
+
+void test_close_in_fault(Env& env) {
+  const unsigned bucket = 3;
+  start(env, 5000, 20);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+  std::vector<unsigned> day;
+  for (unsigned h = 0; h < 300; ++h) {
+    env.send(env.book.insert_day(h, bucket, env.cycle()));
+    day.push_back(h);
+  }
+  far_orders(env, 1000, 20);
+  env.wait_events_sent();
+  strike_order(env, 1005, env.book.cancel(1005, false, env.cycle()));
+  env.drain_errlog();
+  request_rebuild(env);
+  env.run(500);
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.run(100);
+  env.drain_errlog();
+  expect_reg(env, MG_GTD_BUCKETS, 0xFF & ~(1u << bucket), "BUCKETS after a CLOSE during clearing");
+  wait_rebuild_ready(env);
+  send_snapshot(env);
+  wait_recovered(env);
+  env.wait_until([&] { return log.seen.size() >= day.size(); }, 20000, "the orders of the CLOSE in FAULT");
+  env.run(500);
+  env.final_checks();
+  expect_sequence(handles_of(log), day, "CLOSE during clearing");
+  for (const auto& entry : log.seen)
+    if (entry.second.overdue) throw Fail(format("h=%u of a waiting CLOSE list sent as overdue", entry.second.handle));
+}
+
+void test_roll_in_fault(Env& env) {
+  const unsigned bucket = 3, today = 20;
+  start(env, 5000, today);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+  std::vector<unsigned> gtd;
+  for (unsigned h = 0; h < 40; ++h) {
+    env.send(env.book.insert_gtd(h, today + 1, env.cycle()));
+    gtd.push_back(h);
+  }
+  for (unsigned h = 100; h < 110; ++h) env.send(env.book.insert_day(h, bucket, env.cycle()));
+  far_orders(env, 1000, 20);
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.wait_until([&] { return env.requests_sent >= 10 && !env.outstanding(); }, 20000, "the first CLOSE to drain");
+  env.run(200);
+  strike_order(env, 1007, env.book.cancel(1007, false, env.cycle()));
+  env.send(Event::roll(today + 1, bucket));
+  env.wait_events_sent();
+  env.run(100);
+  env.drain_errlog();
+  expect_reg(env, MG_GTD_DATE, today + 1, "DATE after a ROLL in FAULT");
+  expect_reg(env, MG_GTD_BUCKETS, 0xFF, "BUCKETS after a ROLL in FAULT");
+  rebuild_now(env);
+  env.run(500);
+  log.seen.clear();
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.wait_until([&] { return log.seen.size() >= gtd.size(); }, 20000, "the rolled GTD orders");
+  env.run(500);
+  env.final_checks();
+  expect_sequence(handles_of(log), gtd, "GTD orders rolled in FAULT");
+}
+
+// Yesterday's DAY orders still wait on the old list when the ROLL reopens
+// the bucket for today, and a fault strikes before either drains
+void test_roll_before_fault(Env& env) {
+  const unsigned bucket = 3, yesterday = 20;
+  start(env, 5000, yesterday);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+  std::vector<unsigned> old_day, new_day;
+  far_orders(env, 1000, 20);
+  for (unsigned h = 0; h < 30; ++h) {
+    env.send(env.book.insert_day(h, bucket, env.cycle()));
+    old_day.push_back(h);
+  }
+  env.wait_events_sent();
+  env.set_grant(Grant::kOff);
+  env.send(Event::close(bucket));
+  env.send(Event::roll(yesterday + 1, bucket));
+  for (unsigned h = 100; h < 110; ++h) {
+    env.send(env.book.insert_day(h, bucket, env.cycle()));
+    new_day.push_back(h);
+  }
+  env.wait_events_sent();
+  env.run(200);
+  strike_order(env, 1003, env.book.cancel(1003, false, env.cycle()));
+  env.set_grant(Grant::kAlways);
+  rebuild_now(env);
+  env.wait_until([&] { return log.seen.size() >= old_day.size(); }, 20000, "yesterday's orders after the rebuild");
+  env.run(2000);
+  expect_sequence(handles_of(log), old_day, "yesterday's list after the rebuild");
+  log.seen.clear();
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.wait_until([&] { return log.seen.size() >= new_day.size(); }, 20000, "today's orders at the next CLOSE");
+  env.run(500);
+  env.final_checks();
+  expect_sequence(handles_of(log), new_day, "today's list at the next CLOSE");
+}
+
+// Orders taken off their lists for sending when the fault strikes elsewhere
+void test_rebuild_prefetch_day(Env& env) {
+  const unsigned bucket = 2;
+  start(env, 5000);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+  far_orders(env, 1000, 20);
+  std::vector<unsigned> day = {10, 11, 12, 13};
+  for (unsigned h : day) env.send(env.book.insert_day(h, bucket, env.cycle()));
+  env.wait_events_sent();
+  env.set_grant(Grant::kOff);
+  env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.run(400);
+  strike_order(env, 1011, env.book.cancel(1011, false, env.cycle()));
+  env.set_grant(Grant::kAlways);
+  size_t before = log.seen.size();
+  rebuild_now(env);
+  env.wait_until([&] { return log.seen.size() >= day.size(); }, 20000, "the four DAY orders");
+  env.run(500);
+  env.final_checks();
+  expect_sequence(handles_of(log), day, "prefetched DAY orders");
+  for (size_t i = before; i < log.seen.size(); ++i)
+    if (log.seen[i].second.overdue) throw Fail(format("prefetched h=%u sent as overdue", log.seen[i].second.handle));
+  env.info(format("%zu of 4 requests granted in FAULT", before));
+}
+
+void test_rebuild_prefetch_time(Env& env) {
+  start(env, 5000);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+  far_orders(env, 1000, 20);
+  uint64_t base = safe_tick(env) + 10;
+  for (unsigned k = 0; k < 3; ++k) insert_time(env, 12 - k, base + 2 - k);
+  env.wait_events_sent();
+  env.set_grant(Grant::kOff);
+  run_to_tick(env, base + 3);
+  env.run(300);
+  strike_order(env, 1013, env.book.cancel(1013, false, env.cycle()));
+  env.set_grant(Grant::kAlways);
+  size_t before = log.seen.size();
+  rebuild_now(env);
+  env.wait_until([&] { return log.seen.size() >= 3; }, 20000, "the three TIME orders");
+  env.run(500);
+  env.final_checks();
+  expect_sequence(handles_of(log), {10, 11, 12}, "prefetched TIME orders");
+  for (size_t i = before; i < log.seen.size(); ++i)
+    if (log.seen[i].second.overdue) throw Fail(format("prefetched h=%u sent as overdue", log.seen[i].second.handle));
+}
+
+void expect_same_streams(Env& env, const char* what) {
+  const auto& a = env.dut_requests();
+  const auto& b = env.twin_requests();
+  size_t n = std::min(a.size(), b.size());
+  for (size_t i = 0; i < n; ++i)
+    if (a[i] != b[i])
+      throw Fail(format("%s: request %zu differs between the replicas, %016" PRIx64 " and %016" PRIx64, what, i, a[i], b[i]));
+  if (a.size() != b.size()) throw Fail(format("%s: %zu and %zu requests from the replicas", what, a.size(), b.size()));
+}
+
+// Two replicas whose time_ns differs by less than the margin for a CLOSE
+// against its close tick. TIME order X is due at tick T and the CLOSE of
+// DAY order D closes inside tick T, sent near the edge of T.
+void test_close_replicas(Env& env) {
+  const unsigned bucket = 2;
+  start(env, 5000, 30);
+  env.book.timing = {150, 150, false};
+  RequestLog log;
+  log.attach(env);
+  struct Skew {
+    int64_t ns, cycles;
+  };
+  const Skew skews[] = {{300, 0}, {-300, 0}, {0, 3}, {0, -3}};
+  const int offsets[] = {-40, -6, -1, 0, 1, 6, 40};
+  unsigned handle = 0;
+  for (const auto& skew : skews) {
+    env.set_twin_skew(skew.ns, skew.cycles);
+    for (int offset : offsets) {
+      uint64_t tick = safe_tick(env) + 6;
+      unsigned x = handle++, d = handle++;
+      insert_time(env, x, tick);
+      env.send(env.book.insert_day(d, bucket, env.cycle()));
+      env.wait_events_sent();
+      uint64_t edge;
+      while ((edge = env.model.timeline().crossing(tick)) == mg::kNever) env.run(20);
+      // The last beat is taken two cycles after the send
+      uint64_t at = uint64_t(int64_t(edge) + offset - 2);
+      if (at < env.cycle()) throw Fail("CLOSE cannot be placed at the tick edge");
+      env.run(at - env.cycle());
+      size_t first = log.seen.size();
+      env.send(Event::close(bucket, (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick));
+      env.wait_events_sent();
+      run_to_tick(env, tick + 2);
+      env.run(600);
+      std::vector<unsigned> seen;
+      for (size_t i = first; i < log.seen.size(); ++i) seen.push_back(log.seen[i].second.handle);
+      expect_sequence(seen, {x, d}, format("CLOSE %d cycles from the tick edge", offset).c_str());
+      expect_same_streams(env, format("CLOSE %d cycles from the tick edge, skew %" PRId64 " ns %" PRId64 " cycles",
+                                      offset, skew.ns, skew.cycles).c_str());
+      env.send(Event::roll(env.model.date() + 1, bucket));
+      env.wait_events_sent();
+    }
+  }
+
+  // Catch-up: cur at B, time steps to B+1000, and the CLOSE closes at B+950
+  env.set_time_rate(0);
+  env.settle_time();
+  sync_cur(env);
+  uint64_t base = env.model.cur_lo();
+  std::vector<std::pair<uint64_t, unsigned>> timed;
+  for (uint64_t t = base + 1; t <= base + 1000; ++t) {
+    insert_time(env, handle, t);
+    timed.push_back({t, handle++});
+    if (env.events_queued() > 64) env.run(64);
+  }
+  std::vector<unsigned> day;
+  for (unsigned k = 0; k < 5; ++k) {
+    env.send(env.book.insert_day(handle, bucket, env.cycle()));
+    day.push_back(handle++);
+  }
+  env.wait_events_sent();
+  env.run(200);
+  size_t first = log.seen.size();
+  uint64_t at = env.jump_time((base + 1000) * kNsPerTick + 1);
+  env.run(at - env.cycle());
+  env.send(Event::close(bucket, (base + 949) * kNsPerTick + 1));
+  env.wait_events_sent();
+  env.wait_until([&] { return log.seen.size() >= first + timed.size() + day.size(); }, 400000, "the catch-up requests");
+  env.run(600);
+  std::vector<unsigned> expected;
+  for (const auto& t : timed)
+    if (t.first <= base + 950) expected.push_back(t.second);
+  expected.insert(expected.end(), day.begin(), day.end());
+  for (const auto& t : timed)
+    if (t.first > base + 950) expected.push_back(t.second);
+  std::vector<unsigned> seen;
+  for (size_t i = first; i < log.seen.size(); ++i) seen.push_back(log.seen[i].second.handle);
+  expect_sequence(seen, expected, "CLOSE with T_c 950 ticks ahead during catch-up");
+  expect_same_streams(env, "catch-up");
+  env.final_checks();
+  expect_same_streams(env, "the end of the test");
 }
 
 }  // namespace
@@ -1703,6 +2229,7 @@ const std::vector<TestEntry>& test_registry() {
       {"mix_withhold", test_mix_withhold, false, 1500000},
       {"mix_sessions", test_mix_sessions, false, 1500000},
       {"mix_errors", test_mix_errors, false, 1500000},
+      {"mix_close_ticks", test_mix_close_ticks, false, 1500000},
       {"reset_traffic", test_reset_traffic, false, 1500000},
       {"race_cancel", test_race_cancel, false, 3000000},
       {"amend_cascade", test_amend_cascade, false, 2000000},
@@ -1718,6 +2245,7 @@ const std::vector<TestEntry>& test_registry() {
       {"near_cur", test_near_cur, false, 1000000},
       {"close_vs_tick", test_close_vs_tick, false, 800000},
       {"dual", test_dual, true, 1500000},
+      {"dual_close_ticks", test_dual_close_ticks, true, 1500000},
       {"close_timing", test_close_timing, false, 1000000},
       {"perf_event_rate", test_perf_event_rate, false, 1500000},
       {"perf_first_request", test_perf_first_request, false, 1500000},
@@ -1737,6 +2265,14 @@ const std::vector<TestEntry>& test_registry() {
       {"reuse_after_accept", test_reuse_after_accept, false, 600000},
       {"ecc_single", test_ecc_single, false, 600000},
       {"ecc_double", test_ecc_double, false, 400000},
+      {"stale_overtake", test_stale_overtake, false, 600000},
+      {"close_in_fault", test_close_in_fault, false, 800000},
+      {"roll_in_fault", test_roll_in_fault, false, 800000},
+      {"roll_before_fault", test_roll_before_fault, false, 800000},
+      {"rebuild_prefetch_day", test_rebuild_prefetch_day, false, 800000},
+      {"rebuild_prefetch_time", test_rebuild_prefetch_time, false, 800000},
+      {"close_replicas", test_close_replicas, true, 2000000},
+      {"withdrawn_request", test_withdrawn_request, false, 600000},
   };
   return tests;
 }
