@@ -1688,6 +1688,16 @@ void test_ecc_double(Env& env) {
 
 }  // namespace
 
+// In tb_tests_audit.cpp
+void test_scrub_count(Env& env);
+void test_scrub_back_pointer(Env& env);
+void test_scrub_correct(Env& env);
+void test_scrub_double(Env& env);
+void test_scrub_traffic(Env& env);
+void test_scrub_long_list(Env& env);
+void test_scrub_stop(Env& env);
+void test_perf_first_request_pages(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -1737,6 +1747,14 @@ const std::vector<TestEntry>& test_registry() {
       {"reuse_after_accept", test_reuse_after_accept, false, 600000},
       {"ecc_single", test_ecc_single, false, 600000},
       {"ecc_double", test_ecc_double, false, 400000},
+      {"scrub_count", test_scrub_count, false, 3000000},
+      {"scrub_back_pointer", test_scrub_back_pointer, false, 3000000},
+      {"scrub_correct", test_scrub_correct, false, 3000000},
+      {"scrub_double", test_scrub_double, false, 3000000},
+      {"scrub_traffic", test_scrub_traffic, false, 1500000},
+      {"scrub_long_list", test_scrub_long_list, false, 3500000},
+      {"scrub_stop", test_scrub_stop, false, 3500000},
+      {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
   };
   return tests;
 }
