@@ -1752,7 +1752,7 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_correct", test_scrub_correct, false, 3000000},
       {"scrub_double", test_scrub_double, false, 3000000},
       {"scrub_traffic", test_scrub_traffic, false, 1500000},
-      {"scrub_long_list", test_scrub_long_list, false, 3500000},
+      {"scrub_long_list", test_scrub_long_list, false, 5000000},
       {"scrub_stop", test_scrub_stop, false, 3500000},
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
   };

@@ -291,7 +291,6 @@ class Defs {
 
 struct Layout {
   unsigned node_aw, list_count, page_shift, super_shift, hyper_shift;
-  unsigned l1_base, l2_base, l3_base, pool_base;
   unsigned info_w, entry_w, state_w, list_w, gen_w, class_w, key_w, count_w;
   unsigned state_lsb, list_lsb, gen_lsb, class_lsb, key_lsb;
   unsigned head_lsb, tail_lsb, count_lsb;
@@ -324,10 +323,6 @@ const Layout& layout() {
     l.page_shift = unsigned(d["PAGE_SHIFT"]);
     l.super_shift = unsigned(d["SUPER_SHIFT"]);
     l.hyper_shift = unsigned(d["HYPER_SHIFT"]);
-    l.l1_base = unsigned(d["LIST_L1_BASE"]);
-    l.l2_base = unsigned(d["LIST_L2_BASE"]);
-    l.l3_base = unsigned(d["LIST_L3_BASE"]);
-    l.pool_base = unsigned(d["LIST_POOL_BASE"]);
     l.info_w = unsigned(d["INFO_W"]);
     l.entry_w = unsigned(d["ENTRY_W"]);
     l.state_w = unsigned(d["STATE_W"]);
@@ -404,6 +399,19 @@ void ram_write(Env& env, Ram ram, unsigned addr, uint64_t word) {
   }
 }
 
+// The list checker shadows every word from the write ports and checks each
+// read against it. A planted word never passed those ports, so we clear its
+// known flag, as after reset, and the checker skips it until its next write.
+void forget(Env& env, Ram ram, unsigned addr) {
+  auto* root = dut_of(env).rootp;
+  switch (ram) {
+    case Ram::kNext: root->mg_sweeper__DOT__u_list_engine__DOT__u_list_checker__DOT__known_next[addr] = 0; break;
+    case Ram::kPrev: root->mg_sweeper__DOT__u_list_engine__DOT__u_list_checker__DOT__known_prev[addr] = 0; break;
+    case Ram::kInfo: root->mg_sweeper__DOT__u_list_engine__DOT__u_list_checker__DOT__known_info[addr] = 0; break;
+    default: root->mg_sweeper__DOT__u_list_engine__DOT__u_list_checker__DOT__known_entry[addr] = 0; break;
+  }
+}
+
 const char* ram_name(Ram ram) {
   switch (ram) {
     case Ram::kNext: return "next";
@@ -427,14 +435,17 @@ uint64_t clean_data(Env& env, Ram ram, unsigned addr) {
   return word & mask(layout().data_width(ram));
 }
 
+// A valid codeword with new data, which only a walk can tell from the truth
 void write_data(Env& env, Ram ram, unsigned addr, uint64_t data) {
   ram_write(env, ram, addr, secded_encode(data, layout().data_width(ram)));
+  forget(env, ram, addr);
 }
 
 unsigned list_of(Env& env, unsigned handle) {
   const Layout& l = layout();
   uint64_t info = clean_data(env, Ram::kInfo, handle);
-  if (field(info, l.state_lsb, l.state_w) != l.linked) throw Fail(format("h=%u is not LINKED before the test plants a fault", handle));
+  if (field(info, l.state_lsb, l.state_w) != l.linked)
+    throw Fail(format("h=%u is not LINKED before the test plants a fault", handle));
   return unsigned(field(info, l.list_lsb, l.list_w));
 }
 
@@ -508,6 +519,15 @@ void wait_scrub_lists(Env& env, uint32_t target, uint64_t limit, const char* wha
     if (env.cycle() >= end)
       throw Fail(format("CNT_SCRUB_LISTS = %u after %" PRIu64 " cycles waiting for %s (%u)", count, limit, what, target));
     env.run(500);
+  }
+}
+
+// Some list is counted long before a round ends, unless the walk stopped at a fault
+void wait_scrub_running(Env& env, unsigned interval) {
+  uint64_t limit = 5000 * std::max(interval, 1u) + 20000, end = env.cycle() + limit;
+  while (!scrub_lists(env) && !(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) {
+    if (env.cycle() >= end) throw Fail(format("CNT_SCRUB_LISTS = 0 %" PRIu64 " cycles after SCRUB_EN was set", limit));
+    env.run(200);
   }
 }
 
@@ -663,6 +683,7 @@ void scrub_mismatch_test(Env& env, bool count) {
     plant_back_pointer(env, r.day.front());
   const unsigned interval = 8;
   scrub(env, true, interval);
+  wait_scrub_running(env, interval);
   wait_audit_fault(env, 2, scrub_limit(interval), count ? "a planted count mismatch" : "a planted back pointer");
   if (env.read(MG_GTD_CNT_UNCORRECTABLE) || env.read(MG_GTD_CNT_CORRECTED))
     throw Fail("a planted mismatch with valid codewords was counted as a bit error");
@@ -715,6 +736,7 @@ void test_scrub_correct(Env& env) {
 
   const unsigned interval = 8;
   scrub(env, true, interval);
+  wait_scrub_running(env, interval);
   wait_scrub_lists(env, 2 * l.list_count, scrub_limit(interval, 3), "two rounds over every list");
   for (const auto& p : planted) {
     uint64_t word = ram_read(env, p.ram, p.addr);
@@ -762,6 +784,7 @@ void test_scrub_double(Env& env) {
   env.errors_injected = env.faults_injected = true;
   const unsigned interval = 8;
   scrub(env, true, interval);
+  wait_scrub_running(env, interval);
   wait_audit_fault(env, 1, scrub_limit(interval), "a double-bit error in a next word");
   if (!env.read(MG_GTD_CNT_UNCORRECTABLE)) throw Fail("CNT_UNCORRECTABLE = 0 after the scrubber met a double-bit error");
   rebuild(env, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
@@ -834,35 +857,41 @@ void test_scrub_long_list(Env& env) {
   env.run(200);
   env.drain_errlog();
   unsigned list = list_of(env, 0);
-  uint64_t count = field(clean_data(env, Ram::kSlots, list), l.count_lsb, l.count_w);
-  if (count != orders) throw Fail(format("list %u holds %" PRIu64 " orders after %u inserts", list, count, orders));
+  auto stored_count = [&] { return field(clean_data(env, Ram::kSlots, list), l.count_lsb, l.count_w); };
+  if (stored_count() != orders)
+    throw Fail(format("list %u holds %" PRIu64 " orders after %u inserts", list, stored_count(), orders));
+
+  // One cancel or fill and one insert every churn cycles
+  unsigned fresh = orders;
+  uint64_t changes = 0, next_change = 0;
+  auto change = [&] {
+    size_t pick = env.rng() % resting.size();
+    unsigned victim = resting[pick];
+    resting[pick] = resting.back();
+    resting.pop_back();
+    env.send(env.book.cancel(victim, env.rng() % 2, env.cycle()));
+    env.send(env.book.insert_day(fresh, bucket, env.cycle()));
+    resting.push_back(fresh++);
+    next_change = env.cycle() + churn;
+    if (++changes % 30 == 0) env.drain_errlog();
+  };
 
   scrub(env, true, interval);
   uint64_t bound = l.scrub_round_steps() * interval;
-  unsigned fresh = orders;
-  uint64_t round_start = env.cycle(), worst = 0, changes = 0;
+  uint64_t round_start = env.cycle(), worst = 0;
+  wait_scrub_running(env, interval);
   for (unsigned round = 1; round <= 2; ++round) {
-    uint32_t target = round * l.list_count;
-    uint64_t next_change = env.cycle() + churn;
-    for (;;) {
-      uint32_t done = scrub_lists(env);
-      if (done >= target) break;
+    uint32_t target = round * l.list_count, done;
+    while ((done = scrub_lists(env)) < target) {
+      if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)
+        throw Fail(format("FAULT in round %u of the long list, FAULT_INFO = 0x%x", round, env.read(MG_GTD_FAULT_INFO)));
       if (env.cycle() - round_start > bound)
         throw Fail(format("round %u unfinished after %" PRIu64 " cycles (%u of %u lists), the bound is %" PRIu64
                           " steps of %u cycles",
                           round, env.cycle() - round_start, done - (round - 1) * l.list_count, l.list_count,
                           l.scrub_round_steps(), interval));
       while (env.cycle() < next_change) env.run(std::min<uint64_t>(100, next_change - env.cycle()));
-      next_change += churn;
-      size_t pick = env.rng() % resting.size();
-      unsigned victim = resting[pick];
-      resting[pick] = resting.back();
-      resting.pop_back();
-      env.send(env.book.cancel(victim, env.rng() % 2, env.cycle()));
-      env.send(env.book.insert_day(fresh, bucket, env.cycle()));
-      resting.push_back(fresh++);
-      ++changes;
-      if (changes % 30 == 0) env.drain_errlog();
+      change();
     }
     uint64_t took = env.cycle() - round_start;
     worst = std::max(worst, took);
@@ -872,7 +901,39 @@ void test_scrub_long_list(Env& env) {
     round_start = env.cycle();
   }
   env.metric("scrub_round_cycles", double(worst), double(bound));
-  if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT) throw Fail("FAULT during the walk of the long list");
+
+  // A count planted under the same trickle must be found within a round.
+  // We plant it halfway between changes and check that no entry write of a
+  // change or of the walk itself overwrote it.
+  for (int tries = 0;; ++tries) {
+    if (tries == 5) throw Fail("the planted count was overwritten five times");
+    env.run(churn / 2);
+    if (stored_count() != resting.size())
+      throw Fail(format("list %u counts %" PRIu64 " orders, the book rests %zu", list, stored_count(), resting.size()));
+    write_data(env, Ram::kSlots, list,
+               with_field(clean_data(env, Ram::kSlots, list), l.count_lsb, l.count_w, resting.size() + 1));
+    env.run(50);
+    bool held = stored_count() == resting.size() + 1;
+    if (next_change > env.cycle()) env.run(next_change - env.cycle());
+    change();
+    if (held) break;
+  }
+  uint64_t planted = env.cycle();
+  env.info(format("count of list %u planted one above its length at cycle %" PRIu64, list, planted));
+
+  // STATUS is polled every 16 cycles, so every change the block rejected in
+  // FAULT is recent enough for the model to leave open
+  for (;;) {
+    if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT) break;
+    if (env.cycle() - planted > 2 * bound)
+      throw Fail(format("planted count of the long list not found in %" PRIu64 " cycles", env.cycle() - planted));
+    if (env.cycle() >= next_change) change();
+    env.run(16);
+  }
+  wait_audit_fault(env, 2, 100, "a count planted in the long list");
+  env.info(format("found %" PRIu64 " cycles after the plant", env.cycle() - planted));
+  rebuild(env, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+  env.clear_counters();
   env.final_checks();
 }
 
@@ -884,6 +945,7 @@ void test_scrub_stop(Env& env) {
   env.write(MG_GTD_IRQ_ENABLE, kScrubIrqs);
   Resting r = fill(env);
   scrub(env, true, interval);
+  wait_scrub_running(env, interval);
   wait_scrub_lists(env, l.list_count + 50, scrub_limit(interval), "a round with SCRUB_EN set");
 
   scrub(env, false, interval);
@@ -964,7 +1026,7 @@ void test_perf_first_request_pages(Env& env) {
       {"first_request_period2_idle", 6 * hyper, 3 * super, false},
       {"first_request_period2_traffic", 7 * hyper, 3 * super, true},
   };
-  const unsigned orders = 4000, at_boundary = 8, first_handle = 40000;
+  const unsigned orders = 4000, at_boundary = 8, before = 1000, first_handle = 60000;
   // 150,000 cycles at the real rate before the boundary edge
   const uint64_t margin_ns = 250000;
 
@@ -973,11 +1035,13 @@ void test_perf_first_request_pages(Env& env) {
   RealTime real(env);
   for (const auto& b : boundaries) {
     step_to(env, b.tick - b.lead + 5);
+    // The cascade of the new page waits for the drain of the last tick before it
     unsigned handle = first_handle;
     for (unsigned k = 0; k < orders; ++k) {
       uint64_t tick = k < at_boundary ? b.tick : b.tick + 1 + env.rng() % (page - 1);
       insert_time(env, handle++, tick);
     }
+    for (unsigned k = 0; k < before; ++k) insert_time(env, handle++, b.tick - 1);
     env.wait_events_sent();
     env.run(200);
     env.drain_errlog();
@@ -997,7 +1061,8 @@ void test_perf_first_request_pages(Env& env) {
       mix.ahead_max = 3000;
       // The measured orders sit above handle_count, out of reach of random cancels
       mix.handle_count = first_handle;
-      mix.resting_target = 4000;
+      // The book's resting count takes in the measured orders
+      mix.resting_target = 4000 + orders + before;
       env.mix = mix;
       env.set_event_gap(2, 2);
       env.traffic(true);
@@ -1011,8 +1076,10 @@ void test_perf_first_request_pages(Env& env) {
     }
     env.traffic(false);
     env.on_request = nullptr;
-    env.info(format("%s: %" PRIu64 " events in the %" PRIu64 " cycles from the step to the edge", b.name,
-                    env.model.events_seen() - events, edge - from));
+    events = env.model.events_seen() - events;
+    env.info(format("%s: %" PRIu64 " events in the %" PRIu64 " cycles from the step to the edge", b.name, events,
+                    edge - from));
+    if (b.busy && events * 2 < (edge - from) * 9 / 10) throw Fail("the book traffic fell below the full event rate");
     if (!first) throw Fail(format("no request for tick %" PRIu64 " within 400 cycles of its edge", b.tick));
     env.metric(b.name, double(first - edge), 40);
     env.set_time_rate(0);
