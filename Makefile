@@ -92,6 +92,15 @@ elab:
 	ELAB_CONFIG=small ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
 	ELAB_CONFIG=layout ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
 
+# Formal proofs at the small configuration, two at a time
+FORMAL_JOBS ?= 2
+FORMAL_PROOFS := skid_queue due_queue prefetch fns:small fns:full window
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_PROOFS)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -1,0 +1,180 @@
+// Formal checker for the request window, bound into mg_emitter
+module mg_window_formal #(
+    parameter NODE_AW   = 16,
+    parameter L0_BITS   = 8,
+    parameter L1_BITS   = 6,
+    parameter L2_BITS   = 6,
+    parameter L3_BITS   = 6,
+    parameter POOL_BITS = 6,
+    parameter SESS_BITS = 3,
+    parameter DATE_BITS = 5,
+    parameter WIN_BITS  = 5
+) (
+    clk,
+    rst_n,
+    m_exp_tvalid,
+    m_exp_tready,
+    m_exp_tdata,
+    s_rsp_tvalid,
+    s_rsp_tready,
+    s_rsp_tdata,
+    fe_snap_begin,
+    em_win_level
+);
+  `include "mg_defs.vh"
+
+  localparam TAGS = 1 << TAG_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic m_exp_tvalid;
+  input logic m_exp_tready;
+  input logic [REQ_W-1:0] m_exp_tdata;
+  input logic s_rsp_tvalid;
+  input logic s_rsp_tready;
+  input logic [RSP_W-1:0] s_rsp_tdata;
+  input logic fe_snap_begin;
+  input logic [WIN_BITS:0] em_win_level;
+
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk) past_valid <= 1'b1;
+
+  always_comb if (!past_valid) assume (!rst_n);
+
+  // Outstanding tags as seen at the ports. The reply is registered before it
+  // is matched, as in the emitter.
+  wire handshake = m_exp_tvalid && m_exp_tready;
+  wire [TAG_W-1:0] req_tag = m_exp_tdata[REQ_TAG_LSB+:TAG_W];
+  wire [HANDLE_W-1:0] req_handle = m_exp_tdata[REQ_HANDLE_LSB+:HANDLE_W];
+  wire [GEN_W-1:0] req_gen = m_exp_tdata[REQ_GEN_LSB+:GEN_W];
+
+  logic [TAG_W-1:0] sent;
+  logic [TAGS-1:0] open;
+  logic [HANDLE_W-1:0] open_handle[0:TAGS-1];
+  logic [GEN_W-1:0] open_gen[0:TAGS-1];
+  logic rsp_valid;
+  logic [RSP_W-1:0] rsp_data;
+
+  wire [TAG_W-1:0] rsp_tag = rsp_data[RSP_TAG_LSB+:TAG_W];
+  wire [HANDLE_W-1:0] rsp_handle = rsp_data[RSP_HANDLE_LSB+:HANDLE_W];
+  wire [GEN_W-1:0] rsp_gen = rsp_data[RSP_GEN_LSB+:GEN_W];
+  wire [HANDLE_W-1:0] rsp_open_handle = open_handle[rsp_tag];
+  wire [GEN_W-1:0] rsp_open_gen = open_gen[rsp_tag];
+  wire rsp_match = rsp_valid && open[rsp_tag] && rsp_open_handle == rsp_handle &&
+    rsp_open_gen == rsp_gen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent <= '0;
+      open <= '0;
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+      if (rsp_match) open[rsp_tag] <= 1'b0;
+      if (fe_snap_begin) open <= '0;
+      if (handshake) begin
+        sent <= sent + 1'b1;
+        open[req_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_rsp_tvalid && s_rsp_tready) rsp_data <= s_rsp_tdata;
+    if (handshake) begin
+      open_handle[req_tag] <= req_handle;
+      open_gen[req_tag] <= req_gen;
+    end
+  end
+
+  // Tracker state against the window
+  logic [TAG_W:0] open_count;
+  logic open_dup;
+  logic tags_tied;
+  logic tags_recent;
+
+  always_comb begin
+    open_count = '0;
+    open_dup = 1'b0;
+    tags_tied = 1'b1;
+    tags_recent = 1'b1;
+    for (int t = 0; t < TAGS; t++) begin
+      open_count = open_count + open[t];
+      if (open[t] && open_handle[t] == req_handle && open_gen[t] == req_gen) open_dup = 1'b1;
+      if (open[t] && !(TAG_W'(sent - TAG_W'(t) - 1'b1) < WINDOW)) tags_recent = 1'b0;
+      if (open[t] != (mg_emitter.u_window.em_win_open[t%WINDOW] &&
+                      mg_emitter.u_window.g_tag_high.em_win_tag_high[t%WINDOW] == t / WINDOW))
+        tags_tied = 1'b0;
+      if (open[t] && (open_handle[t] != HANDLE_W'(mg_emitter.u_window.em_win_node[t%WINDOW]) ||
+                      open_gen[t] != mg_emitter.u_window.em_win_gen[t%WINDOW]))
+        tags_tied = 1'b0;
+    end
+  end
+
+  wire checked = past_valid && rst_n;
+  wire retired = mg_emitter.em_win_accept || mg_emitter.em_win_stale;
+
+  // Request stream
+  a_exp_held :
+  assert property (@(posedge clk) !checked || !$past(m_exp_tvalid && !m_exp_tready) ||
+    !$past(rst_n) || (m_exp_tvalid && m_exp_tdata == $past(m_exp_tdata)));
+
+  // Tags
+  a_tag_in_order :
+  assert property (@(posedge clk) !checked || !handshake || req_tag == sent);
+  a_tag_free :
+  assert property (@(posedge clk) !checked || !m_exp_tvalid || !open[req_tag]);
+  a_order_free :
+  assert property (@(posedge clk) !checked || !m_exp_tvalid || !open_dup);
+
+  // Replies
+  a_reply_retires_one :
+  assert property (@(posedge clk) !checked || retired == rsp_match);
+  a_reply_protocol :
+  assert property (@(posedge clk) !checked || !(mg_emitter.em_win_protocol && rsp_match));
+  a_in_flight_tied :
+  assert property (@(posedge clk) !checked || em_win_level == open_count);
+  a_window_bound :
+  assert property (@(posedge clk) !checked || open_count <= WINDOW);
+
+  // Hidden state held by both the window and the tracker
+  a_send_count_tied :
+  assert property (@(posedge clk) !checked || mg_emitter.em_send_count == sent);
+  a_reply_tied :
+  assert property (@(posedge clk) !checked || (mg_emitter.em_rsp_valid == rsp_valid &&
+    (!rsp_valid || mg_emitter.em_rsp_data == rsp_data)));
+  a_tags_tied :
+  assert property (@(posedge clk) !checked || tags_tied);
+  a_tags_recent :
+  assert property (@(posedge clk) !checked || tags_recent);
+  a_valid_slot_free :
+  assert property (@(posedge clk) !checked || !m_exp_tvalid ||
+    !mg_emitter.u_window.em_win_open[req_tag%WINDOW]);
+  a_valid_full :
+  assert property (@(posedge clk) !checked || !m_exp_tvalid || mg_emitter.em_out_full);
+
+endmodule
+
+bind mg_emitter mg_window_formal #(
+    .NODE_AW  (NODE_AW),
+    .L0_BITS  (L0_BITS),
+    .L1_BITS  (L1_BITS),
+    .L2_BITS  (L2_BITS),
+    .L3_BITS  (L3_BITS),
+    .POOL_BITS(POOL_BITS),
+    .SESS_BITS(SESS_BITS),
+    .DATE_BITS(DATE_BITS),
+    .WIN_BITS (WIN_BITS)
+) u_window_formal (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_exp_tvalid (m_exp_tvalid),
+    .m_exp_tready (m_exp_tready),
+    .m_exp_tdata  (m_exp_tdata),
+    .s_rsp_tvalid (s_rsp_tvalid),
+    .s_rsp_tready (s_rsp_tready),
+    .s_rsp_tdata  (s_rsp_tdata),
+    .fe_snap_begin(fe_snap_begin),
+    .em_win_level (em_win_level)
+);

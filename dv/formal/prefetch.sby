@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 7
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . mg_prefetch.v mg_prefetch_formal.sv --top mg_prefetch -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+prep -top mg_prefetch
+
+[files]
+../../rtl/mg_prefetch.v
+../../rtl/include/mg_defs.vh
+../../rtl/include/mg_func.vh
+mg_prefetch_formal.sv
