@@ -1,0 +1,163 @@
+// Request window against a tag tracker built from the stream ports. These are
+// the properties that dv/formal proves on mg_emitter.
+/* verilator lint_off SYNCASYNCNET */
+module mg_window_order_checker #(
+    parameter NODE_AW  = 16,
+    parameter WIN_BITS = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic m_exp_tvalid,
+    input logic m_exp_tready,
+    input logic [63:0] m_exp_tdata,
+    input logic s_rsp_tvalid,
+    input logic s_rsp_tready,
+    input logic [31:0] s_rsp_tdata,
+    input logic fe_snap_begin,
+    input logic [WIN_BITS:0] em_win_level,
+    input logic em_win_accept,
+    input logic em_win_stale,
+    input logic em_win_protocol,
+    input logic [4:0] em_send_count,
+    input logic em_rsp_valid,
+    input logic [31:0] em_rsp_data,
+    input logic em_out_full,
+    input logic [(1<<WIN_BITS)-1:0] win_open,
+    input logic [NODE_AW-1:0] win_node[1<<WIN_BITS],
+    input logic [7:0] win_gen[1<<WIN_BITS]
+);
+  localparam TAG_W = 5;
+  localparam TAGS = 1 << TAG_W;
+  localparam WINDOW = 1 << WIN_BITS;
+
+  logic past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
+  wire handshake = m_exp_tvalid && m_exp_tready;
+  wire [TAG_W-1:0] req_tag = m_exp_tdata[4:0];
+  wire [15:0] req_handle = m_exp_tdata[23:8];
+  wire [7:0] req_gen = m_exp_tdata[31:24];
+
+  logic [TAG_W-1:0] sent;
+  logic [TAGS-1:0] open;
+  logic [15:0] open_handle[TAGS];
+  logic [7:0] open_gen[TAGS];
+  logic rsp_valid;
+  logic [31:0] rsp_data;
+
+  wire [TAG_W-1:0] rsp_tag = rsp_data[4:0];
+  wire rsp_match = rsp_valid && open[rsp_tag] && open_handle[rsp_tag] == rsp_data[23:8] &&
+    open_gen[rsp_tag] == rsp_data[31:24];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent <= '0;
+      open <= '0;
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+      if (rsp_match) open[rsp_tag] <= 1'b0;
+      if (fe_snap_begin) open <= '0;
+      if (handshake) begin
+        sent <= sent + 1'b1;
+        open[req_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_rsp_tvalid && s_rsp_tready) rsp_data <= s_rsp_tdata;
+    if (handshake) begin
+      open_handle[req_tag] <= req_handle;
+      open_gen[req_tag] <= req_gen;
+    end
+  end
+
+  logic [TAG_W:0] open_count;
+  logic open_dup;
+  logic tags_tied;
+  logic tags_recent;
+  logic [WINDOW-1:0] slot_taken;
+
+  always_comb begin
+    open_count = '0;
+    open_dup = 1'b0;
+    tags_tied = 1'b1;
+    tags_recent = 1'b1;
+    slot_taken = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      open_count = open_count + (TAG_W + 1)'(open[t]);
+      if (open[t] && open_handle[t] == req_handle && open_gen[t] == req_gen) open_dup = 1'b1;
+      if (open[t] && int'(TAG_W'(sent - TAG_W'(t) - 1'b1)) >= WINDOW) tags_recent = 1'b0;
+      if (open[t]) begin
+        if (!win_open[t%WINDOW] || open_handle[t] != 16'(win_node[t%WINDOW]) ||
+            open_gen[t] != win_gen[t%WINDOW] || slot_taken[t%WINDOW])
+          tags_tied = 1'b0;
+        slot_taken[t%WINDOW] = 1'b1;
+      end
+    end
+    if (slot_taken != win_open) tags_tied = 1'b0;
+  end
+
+  win_exp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(m_exp_tvalid && !m_exp_tready) |-> m_exp_tvalid && $stable(m_exp_tdata));
+  win_tag_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) handshake |-> req_tag == sent);
+  win_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> !open[req_tag]);
+  win_order_free :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> !open_dup);
+  win_reply_retires_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (em_win_accept || em_win_stale) == rsp_match);
+  win_reply_protocol :
+  assert property (@(posedge clk) disable iff (!rst_n) em_win_protocol |-> !rsp_match);
+  win_in_flight_tied :
+  assert property (@(posedge clk) disable iff (!rst_n) (TAG_W + 1)'(em_win_level) == open_count);
+  win_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(open_count) <= WINDOW);
+  win_send_count_tied :
+  assert property (@(posedge clk) disable iff (!rst_n) em_send_count == sent);
+  win_reply_tied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_rsp_valid == rsp_valid && (!rsp_valid || em_rsp_data == rsp_data));
+  win_tags_tied :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_tied);
+  win_tags_recent :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_recent);
+  win_valid_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> !win_open[req_tag%WINDOW]);
+  win_valid_full :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> em_out_full);
+
+endmodule
+
+bind mg_emitter mg_window_order_checker #(
+    .NODE_AW (NODE_AW),
+    .WIN_BITS(WIN_BITS)
+) u_window_order_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .m_exp_tvalid   (m_exp_tvalid),
+    .m_exp_tready   (m_exp_tready),
+    .m_exp_tdata    (m_exp_tdata),
+    .s_rsp_tvalid   (s_rsp_tvalid),
+    .s_rsp_tready   (s_rsp_tready),
+    .s_rsp_tdata    (s_rsp_tdata),
+    .fe_snap_begin  (fe_snap_begin),
+    .em_win_level   (em_win_level),
+    .em_win_accept  (em_win_accept),
+    .em_win_stale   (em_win_stale),
+    .em_win_protocol(em_win_protocol),
+    .em_send_count  (em_send_count),
+    .em_rsp_valid   (em_rsp_valid),
+    .em_rsp_data    (em_rsp_data),
+    .em_out_full    (em_out_full),
+    .win_open       (u_window.em_win_open),
+    .win_node       (u_window.em_win_node),
+    .win_gen        (u_window.em_win_gen)
+);
