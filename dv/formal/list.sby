@@ -1,0 +1,29 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+btor btormc
+
+[script]
+read_slang -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal
+prep -top mg_list_formal
+memory_map
+opt -fast
+
+[files]
+mg_list_formal.sv
+../../rtl/mg_list_engine.v
+../../rtl/mg_list_arbiter.v
+../../rtl/mg_list_scoreboard.v
+../../rtl/mg_list_pipe.v
+../../rtl/mg_list_execute.v
+../../rtl/mg_list_forward_node.v
+../../rtl/mg_list_forward_entry.v
+../../rtl/mg_node_store.v
+../../rtl/mg_slot_table.v
+../../rtl/mg_fns.v
+mg_secded_pass.sv
+../../rtl/ram/sim/mg_ram_1r1w.v
+../../rtl/include/mg_defs.vh
+../../rtl/include/mg_func.vh
