@@ -295,13 +295,20 @@ module mg_fns_order_checker #(
     end
   end
 
+  logic past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   fns_first_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fns_req |-> ##LAT fns_valid && fns_found == $past(want_found, LAT) &&
+    past_valid && fns_req |-> ##LAT fns_valid && fns_found == $past(want_found, LAT) &&
     (!fns_found || fns_index == $past(want_index, LAT)));
   fns_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !fns_req |-> ##LAT !fns_valid);
+    past_valid && !fns_req |-> ##LAT !fns_valid);
 
 endmodule
 
