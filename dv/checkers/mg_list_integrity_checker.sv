@@ -1,8 +1,4 @@
-// List integrity over the node store and the slot table, bound into
-// mg_sweeper. dv/formal proves the same rules for every node and list at the
-// small size. Here one node and one list are checked per cycle, in turn, from
-// the stored words decoded as the pipeline would read them, and the member
-// count of every list is kept from the info writes.
+// List integrity over the node store and slot table, bound into mg_sweeper
 /* verilator lint_off SYNCASYNCNET */
 module mg_list_integrity_checker (
     clk,
@@ -56,7 +52,8 @@ module mg_list_integrity_checker (
   input logic [CO_COUNT*LIST_W-1:0] st_co_list;
   input logic [CO_COUNT*ENTRY_W-1:0] st_co_entry;
 
-  // One node and one list per cycle, in turn
+  // A full check of 65,536 nodes every cycle is too slow, so we take one node
+  // and one list per cycle, in turn.
   logic [NODE_AW-1:0] pick;
   logic [LIST_W-1:0] pick_list;
 

@@ -1,13 +1,12 @@
-// Order and occupancy of the skid, due and prefetch queues and the
-// find-next-set result, each against a reference queue or search. These are
-// the properties that dv/formal proves on the units, here with the unit
-// assumptions turned into assertions on the surrounding logic.
+// Queue order and find-next-set checkers, the simulation side of dv/formal
 
 // The checkers and their binds share one file, and disable iff samples the
 // asynchronous reset.
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off SYNCASYNCNET */
 
+// The unit assumptions of the formal proofs are asserted here, on the logic
+// around each unit.
 module mg_skid_queue_order_checker #(
     parameter WIDTH   = 1,
     parameter DEPTH   = 15,

@@ -1,5 +1,4 @@
-// Request window against a tag tracker built from the stream ports. These are
-// the properties that dv/formal proves on mg_emitter.
+// Request window against a tag tracker, the simulation side of dv/formal
 /* verilator lint_off SYNCASYNCNET */
 module mg_window_order_checker #(
     parameter NODE_AW  = 16,

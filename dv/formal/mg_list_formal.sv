@@ -1,6 +1,4 @@
-// Formal harness for list integrity: the list engine with the node store and
-// the slot table, driven by front end LINK and UNLINK operations and amend
-// pairs. The RAMs start out empty, as after the init pass.
+// Formal harness for list integrity over the list engine and its RAMs
 module mg_list_formal (
     clk,
     rst_n,

@@ -1,5 +1,4 @@
-// Formal harness for the SECDED pair: a clean word decodes to its data, one
-// flipped bit is corrected and two are reported uncorrectable.
+// Formal harness for the SECDED encoder and decoder
 module mg_secded_formal (
     clk,
     data,

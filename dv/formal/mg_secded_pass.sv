@@ -1,6 +1,6 @@
-// SECDED pair replaced by its round trip for the list proofs. No proof here
-// injects an error, and secded.sby proves that the real decoder returns the
-// encoded data with both error flags low.
+// SECDED pair reduced to its round trip, for the list proof
+// No proof that uses this injects an error, and secded.sby proves the real
+// pair returns the encoded data with both error flags low.
 module mg_secded_enc (
     data,
     code
