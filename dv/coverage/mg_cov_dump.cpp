@@ -1,0 +1,99 @@
+// Coverage dump for every model of a coverage build
+
+#include <cstdio>
+#include <cstdlib>
+#include <new>
+#include <string>
+
+#include <unistd.h>
+
+#include "svdpi.h"
+#include "verilated.h"
+#include "verilated_cov.h"
+
+namespace {
+
+struct Model {
+  const void* symbols;
+  VerilatedContext* context;
+};
+
+constexpr int kModels = 256;
+Model models[kModels];
+int used = 0;
+int dumps = 0;
+bool hooked = false;
+
+// Write the counts of a whole context, then forget its points. A second model
+// of the same context (the twin of the dual test) is written with the first.
+void write_context(VerilatedContext* context) {
+  const char* dir = std::getenv("MG_COV_DIR");
+  std::string name = std::string(dir ? dir : ".") + "/cov-" + std::to_string(getpid()) + "-" +
+                     std::to_string(dumps++) + ".dat";
+  context->coveragep()->write(name);
+  context->coveragep()->clear();
+  for (int i = 0; i < used; i++) {
+    if (models[i].context == context) models[i] = Model{};
+  }
+}
+
+void write_all(void*) {
+  for (int i = 0; i < used; i++) {
+    if (models[i].symbols) write_context(models[i].context);
+  }
+}
+
+void write_all_at_exit() { write_all(nullptr); }
+
+void release(void* pointer) {
+  if (!pointer) return;
+  for (int i = 0; i < used; i++) {
+    if (models[i].symbols == pointer) {
+      write_context(models[i].context);
+      return;
+    }
+  }
+}
+
+}  // namespace
+
+extern "C" void mg_cov_register() {
+  const VerilatedScope* scope = static_cast<const VerilatedScope*>(svGetScope());
+  if (!hooked) {
+    hooked = true;
+    std::atexit(write_all_at_exit);
+    Verilated::addExitCb(write_all, nullptr);
+  }
+  for (int i = 0; i < kModels; i++) {
+    if (!models[i].symbols) {
+      models[i] = Model{scope->symsp(), scope->contextp()};
+      if (i >= used) used = i + 1;
+      return;
+    }
+  }
+  std::fprintf(stderr, "coverage dump: more than %d live models\n", kModels);
+  std::abort();
+}
+
+// The counters live inside the model's symbol table, so they are written just
+// before its storage is freed. A bench that deletes its model without calling
+// final() is covered as well.
+void operator delete(void* pointer) noexcept {
+  release(pointer);
+  std::free(pointer);
+}
+
+void operator delete(void* pointer, std::size_t) noexcept {
+  release(pointer);
+  std::free(pointer);
+}
+
+void operator delete(void* pointer, std::align_val_t) noexcept {
+  release(pointer);
+  std::free(pointer);
+}
+
+void operator delete(void* pointer, std::size_t, std::align_val_t) noexcept {
+  release(pointer);
+  std::free(pointer);
+}

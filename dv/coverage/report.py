@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+"""Merged RTL line and branch coverage and the cover points of the plan."""
+
+import argparse
+import collections
+import glob
+import os
+import re
+import subprocess
+import sys
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+COVER_FILE = "dv/checkers/mg_cover_checker.sv"
+MODEL_DIR = "rtl/ram/asap7/models/"
+
+
+def parse_point(text):
+    fields = {}
+    for item in text.split("\x01"):
+        if "\x02" in item:
+            key, value = item.split("\x02", 1)
+            fields[key] = value
+    return fields
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            if not line.startswith("C '") or "' " not in line:
+                raise ValueError(f"{path}:{number}: unparsed line")
+            body, count = line[3:].rsplit("' ", 1)
+            points.append((parse_point(body), int(count)))
+    return points
+
+
+def repo_path(name, root):
+    """Map a file name as the build saw it onto the repository."""
+    name = name.replace("\\", "/")
+    for marker in ("/rtl/", "/dv/"):
+        if marker in name:
+            name = name[name.rindex(marker) + 1:]
+            break
+    if name.startswith("./"):
+        name = name[2:]
+    return name if os.path.isfile(os.path.join(root, name)) else None
+
+
+def line_set(spec):
+    lines = set()
+    for part in spec.split(","):
+        if "-" in part:
+            low, high = part.split("-", 1)
+            lines.update(range(int(low), int(high) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+class Rule:
+    def __init__(self, origin, file, start, end, reason):
+        self.origin = origin
+        self.file = file
+        self.start = start
+        self.end = end
+        self.reason = reason
+        self.lines = None
+        self.used = 0
+
+
+def read_rules(path, root):
+    rules = []
+    errors = []
+    with open(path, encoding="utf-8") as table:
+        for number, raw in enumerate(table, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            origin = f"{path}:{number}"
+            parts = [part.strip() for part in line.split("|")]
+            if len(parts) != 3 or not all(parts):
+                errors.append(f"{origin}: expected 'file | text | reason'")
+                continue
+            file, text, reason = parts
+            start, _, end = (part.strip() for part in text.partition(" ... "))
+            rule = Rule(origin, file, start, end or None, reason)
+            source = os.path.join(root, file)
+            if not os.path.isfile(source):
+                errors.append(f"{origin}: no file {file}")
+                continue
+            with open(source, encoding="utf-8", errors="replace") as handle:
+                body = handle.read().splitlines()
+            hits = [i + 1 for i, text_line in enumerate(body) if start in text_line]
+            if len(hits) != 1:
+                errors.append(f"{origin}: '{start}' found {len(hits)} times in {file}")
+                continue
+            first = last = hits[0]
+            if rule.end:
+                ends = [i + 1 for i in range(first - 1, len(body)) if rule.end in body[i]]
+                if not ends:
+                    errors.append(f"{origin}: no '{rule.end}' after '{start}' in {file}")
+                    continue
+                last = ends[0]
+            rule.lines = set(range(first, last + 1))
+            rules.append(rule)
+    return rules, errors
+
+
+def rtl_modules(root):
+    names = set()
+    for path in glob.glob(os.path.join(root, "rtl/**/*.v"), recursive=True):
+        if os.path.relpath(path, root).startswith(MODEL_DIR):
+            continue
+        with open(path, encoding="utf-8", errors="replace") as source:
+            names.update(re.findall(r"^\s*module\s+(\w+)", source.read(), re.MULTILINE))
+    return names
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("data", nargs="+", help="one folder of .dat files per bench")
+    args = parser.parse_args()
+    root = os.path.abspath(args.root)
+    failures = []
+
+    # Every bench must have left data behind
+    files = []
+    for folder in args.data:
+        found = sorted(glob.glob(os.path.join(folder, "*.dat")))
+        if not found:
+            failures.append(f"no coverage data in {folder}")
+        files += found
+    expected = {"tests"} | {os.path.basename(os.path.dirname(m))
+                            for m in glob.glob(os.path.join(root, "dv/unit/*/Makefile"))}
+    present = {os.path.basename(os.path.normpath(f)).removeprefix("unit-") for f in args.data}
+    for bench in sorted(expected - present):
+        failures.append(f"no coverage data folder for {bench}")
+    if not files:
+        print("FAIL coverage: no coverage data")
+        return 1
+
+    # Merge with verilator_coverage, then read the merged file
+    merged = os.path.join(args.build, "merged.dat")
+    run = subprocess.run(["verilator_coverage", "--write", merged] + files,
+                         capture_output=True, text=True)
+    if run.returncode != 0:
+        print(run.stdout + run.stderr)
+        print("FAIL coverage: verilator_coverage merge")
+        return 1
+    try:
+        points = read_points(merged)
+    except (OSError, ValueError) as error:
+        print(f"FAIL coverage: {error}")
+        return 1
+
+    rules, errors = read_rules(args.exclusions, root)
+    failures += errors
+
+    # Fold instances, parameter sets and path spellings together
+    modules = rtl_modules(root)
+    code = collections.Counter()
+    meta = {}
+    covers = collections.Counter()
+    for fields, count in points:
+        kind = fields.get("t", "")
+        name = repo_path(fields.get("f", ""), root)
+        if name is None:
+            continue
+        if kind == "user" and name == COVER_FILE:
+            covers[fields.get("o", "?")] += count
+            continue
+        if kind not in ("line", "branch") or not name.startswith("rtl/") or name.startswith(MODEL_DIR):
+            continue
+        module = re.sub(r"__pi\d+$", "", fields.get("page", "/").split("/", 1)[1])
+        if module not in modules:
+            continue
+        key = (module, name, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
+        code[key] += count
+        meta[key] = fields.get("S", fields.get("l", ""))
+
+    excluded = set()
+    for key in code:
+        module, name, line, _, _, _ = key
+        for rule in rules:
+            if rule.file == name and line in rule.lines:
+                rule.used += 1
+                excluded.add(key)
+                break
+    for rule in rules:
+        if not rule.used:
+            failures.append(f"{rule.origin}: exclusion matches no coverage point")
+
+    # Filtered data for the annotated sources
+    kept = os.path.join(args.build, "rtl.dat")
+    with open(kept, "w", encoding="utf-8") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for key, count in sorted(code.items()):
+            if key in excluded:
+                continue
+            module, name, line, column, kind, comment = key
+            fields = [("f", name), ("l", str(line)), ("n", column), ("t", kind),
+                      ("page", f"v_{kind}/{module}"), ("o", comment), ("S", meta[key]),
+                      ("h", f"TOP.{module}")]
+            body = "".join(f"\x01{k}\x02{v}" for k, v in fields)
+            out.write(f"C '{body}' {count}\n")
+    annotated = os.path.join(args.build, "annotated")
+    run = subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", kept],
+                         capture_output=True, text=True, cwd=root)
+    if run.returncode != 0:
+        failures.append("verilator_coverage annotate: " + (run.stderr.strip() or "failed"))
+
+    # Figures per module and in total. A source line counts once and is hit
+    # when any point that covers it is hit. Branches count point by point.
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    lines = {}
+    missed = []
+    for key, count in code.items():
+        if key in excluded:
+            continue
+        module, name, line, _, kind, comment = key
+        for covered in line_set(meta[key]) or {line}:
+            spot = (module, name, covered)
+            lines[spot] = lines.get(spot, False) or count > 0
+        if kind == "branch":
+            table[module][3] += 1
+            if count:
+                table[module][2] += 1
+        if not count:
+            missed.append((module, name, line, kind, comment))
+    for (module, _, _), hit in lines.items():
+        table[module][1] += 1
+        if hit:
+            table[module][0] += 1
+
+    totals = [sum(entry[i] for entry in table.values()) for i in range(4)]
+    print(f"{'unit':<24} {'lines':>16} {'branches':>16}")
+    for module in sorted(table):
+        lh, lt, bh, bt = table[module]
+        print(f"{module:<24} {lh:>6}/{lt:<5} {percent(lh, lt):5.1f}% {bh:>6}/{bt:<5} {percent(bh, bt):5.1f}%")
+    lh, lt, bh, bt = totals
+    print(f"{'total':<24} {lh:>6}/{lt:<5} {percent(lh, lt):5.1f}% {bh:>6}/{bt:<5} {percent(bh, bt):5.1f}%")
+    print(f"excluded points: {len(excluded)} by {len(rules)} rules")
+
+    with open(os.path.join(args.build, "missed.txt"), "w", encoding="utf-8") as out:
+        for module, name, line, kind, comment in sorted(missed):
+            out.write(f"{name}:{line}: {kind} {comment} ({module})\n")
+    worst = collections.Counter(m[0] for m in missed).most_common(8)
+    if worst:
+        print("most missed: " + ", ".join(f"{module} {count}" for module, count in worst))
+    print(f"missed points in {os.path.join(args.build, 'missed.txt')}, "
+          f"annotated sources in {annotated}")
+
+    if not lt or not bt:
+        failures.append("no line or branch points in the RTL")
+    else:
+        if percent(lh, lt) < LINE_TARGET:
+            failures.append(f"line coverage {percent(lh, lt):.1f}% below {LINE_TARGET:.0f}%")
+        if percent(bh, bt) < BRANCH_TARGET:
+            failures.append(f"branch coverage {percent(bh, bt):.1f}% below {BRANCH_TARGET:.0f}%")
+
+    # Cover points of the plan
+    if not covers:
+        failures.append(f"no cover points from {COVER_FILE}")
+    hit = sum(1 for count in covers.values() if count)
+    for name in sorted(covers):
+        state = "hit" if covers[name] else "MISSED"
+        print(f"cover {name:<28} {state:<7} {covers[name]}")
+    print(f"cover points: {hit} of {len(covers)} hit")
+    if hit != len(covers):
+        failures.append(f"{len(covers) - hit} cover points missed")
+
+    for failure in failures:
+        print(f"FAIL coverage: {failure}")
+    if not failures:
+        print("coverage: PASS")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

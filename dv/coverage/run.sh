@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Coverage regression: unit benches and top-level tests built with coverage,
+# then the merged report.
+# Usage: run.sh BUILD_DIR [units|tests|report|all]
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cov=$(mkdir -p "$1" && cd "$1" && pwd)
+stage="${2:-all}"
+jobs="${JOBS:-2}"
+status=0
+
+MG_VERILATOR=$(command -v "${VERILATOR:-verilator}") || {
+  echo "FAIL coverage: no Verilator on the PATH"
+  exit 1
+}
+export MG_VERILATOR
+export MG_COV_JOBS="$jobs"
+wrapper="$root/dv/coverage/bin/verilator"
+
+# The tick bench calls verilator by name, so the wrapper goes first on the PATH.
+export PATH="$root/dv/coverage/bin:$PATH"
+
+run_units() {
+  for makefile in "$root"/dv/unit/*/Makefile; do
+    unit=$(basename "$(dirname "$makefile")")
+    data="$cov/data/unit-$unit"
+    rm -rf "$data" && mkdir -p "$data" "$cov/unit/$unit"
+    echo "coverage: unit $unit"
+    if MG_COV_DIR="$data" "${MAKE:-make}" -C "$root/dv/unit/$unit" BUILD="$cov/unit/$unit" \
+      VERILATOR="$wrapper" JOBS="$jobs" run >"$cov/unit-$unit.log" 2>&1; then
+      echo "PASS unit $unit"
+    else
+      echo "FAIL unit $unit (log $cov/unit-$unit.log)"
+      status=1
+    fi
+  done
+}
+
+run_tests() {
+  data="$cov/data/tests"
+  rm -rf "$data" && mkdir -p "$data"
+  echo "coverage: top-level testbench"
+  if ! "${MAKE:-make}" -C "$root" BUILD="$cov" VERILATOR="$wrapper" JOBS="$jobs" tb >"$cov/tb-build.log" 2>&1; then
+    tail -n 30 "$cov/tb-build.log"
+    echo "FAIL coverage: testbench build"
+    status=1
+    return
+  fi
+  MG_COV_DIR="$data" JOBS="$jobs" "$root/dv/run_tests.sh" "$cov/tb/Vmg_sweeper" \
+    "$root/dv/tests/list.txt" "$cov/tests" || status=1
+}
+
+case "$stage" in
+  units) run_units ;;
+  tests) run_tests ;;
+  report) ;;
+  all) run_units; run_tests ;;
+  *) echo "usage: run.sh BUILD_DIR [units|tests|report|all]"; exit 2 ;;
+esac
+
+python3 "$root/dv/coverage/report.py" --root "$root" --build "$cov" \
+  --exclusions "$root/dv/coverage/exclusions" "$cov"/data/*/ || status=1
+exit $status
