@@ -92,6 +92,24 @@ elab:
 	ELAB_CONFIG=small ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
 	ELAB_CONFIG=layout ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
 
+# Coverage of the RTL over the unit benches and the top-level tests, with the
+# cover points of doc/verification_plan.rst (outside CI)
+COV_BUILD := $(BUILD)/coverage
+
+# Planted test bugs, each in its own copy of the RTL (outside CI)
+MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_JOBS ?= 2
+MUTANT_TIMEOUT ?= 1800
+
+.PHONY: coverage mutants
+
+coverage:
+	JOBS=$(JOBS) VERILATOR=$(VERILATOR) dv/coverage/run.sh $(COV_BUILD)
+
+mutants:
+	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(MUTANT_BUILD) $(MUTANT_TABLE)
+
 clean:
 	rm -rf $(BUILD)
 
