@@ -252,8 +252,10 @@ HANDLE_LIVE on its account.
 
 Contract with the book:
 
-- The book answers accept if and only if the order (handle, generation) rests
-  in the book when the request arrives.
+- The book answers accept only if the order (handle, generation) rests in the
+  book when the request arrives, and stale-reject if it does not. It may also
+  answer stale-reject for an order that it has amended since the request's
+  expiry was filed.
 - Every cancel, fill and amend reaches the block as an event, in the order the
   book executed them.
 - Every CANCEL, FILL or AMEND that the book executed before it answered a
@@ -597,7 +599,8 @@ is waiting. A record from that reopening date on joins the bucket's current
 list, which is waiting when the bucket is closed. An older record joins the
 previous list when it dates from that list's own reopening on and the list is
 still waiting, and goes onto the overdue list otherwise. Dates are compared
-by their distance back from D, modulo 2^16.
+by their distance from D, modulo 2^16. A date 1 to 2^15 - 1 ahead of D is
+after D, and any other date is at or before D.
 
 A SNAP_ORDER is checked for HANDLE_RANGE, CLASS, PAST_HORIZON, DATE_RANGE and
 HANDLE_LIVE, and never for ELAPSED or SESSION_CLOSED. A DAY record dated after

@@ -530,6 +530,15 @@ module mg_tick_engine (
   end
 
   // Position
+  wire [TICK_W-1:0] te_now_plus;
+
+  mg_increment #(
+      .WIDTH(TICK_W)
+  ) u_now_increment (
+      .value(te_now_tick),
+      .sum  (te_now_plus)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_cur_q <= {TICK_W{1'b0}};
@@ -539,7 +548,7 @@ module mg_tick_engine (
       te_f2_q <= {HYPER_W{1'b0}};
     end else if (!te_started) begin
       te_cur_q <= te_now_tick;
-      te_cur_next <= te_now_tick + TICK_ONE;
+      te_cur_next <= te_now_plus;
       te_f0_q <= te_now_tick[TICK_W-1:PAGE_SHIFT];
       te_f1_q <= te_now_tick[TICK_W-1:SUPER_SHIFT];
       te_f2_q <= te_now_tick[TICK_W-1:HYPER_SHIFT];
@@ -820,7 +829,8 @@ module mg_tick_engine (
   assign te_f0 = te_f0_q;
   assign te_f1 = te_f1_q;
   assign te_f2 = te_f2_q;
-  assign te_catching_up = te_lt_q;
+  // cur follows now_tick one cycle late before the first enable
+  assign te_catching_up = te_lt_q & te_started;
 
   // A TICK offered in the cycle after a CLOSE issued may pass the new close
   // tick, so it is withdrawn before the arbiter can grant it.

@@ -49,7 +49,6 @@ module mg_time_track (
   localparam [WIDE_W-1:0] TIME_LIMIT_WIDE = CLAMP ? TICK_LIMIT_NS : TIME_MAX_NS;
   localparam [TIME_W-1:0] TIME_LIMIT = TIME_LIMIT_WIDE[TIME_W-1:0];
   localparam [TIME_W-1:0] TICK_NS = NS_PER_TICK;
-  localparam [TICK_W-1:0] TICK_ONE = 1;
 
   input clk;
   input rst_n;
@@ -237,6 +236,16 @@ module mg_time_track (
     end
   end
 
+  // Next tick
+  wire [TICK_W-1:0] now_tick_plus;
+
+  mg_increment #(
+      .WIDTH(TICK_W)
+  ) u_tick_increment (
+      .value(now_tick),
+      .sum  (now_tick_plus)
+  );
+
   // Pass pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +270,7 @@ module mg_time_track (
       mag_s1 <= diff_mag;
       edge_plain_s1 <= edge_part_plain;
       edge_carry_s1 <= edge_part_carry;
-      tick_up_s1 <= tick_add(now_tick, TICK_ONE, 1'b0);
+      tick_up_s1 <= now_tick_plus;
 
       valid_s2 <= general_s1;
       down_s2 <= down_s1;
