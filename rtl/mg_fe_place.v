@@ -42,7 +42,8 @@ module mg_fe_place (
     fe_place_code,
     fe_place_list,
     fe_place_key,
-    fe_place_class
+    fe_place_class,
+    fe_place_marker_ok
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -110,6 +111,7 @@ module mg_fe_place (
   output reg [LIST_W-1:0] fe_place_list;
   output reg [KEY_W-1:0] fe_place_key;
   output reg [CLASS_W-1:0] fe_place_class;
+  output fe_place_marker_ok;
 
   function [CLOSED_W-1:0] count_closed;
     input [SESSIONS-1:0] open;
@@ -250,6 +252,10 @@ module mg_fe_place (
       fe_place_code = ERR_NONE;
     end
   end
+
+  // A snapshot marker meets only the checks ahead of HANDLE_RANGE, so its
+  // decision skips the long tail of the chain.
+  assign fe_place_marker_ok = !fe_framing && fe_enabled && !fe_opcode_bad && !fe_snap_misplaced;
 
   // list and key of the op
   always @* begin

@@ -341,10 +341,12 @@ module mg_frontend (
   wire [LIST_W-1:0] fe_r_place_list;
   wire [KEY_W-1:0] fe_r_place_key;
   wire [CLASS_W-1:0] fe_r_place_class;
+  wire fe_r_marker_ok;
   wire [ERR_W-1:0] fe_n_place_code;
   wire [LIST_W-1:0] fe_n_place_list;
   wire [KEY_W-1:0] fe_n_place_key;
   wire [CLASS_W-1:0] fe_n_place_class;
+  wire fe_n_marker_ok;
 
   mg_fe_place #(
       .NODE_AW  (NODE_AW),
@@ -357,44 +359,45 @@ module mg_frontend (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_place_current (
-      .fe_framing       (fe_r_entry[E_FRAMING]),
-      .fe_opcode_bad    (fe_r_entry[E_OPCODE_BAD]),
-      .fe_handle_bad    (fe_r_entry[E_HANDLE_BAD]),
-      .fe_class_bad     (fe_r_entry[E_CLASS_BAD]),
-      .fe_opcode        (fe_r_entry[E_OPCODE_LSB+:OPC_W]),
-      .fe_class         (fe_r_entry[E_CLASS_LSB+:CLASS_W]),
-      .fe_session       (fe_r_entry[E_SESS_LSB+:SESS_W]),
-      .fe_date          (fe_r_entry[E_DATE_LSB+:DATE_W]),
-      .fe_tick          (fe_r_entry[E_TICK_LSB+:TICK_W]),
-      .fe_far_pos       (fe_r_entry[E_FAR_POS]),
-      .fe_far_neg       (fe_r_entry[E_FAR_NEG]),
-      .fe_enabled       (fe_enabled),
-      .au_recovering    (au_recovering),
-      .au_rebuild_ready (au_rebuild_ready),
-      .au_snapshot      (au_snapshot),
-      .te_cur           (te_cur),
-      .te_f0            (te_f0),
-      .te_f1            (te_f1),
-      .te_f2            (te_f2),
-      .ss_open          (ss_open),
-      .ss_bucket_list   (ss_bucket_list),
-      .ss_ring_list     (ss_ring_list),
-      .ss_date          (ss_date),
-      .ss_pool_free     (ss_pool_free),
-      .ss_bucket_drained(ss_bucket_drained),
-      .ss_overdue_valid (ss_overdue_valid),
-      .ss_overdue_list  (ss_overdue_list),
-      .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_age    (ss_reopen_age),
-      .ss_prev_valid    (ss_prev_valid),
-      .ss_prev_list     (ss_prev_list),
-      .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_age      (ss_prev_age),
-      .em_l0_queued     (em_l0_queued),
-      .fe_place_code    (fe_r_place_code),
-      .fe_place_list    (fe_r_place_list),
-      .fe_place_key     (fe_r_place_key),
-      .fe_place_class   (fe_r_place_class)
+      .fe_framing        (fe_r_entry[E_FRAMING]),
+      .fe_opcode_bad     (fe_r_entry[E_OPCODE_BAD]),
+      .fe_handle_bad     (fe_r_entry[E_HANDLE_BAD]),
+      .fe_class_bad      (fe_r_entry[E_CLASS_BAD]),
+      .fe_opcode         (fe_r_entry[E_OPCODE_LSB+:OPC_W]),
+      .fe_class          (fe_r_entry[E_CLASS_LSB+:CLASS_W]),
+      .fe_session        (fe_r_entry[E_SESS_LSB+:SESS_W]),
+      .fe_date           (fe_r_entry[E_DATE_LSB+:DATE_W]),
+      .fe_tick           (fe_r_entry[E_TICK_LSB+:TICK_W]),
+      .fe_far_pos        (fe_r_entry[E_FAR_POS]),
+      .fe_far_neg        (fe_r_entry[E_FAR_NEG]),
+      .fe_enabled        (fe_enabled),
+      .au_recovering     (au_recovering),
+      .au_rebuild_ready  (au_rebuild_ready),
+      .au_snapshot       (au_snapshot),
+      .te_cur            (te_cur),
+      .te_f0             (te_f0),
+      .te_f1             (te_f1),
+      .te_f2             (te_f2),
+      .ss_open           (ss_open),
+      .ss_bucket_list    (ss_bucket_list),
+      .ss_ring_list      (ss_ring_list),
+      .ss_date           (ss_date),
+      .ss_pool_free      (ss_pool_free),
+      .ss_bucket_drained (ss_bucket_drained),
+      .ss_overdue_valid  (ss_overdue_valid),
+      .ss_overdue_list   (ss_overdue_list),
+      .ss_reopen_valid   (ss_reopen_valid),
+      .ss_reopen_age     (ss_reopen_age),
+      .ss_prev_valid     (ss_prev_valid),
+      .ss_prev_list      (ss_prev_list),
+      .ss_prev_dated     (ss_prev_dated),
+      .ss_prev_age       (ss_prev_age),
+      .em_l0_queued      (em_l0_queued),
+      .fe_place_code     (fe_r_place_code),
+      .fe_place_list     (fe_r_place_list),
+      .fe_place_key      (fe_r_place_key),
+      .fe_place_class    (fe_r_place_class),
+      .fe_place_marker_ok(fe_r_marker_ok)
   );
 
   mg_fe_place #(
@@ -408,44 +411,45 @@ module mg_frontend (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_place_next (
-      .fe_framing       (fe_next_entry[E_FRAMING]),
-      .fe_opcode_bad    (fe_next_entry[E_OPCODE_BAD]),
-      .fe_handle_bad    (fe_next_entry[E_HANDLE_BAD]),
-      .fe_class_bad     (fe_next_entry[E_CLASS_BAD]),
-      .fe_opcode        (fe_next_entry[E_OPCODE_LSB+:OPC_W]),
-      .fe_class         (fe_next_entry[E_CLASS_LSB+:CLASS_W]),
-      .fe_session       (fe_next_entry[E_SESS_LSB+:SESS_W]),
-      .fe_date          (fe_next_entry[E_DATE_LSB+:DATE_W]),
-      .fe_tick          (fe_next_entry[E_TICK_LSB+:TICK_W]),
-      .fe_far_pos       (fe_next_entry[E_FAR_POS]),
-      .fe_far_neg       (fe_next_entry[E_FAR_NEG]),
-      .fe_enabled       (fe_enabled),
-      .au_recovering    (au_recovering),
-      .au_rebuild_ready (au_rebuild_ready),
-      .au_snapshot      (au_snapshot),
-      .te_cur           (te_cur),
-      .te_f0            (te_f0),
-      .te_f1            (te_f1),
-      .te_f2            (te_f2),
-      .ss_open          (ss_open),
-      .ss_bucket_list   (ss_bucket_list),
-      .ss_ring_list     (ss_ring_list),
-      .ss_date          (ss_date),
-      .ss_pool_free     (ss_pool_free),
-      .ss_bucket_drained(ss_bucket_drained),
-      .ss_overdue_valid (ss_overdue_valid),
-      .ss_overdue_list  (ss_overdue_list),
-      .ss_reopen_valid  (ss_reopen_valid),
-      .ss_reopen_age    (ss_reopen_age),
-      .ss_prev_valid    (ss_prev_valid),
-      .ss_prev_list     (ss_prev_list),
-      .ss_prev_dated    (ss_prev_dated),
-      .ss_prev_age      (ss_prev_age),
-      .em_l0_queued     (em_l0_queued),
-      .fe_place_code    (fe_n_place_code),
-      .fe_place_list    (fe_n_place_list),
-      .fe_place_key     (fe_n_place_key),
-      .fe_place_class   (fe_n_place_class)
+      .fe_framing        (fe_next_entry[E_FRAMING]),
+      .fe_opcode_bad     (fe_next_entry[E_OPCODE_BAD]),
+      .fe_handle_bad     (fe_next_entry[E_HANDLE_BAD]),
+      .fe_class_bad      (fe_next_entry[E_CLASS_BAD]),
+      .fe_opcode         (fe_next_entry[E_OPCODE_LSB+:OPC_W]),
+      .fe_class          (fe_next_entry[E_CLASS_LSB+:CLASS_W]),
+      .fe_session        (fe_next_entry[E_SESS_LSB+:SESS_W]),
+      .fe_date           (fe_next_entry[E_DATE_LSB+:DATE_W]),
+      .fe_tick           (fe_next_entry[E_TICK_LSB+:TICK_W]),
+      .fe_far_pos        (fe_next_entry[E_FAR_POS]),
+      .fe_far_neg        (fe_next_entry[E_FAR_NEG]),
+      .fe_enabled        (fe_enabled),
+      .au_recovering     (au_recovering),
+      .au_rebuild_ready  (au_rebuild_ready),
+      .au_snapshot       (au_snapshot),
+      .te_cur            (te_cur),
+      .te_f0             (te_f0),
+      .te_f1             (te_f1),
+      .te_f2             (te_f2),
+      .ss_open           (ss_open),
+      .ss_bucket_list    (ss_bucket_list),
+      .ss_ring_list      (ss_ring_list),
+      .ss_date           (ss_date),
+      .ss_pool_free      (ss_pool_free),
+      .ss_bucket_drained (ss_bucket_drained),
+      .ss_overdue_valid  (ss_overdue_valid),
+      .ss_overdue_list   (ss_overdue_list),
+      .ss_reopen_valid   (ss_reopen_valid),
+      .ss_reopen_age     (ss_reopen_age),
+      .ss_prev_valid     (ss_prev_valid),
+      .ss_prev_list      (ss_prev_list),
+      .ss_prev_dated     (ss_prev_dated),
+      .ss_prev_age       (ss_prev_age),
+      .em_l0_queued      (em_l0_queued),
+      .fe_place_code     (fe_n_place_code),
+      .fe_place_list     (fe_n_place_list),
+      .fe_place_key      (fe_n_place_key),
+      .fe_place_class    (fe_n_place_class),
+      .fe_place_marker_ok(fe_n_marker_ok)
   );
 
   // Op register
@@ -510,8 +514,8 @@ module mg_frontend (
       fe_r_valid <= 1'b1;
       fe_r_issue <= fe_fresh & fe_n_ok & list_op(fe_n_opcode);
       fe_r_reject <= fe_fresh & ~fe_n_ok;
-      fe_r_snap_begin <= fe_fresh & fe_n_ok & fe_n_opcode == OPC_SNAP_BEGIN;
-      fe_r_snap_end <= fe_fresh & fe_n_ok & fe_n_opcode == OPC_SNAP_END;
+      fe_r_snap_begin <= fe_fresh & fe_n_marker_ok & fe_n_opcode == OPC_SNAP_BEGIN;
+      fe_r_snap_end <= fe_fresh & fe_n_marker_ok & fe_n_opcode == OPC_SNAP_END;
       fe_r_session_op <= fe_n_opcode == OPC_CLOSE || fe_n_opcode == OPC_ROLL;
       fe_r_code <= fe_n_place_code;
       fe_op_code_q <= first_op(fe_n_opcode);
@@ -528,8 +532,8 @@ module mg_frontend (
     end else begin
       fe_r_issue <= fe_r_ok & list_op(fe_r_opcode);
       fe_r_reject <= ~fe_r_ok;
-      fe_r_snap_begin <= fe_r_ok & fe_r_opcode == OPC_SNAP_BEGIN;
-      fe_r_snap_end <= fe_r_ok & fe_r_opcode == OPC_SNAP_END;
+      fe_r_snap_begin <= fe_r_marker_ok & fe_r_opcode == OPC_SNAP_BEGIN;
+      fe_r_snap_end <= fe_r_marker_ok & fe_r_opcode == OPC_SNAP_END;
       fe_r_code <= fe_r_place_code;
     end
   end
