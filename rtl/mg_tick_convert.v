@@ -1,8 +1,8 @@
 // Expiry to tick conversion for the front end.
 // We convert the expiry's offset from the tick engine's edge instead of the
-// full 64-bit time, which keeps the reciprocal multiply to nine 16x16 partial
-// products. The pipeline has a fixed latency of eight cycles and carries the
-// event fields alongside, so events leave it in arrival order.
+// full 64-bit time, which keeps the reciprocal multiply to eighteen 16x8
+// partial products. The pipeline has a fixed latency of eight cycles and
+// carries the event fields alongside, so events leave it in arrival order.
 module mg_tick_convert (
     clk,
     rst_n,
@@ -46,9 +46,9 @@ module mg_tick_convert (
   // exactly floor(b / 15625). dv/unit/convert checks this at the boundaries.
   localparam B_W = MAG_BITS - 6;
   localparam RECIP_SHIFT = 54;
-  localparam [15:0] RECIP_0 = 16'h0B5F;
-  localparam [15:0] RECIP_1 = 16'h6F7A;
-  localparam [15:0] RECIP_2 = 16'h010C;
+  localparam [47:0] RECIP = 48'h010C_6F7A_0B5F;
+  localparam PRODUCTS = 18;
+  localparam PP_W = 24;
   localparam PROD_W = 83;
   localparam Q_W = PROD_W - RECIP_SHIFT;
   localparam SEG0_W = 28;
@@ -165,32 +165,32 @@ module mg_tick_convert (
     end
   end
 
-  // s3: partial products
-  reg  [31:0] fe_pp00_s3;
-  reg  [31:0] fe_pp01_s3;
-  reg  [31:0] fe_pp02_s3;
-  reg  [31:0] fe_pp10_s3;
-  reg  [31:0] fe_pp11_s3;
-  reg  [31:0] fe_pp12_s3;
-  reg  [31:0] fe_pp20_s3;
-  reg  [31:0] fe_pp21_s3;
-  reg  [18:0] fe_pp22_s3;
+  // s3: partial products, each of a 16-bit slice of b and a byte of RECIP
+  reg [PRODUCTS*PP_W-1:0] fe_pp_s3;
 
-  wire [15:0] fe_b0 = fe_b_s2[15:0];
-  wire [15:0] fe_b1 = fe_b_s2[31:16];
-  wire [15:0] fe_b2 = {{(48 - B_W) {1'b0}}, fe_b_s2[B_W-1:32]};
+  wire [3*16-1:0] fe_b_slices = {{(48 - B_W) {1'b0}}, fe_b_s2};
+
+  genvar slice;
+  genvar piece;
+  genvar half;
+  generate
+    for (slice = 0; slice < 3; slice = slice + 1) begin : g_slice
+      for (piece = 0; piece < 3; piece = piece + 1) begin : g_piece
+        for (half = 0; half < 2; half = half + 1) begin : g_half
+          localparam INDEX = (slice * 3 + piece) * 2 + half;
+          localparam [7:0] FACTOR = RECIP[16*piece+8*half+:8];
+          always @(posedge clk) begin
+            if (fe_valid_q[1]) begin
+              fe_pp_s3[INDEX*PP_W+:PP_W] <= fe_b_slices[16*slice+:16] * FACTOR;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (fe_valid_q[1]) begin
-      fe_pp00_s3 <= fe_b0 * RECIP_0;
-      fe_pp01_s3 <= fe_b0 * RECIP_1;
-      fe_pp02_s3 <= fe_b0 * RECIP_2;
-      fe_pp10_s3 <= fe_b1 * RECIP_0;
-      fe_pp11_s3 <= fe_b1 * RECIP_1;
-      fe_pp12_s3 <= fe_b1 * RECIP_2;
-      fe_pp20_s3 <= fe_b2 * RECIP_0;
-      fe_pp21_s3 <= fe_b2 * RECIP_1;
-      fe_pp22_s3 <= fe_b2 * RECIP_2;
       fe_far_q[1] <= fe_far_q[0];
       fe_neg_q[1] <= fe_neg_q[0];
       fe_now_s3 <= fe_now_s2;
@@ -198,39 +198,102 @@ module mg_tick_convert (
     end
   end
 
-  // s4: carry-save reduction of the nine products to two
+  // s4: carry-save reduction of the eighteen products to two, in six levels
   reg [PROD_W-1:0] fe_sum_s4;
   reg [PROD_W-1:0] fe_carry_s4;
+  wire [18*PROD_W-1:0] fe_level0;
+  wire [12*PROD_W-1:0] fe_level1;
+  wire [8*PROD_W-1:0] fe_level2;
+  wire [6*PROD_W-1:0] fe_level3;
+  wire [4*PROD_W-1:0] fe_level4;
+  wire [3*PROD_W-1:0] fe_level5;
+  wire [2*PROD_W-1:0] fe_level6;
 
-  wire [PROD_W-1:0] fe_term0 = {51'd0, fe_pp00_s3};
-  wire [PROD_W-1:0] fe_term1 = {35'd0, fe_pp01_s3, 16'd0};
-  wire [PROD_W-1:0] fe_term2 = {35'd0, fe_pp10_s3, 16'd0};
-  wire [PROD_W-1:0] fe_term3 = {19'd0, fe_pp02_s3, 32'd0};
-  wire [PROD_W-1:0] fe_term4 = {19'd0, fe_pp11_s3, 32'd0};
-  wire [PROD_W-1:0] fe_term5 = {19'd0, fe_pp20_s3, 32'd0};
-  wire [PROD_W-1:0] fe_term6 = {3'd0, fe_pp12_s3, 48'd0};
-  wire [PROD_W-1:0] fe_term7 = {3'd0, fe_pp21_s3, 48'd0};
-  wire [PROD_W-1:0] fe_term8 = {fe_pp22_s3, 64'd0};
-  wire [2*PROD_W-1:0] fe_level1a = csa(fe_term0, fe_term1, fe_term2);
-  wire [2*PROD_W-1:0] fe_level1b = csa(fe_term3, fe_term4, fe_term5);
-  wire [2*PROD_W-1:0] fe_level1c = csa(fe_term6, fe_term7, fe_term8);
-  wire [2*PROD_W-1:0] fe_level2a = csa(
-      fe_level1a[PROD_W-1:0], fe_level1a[2*PROD_W-1:PROD_W], fe_level1b[PROD_W-1:0]
-  );
-  wire [2*PROD_W-1:0] fe_level2b = csa(
-      fe_level1b[2*PROD_W-1:PROD_W], fe_level1c[PROD_W-1:0], fe_level1c[2*PROD_W-1:PROD_W]
-  );
-  wire [2*PROD_W-1:0] fe_level3 = csa(
-      fe_level2a[PROD_W-1:0], fe_level2a[2*PROD_W-1:PROD_W], fe_level2b[PROD_W-1:0]
-  );
-  wire [2*PROD_W-1:0] fe_level4 = csa(
-      fe_level3[PROD_W-1:0], fe_level3[2*PROD_W-1:PROD_W], fe_level2b[2*PROD_W-1:PROD_W]
-  );
+  generate
+    for (slice = 0; slice < 3; slice = slice + 1) begin : g_term_slice
+      for (piece = 0; piece < 3; piece = piece + 1) begin : g_term_piece
+        for (half = 0; half < 2; half = half + 1) begin : g_term_half
+          localparam INDEX = (slice * 3 + piece) * 2 + half;
+          localparam SHIFT = 16 * (slice + piece) + 8 * half;
+          wire [PROD_W-1:0] product = {{(PROD_W - PP_W) {1'b0}}, fe_pp_s3[INDEX*PP_W+:PP_W]};
+          assign fe_level0[INDEX*PROD_W+:PROD_W] = product << SHIFT;
+        end
+      end
+    end
+  endgenerate
+
+  genvar triple1;
+  generate
+    for (triple1 = 0; triple1 < 6; triple1 = triple1 + 1) begin : g_level1
+      assign fe_level1[2*triple1*PROD_W+:2*PROD_W] = csa(
+          fe_level0[3*triple1*PROD_W+:PROD_W],
+          fe_level0[(3*triple1+1)*PROD_W+:PROD_W],
+          fe_level0[(3*triple1+2)*PROD_W+:PROD_W]
+      );
+    end
+  endgenerate
+
+  genvar triple2;
+  generate
+    for (triple2 = 0; triple2 < 4; triple2 = triple2 + 1) begin : g_level2
+      assign fe_level2[2*triple2*PROD_W+:2*PROD_W] = csa(
+          fe_level1[3*triple2*PROD_W+:PROD_W],
+          fe_level1[(3*triple2+1)*PROD_W+:PROD_W],
+          fe_level1[(3*triple2+2)*PROD_W+:PROD_W]
+      );
+    end
+  endgenerate
+
+  genvar triple3;
+  generate
+    for (triple3 = 0; triple3 < 2; triple3 = triple3 + 1) begin : g_level3
+      assign fe_level3[2*triple3*PROD_W+:2*PROD_W] = csa(
+          fe_level2[3*triple3*PROD_W+:PROD_W],
+          fe_level2[(3*triple3+1)*PROD_W+:PROD_W],
+          fe_level2[(3*triple3+2)*PROD_W+:PROD_W]
+      );
+    end
+  endgenerate
+  assign fe_level3[4*PROD_W+:2*PROD_W] = fe_level2[6*PROD_W+:2*PROD_W];
+
+  genvar triple4;
+  generate
+    for (triple4 = 0; triple4 < 2; triple4 = triple4 + 1) begin : g_level4
+      assign fe_level4[2*triple4*PROD_W+:2*PROD_W] = csa(
+          fe_level3[3*triple4*PROD_W+:PROD_W],
+          fe_level3[(3*triple4+1)*PROD_W+:PROD_W],
+          fe_level3[(3*triple4+2)*PROD_W+:PROD_W]
+      );
+    end
+  endgenerate
+
+  genvar triple5;
+  generate
+    for (triple5 = 0; triple5 < 1; triple5 = triple5 + 1) begin : g_level5
+      assign fe_level5[2*triple5*PROD_W+:2*PROD_W] = csa(
+          fe_level4[3*triple5*PROD_W+:PROD_W],
+          fe_level4[(3*triple5+1)*PROD_W+:PROD_W],
+          fe_level4[(3*triple5+2)*PROD_W+:PROD_W]
+      );
+    end
+  endgenerate
+  assign fe_level5[2*PROD_W+:1*PROD_W] = fe_level4[3*PROD_W+:1*PROD_W];
+
+  genvar triple6;
+  generate
+    for (triple6 = 0; triple6 < 1; triple6 = triple6 + 1) begin : g_level6
+      assign fe_level6[2*triple6*PROD_W+:2*PROD_W] = csa(
+          fe_level5[3*triple6*PROD_W+:PROD_W],
+          fe_level5[(3*triple6+1)*PROD_W+:PROD_W],
+          fe_level5[(3*triple6+2)*PROD_W+:PROD_W]
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (fe_valid_q[2]) begin
-      fe_sum_s4 <= fe_level4[PROD_W-1:0];
-      fe_carry_s4 <= fe_level4[2*PROD_W-1:PROD_W];
+      fe_sum_s4 <= fe_level6[PROD_W-1:0];
+      fe_carry_s4 <= fe_level6[2*PROD_W-1:PROD_W];
       fe_far_q[2] <= fe_far_q[1];
       fe_neg_q[2] <= fe_neg_q[1];
       fe_now_s4 <= fe_now_s3;
