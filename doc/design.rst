@@ -276,7 +276,7 @@ beat is framed, and every event or framing error gets the next event index.
 A TIME expiry, and the close time of a CLOSE, becomes its tick at ingress:
 T = now_tick + ceil((t - edge_ns) / 10^6), where edge_ns = now_tick * 10^6
 comes from the tick engine. The division is a multiply by the constant
-ceil(2^54 / 15625) applied to the offset shifted right by 6, in 16-bit
+ceil(2^54 / 15625) applied to the offset shifted right by 6, in 16x8
 partial products over an eight-stage pipeline. It is exact for every offset
 below 2^48 ns (about 78 hours). A larger future offset is rejected as
 PAST_HORIZON and a larger past one as ELAPSED, which is wrong only when cur
