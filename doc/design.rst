@@ -367,8 +367,8 @@ The sequencer checks out the head of the due queue, POPs the list's nodes two
 cycles apart and checks the list back in when a restart finds it empty. The
 first POP is loaded straight from the CHECKOUT result, before its count has
 been looked at, so the first request of an idle block follows its due push
-within 14 cycles. A POP on an empty list only returns a mismatch, and the restart
-that follows loads the CHECKIN. Every later POP is chained, which means the
+within 14 cycles. A POP on an empty list only returns a mismatch, and the
+restart that follows loads the CHECKIN. Every later POP is chained, which means the
 list engine takes its node from the raw next pointer of the POP before it. The
 sequencer counts the POPs it still expects from the list's count and restarts
 from the reported head after a mismatch or once the count is used up.
@@ -382,11 +382,11 @@ the way to the request register.
 
 A grant or a result reaches a register in the emitter through a select only,
 because both arrive late in the cycle. The next operation is chosen from
-registers while the current one waits for its grant, as if that one were
-granted in this cycle, so a POP is never followed by a POP in the next cycle.
-The result status comes last, so it only sets flags (a mismatch, a fault, a
-prefetch entry taking its data). A restart is decided one cycle after the
-result that calls for it.
+registers while the current one waits for its grant, as if the current one
+were granted in this cycle. After a POP the next choice is never a POP, which
+keeps two POPs at least two cycles apart. The result status comes last, so it
+only sets flags (a mismatch, a fault, whether a prefetch entry is kept). A
+restart is decided one cycle after the result that calls for it.
 
 Requests
 ~~~~~~~~
