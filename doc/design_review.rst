@@ -123,3 +123,82 @@ its state in the current tree is given in the README's known-issues list.
        costs one ADVANCE and no checkout.
      - top-level ``horizon_empty``, ``horizon_sparse``, ``step_l1`` and
        ``step_l2``
+
+Second review
+-------------
+
+A second review of the plan and the requirements worked six more cases
+through the design. Each is listed with the change that answers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or the reason for none
+     - Test or run
+   * - 14
+     - The book amends an order whose request is out and stale-rejects the
+       request. The reply needs no list slot and overtakes the AMEND, which
+       waits in the skid queue. The reply frees the node, the AMEND is found
+       stale, and the order rests in the book without an expiry.
+     - high
+     - A stale-reject waits, with its tag outstanding and the order live,
+       until every event taken up to the reply's cycle has taken effect. The
+       book's contract puts its own events ahead of the reply. The opposite
+       race (an accept, then an INSERT that reuses the handle) was already
+       closed by the contract that the accept comes no later than the
+       INSERT's last beat.
+     - top-level ``stale_overtake`` and ``reuse_after_accept``,
+       dv/unit/emitter
+   * - 15
+     - A CLOSE or ROLL that arrives in FAULT is rejected, so after the rebuild
+       the bucket is still open and its orders outlive their session. DAY
+       records of yesterday's session name only the bucket, so they join the
+       reopened bucket and expire a day late.
+     - high
+     - CLOSE and ROLL take effect in FAULT and during a rebuild, because they
+       change only registers that the rebuild keeps. DAY records carry their
+       trading date and GTD records for past dates their bucket, and each
+       bucket keeps the date of its last reopening and its previous list.
+     - top-level ``close_in_fault``, ``roll_in_fault`` and
+       ``roll_before_fault``, dv/unit/session
+   * - 16
+     - Orders popped into the prefetch queue let their list drain and return
+       to the pool. A fault then drops the prefetch queue, and their snapshot
+       records join a list that is no longer due, or go onto the overdue list
+       in snapshot order.
+     - high
+     - A list stays on the due queue, and a pool list out of the pool, until
+       the request of its last order is committed. A fault rewinds the due
+       queue to the oldest such list.
+     - top-level ``rebuild_prefetch_day`` and ``rebuild_prefetch_time``,
+       dv/unit/emitter
+   * - 17
+     - Two replicas whose clocks differ by a few nanoseconds order a CLOSE and
+       a tick differently, and a block that is catching up queues a CLOSE
+       ahead of the ticks it has not processed yet.
+     - high
+     - A CLOSE carries its close time. Its list is due right after the slot
+       of its close tick, and cur waits at that tick until the CLOSE has been
+       placed. A CLOSE that comes after cur has passed its tick is late and
+       due at once.
+     - top-level ``close_replicas``, dv/unit/tick (close queue)
+   * - 18
+     - CANCEL of an order whose request is offered with TVALID high and
+       TREADY low would withdraw the request, against the AXI4-Stream rules.
+     - medium
+     - Already handled: a request is committed when its TVALID rises, and a
+       later event only marks its window entry. The emitter checker asserts
+       that TVALID and TDATA hold until the handshake.
+     - top-level ``withdrawn_request``, dv/unit/emitter
+   * - 19
+     - A scrubber walk that restarts on every unlink never finishes a long
+       list under steady cancels, so its count is never checked.
+     - medium
+     - A walk is never restarted. Every node carries a mark and every list a
+       polarity, and an unlink or pop of a visited node shortens the walked
+       length.
+     - top-level ``scrub_long_list`` and ``scrub_traffic``, dv/unit/list

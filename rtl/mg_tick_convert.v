@@ -115,6 +115,26 @@ module mg_tick_convert (
   reg [TICK_W-1:0] fe_now_s5;
   reg [TICK_W-1:0] fe_now_s6;
   reg [TICK_W-1:0] fe_now_s7;
+
+  // now_high +- 1, ready one stage ahead of the final add
+  wire [TICK_HIGH_W-1:0] fe_now_inc_s6;
+  wire [TICK_HIGH_W-1:0] fe_now_dec_s6;
+  reg [TICK_HIGH_W-1:0] fe_now_inc_s7;
+  reg [TICK_HIGH_W-1:0] fe_now_dec_s7;
+
+  mg_increment #(
+      .WIDTH(TICK_HIGH_W)
+  ) u_now_increment (
+      .value(fe_now_s6[TICK_W-1:TICK_LOW_W]),
+      .sum  (fe_now_inc_s6)
+  );
+
+  mg_increment #(
+      .WIDTH(TICK_HIGH_W)
+  ) u_now_decrement (
+      .value(~fe_now_s6[TICK_W-1:TICK_LOW_W]),
+      .sum  (fe_now_dec_s6)
+  );
   reg [6:0] fe_far_q;
   reg [6:0] fe_neg_q;
 
@@ -343,6 +363,8 @@ module mg_tick_convert (
       fe_far_q[5] <= fe_far_q[4];
       fe_neg_q[5] <= fe_neg_q[4];
       fe_now_s7 <= fe_now_s6;
+      fe_now_inc_s7 <= fe_now_inc_s6;
+      fe_now_dec_s7 <= ~fe_now_dec_s6;
       fe_payload_s7 <= fe_payload_s6;
     end
   end
@@ -355,8 +377,8 @@ module mg_tick_convert (
       fe_now_s7[TICK_LOW_W-1:0], fe_quotient_s7 ^ {Q_W{fe_sub}}, fe_sub
   );
   wire [TICK_HIGH_W-1:0] fe_now_high = fe_now_s7[TICK_W-1:TICK_LOW_W];
-  wire [TICK_HIGH_W-1:0] fe_now_high_inc = fe_now_high + 1'b1;
-  wire [TICK_HIGH_W-1:0] fe_now_high_dec = fe_now_high - 1'b1;
+  wire [TICK_HIGH_W-1:0] fe_now_high_inc = fe_now_inc_s7;
+  wire [TICK_HIGH_W-1:0] fe_now_high_dec = fe_now_dec_s7;
   wire fe_low_carry = fe_tick_low[TICK_LOW_W];
   wire [TICK_HIGH_W-1:0] fe_tick_high = fe_sub ?
     (fe_low_carry ? fe_now_high : fe_now_high_dec) :
