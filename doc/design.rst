@@ -410,7 +410,7 @@ end this many cycles after the edge of the tick that starts them.
 =======================  ==========  ======  ====================
 Cascade                  Slack       Idle    Full-rate traffic
 =======================  ==========  ======  ====================
-level 1 into level 0     1 tick      8,028   12,882 to 13,147
+level 1 into level 0     1 tick      8,028   12,882 to 13,194
 level 2 into level 1     256 ticks   8,034   27,021 and 205,422
 level 3 into level 2     2^14 ticks  8,040   27,013
 =======================  ==========  ======  ====================
