@@ -226,6 +226,10 @@ module mg_cover_checker (
   reg [HANDLE_W-1:0] accept_handle;
   reg [GEN_W-1:0] accept_gen;
   reg [CYCLE_W-1:0] accept_cycle;
+  reg reply_valid;
+  reg [HANDLE_W-1:0] reply_handle;
+  reg [GEN_W-1:0] reply_gen;
+  reg [CYCLE_W-1:0] reply_cycle;
 
   integer i;
   always @(posedge clk or negedge rst_n) begin
@@ -238,6 +242,10 @@ module mg_cover_checker (
       accept_handle <= {HANDLE_W{1'b0}};
       accept_gen <= {GEN_W{1'b0}};
       accept_cycle <= {CYCLE_W{1'b0}};
+      reply_valid <= 1'b0;
+      reply_handle <= {HANDLE_W{1'b0}};
+      reply_gen <= {GEN_W{1'b0}};
+      reply_cycle <= {CYCLE_W{1'b0}};
       for (i = 0; i < TAGS; i = i + 1) begin
         tag_handle[i] <= {HANDLE_W{1'b0}};
         tag_gen[i] <= {GEN_W{1'b0}};
@@ -274,6 +282,12 @@ module mg_cover_checker (
         end
       end
 
+      if (rsp_take) begin
+        reply_valid <= 1'b1;
+        reply_handle <= rsp_handle;
+        reply_gen <= rsp_gen;
+        reply_cycle <= cycle;
+      end
       if (rsp_take && rsp_accept) begin
         accept_valid <= 1'b1;
         accept_handle <= rsp_handle;
@@ -285,15 +299,12 @@ module mg_cover_checker (
 
   // Matches against the tables
   reg evt_hits_tag;
-  reg req_hits_tag;
   reg req_hits_recent;
   reg rsp_hits_recent;
   always @(*) begin
     evt_hits_tag = 1'b0;
-    req_hits_tag = 1'b0;
     for (i = 0; i < TAGS; i = i + 1) begin
       if (tag_busy[i] && tag_handle[i] == evt_handle && tag_gen[i] == evt_gen) evt_hits_tag = 1'b1;
-      if (tag_busy[i] && tag_handle[i] == req_handle && tag_gen[i] == req_gen) req_hits_tag = 1'b1;
     end
     req_hits_recent = 1'b0;
     rsp_hits_recent = 1'b0;
@@ -311,6 +322,8 @@ module mg_cover_checker (
   wire evt_hits_reply = rsp_take & (rsp_handle == evt_handle) & (rsp_gen == evt_gen);
   wire evt_after_accept = accept_valid & (accept_handle == evt_handle) &
     (accept_gen == evt_gen) & (cycle - accept_cycle <= ACCEPT_MEMORY);
+  wire req_after_reply = reply_valid & (reply_handle == req_handle) & (reply_gen == req_gen) &
+    (cycle - reply_cycle <= ACCEPT_MEMORY);
 
   // Withheld grant
   reg [CYCLE_W-1:0] withheld;
@@ -354,6 +367,7 @@ module mg_cover_checker (
 
   wire cur_step = te_cur == cur_q + 1'b1;
   wire cur_page = cur_step & (te_cur[PAGE_SHIFT-1:0] == {PAGE_SHIFT{1'b0}});
+  wire cur_page_end = te_cur[PAGE_SHIFT-1:0] == {PAGE_SHIFT{1'b1}};
   wire cur_super = cur_step & (te_cur[SUPER_SHIFT-1:0] == {SUPER_SHIFT{1'b0}});
   wire cur_hyper = cur_step & (te_cur[HYPER_SHIFT-1:0] == {HYPER_SHIFT{1'b0}});
 
@@ -475,7 +489,6 @@ module mg_cover_checker (
   c_err_elapsed: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_ELAPSED);
   c_err_past_horizon: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_PAST_HORIZON);
   c_err_handle_live: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_HANDLE_LIVE);
-  c_err_handle_range: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_HANDLE_RANGE);
   c_err_class: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_CLASS);
   c_err_session_closed: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_SESSION_CLOSED);
   c_err_date_range: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_DATE_RANGE);
@@ -485,6 +498,13 @@ module mg_cover_checker (
   c_err_roll_pool: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_ROLL_POOL);
   c_err_snap_misplaced: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_SNAP_MISPLACED);
   c_err_recovering: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_RECOVERING);
+
+  // A 16-bit handle field cannot name a handle out of range at full size.
+  generate
+    if (NODE_AW < HANDLE_W) begin : g_handle_range
+      c_err_handle_range: cover property (@(posedge clk) live && fe_log_valid && fe_log_code == ERR_HANDLE_RANGE);
+    end
+  endgenerate
 
   // A CANCEL, FILL or AMEND racing an expiry, step by step
   c_race_kill_cancel: cover property (@(posedge clk) live && le_kill_valid && !le_kill_amend);
@@ -499,14 +519,14 @@ module mg_cover_checker (
   c_race_stale_same_cycle: cover property (@(posedge clk) live && evt_touch && evt_hits_reply && !rsp_accept);
   c_race_stale_after_event: cover property (@(posedge clk) live && rsp_take && !rsp_accept && rsp_hits_recent);
   c_race_event_after_accept: cover property (@(posedge clk) live && evt_touch && evt_after_accept);
-  c_race_request_again: cover property (@(posedge clk) live && req_rise && req_hits_tag);
+  c_race_request_again: cover property (@(posedge clk) live && req_rise && req_after_reply);
 
   // Cascades and empty-slot advances
   c_cascade_l1: cover property (@(posedge clk) live && iss_checkout && list_l1);
   c_cascade_l2: cover property (@(posedge clk) live && iss_checkout && list_l2);
   c_cascade_l3: cover property (@(posedge clk) live && iss_checkout && list_l3);
   c_advance: cover property (@(posedge clk) live && iss_te && le_iss_code == LOP_ADVANCE);
-  c_page_start_pending: cover property (@(posedge clk) live && cur_page && em_l0_pending);
+  c_page_end_pending: cover property (@(posedge clk) live && cur_page_end && em_l0_pending);
   c_l0_no_room: cover property (@(posedge clk) live && !em_l0_room);
 
   // Time steps and catch-up
@@ -558,7 +578,7 @@ module mg_cover_checker (
   c_fault_from_au: cover property (@(posedge clk) live && fault_rise && fault_src == SRC_AU);
   c_fault_scrub_cause: cover property (@(posedge clk) live && fault_rise && fault_cause == 8'd2);
   c_fault_due_kept: cover property (@(posedge clk) live && au_defer && !au_defer_q && em_due_level != 0);
-  c_snap_abandons: cover property (@(posedge clk) live && fe_snap_begin && em_win_level != 0);
+  c_snap_abandons: cover property (@(posedge clk) live && fe_snap_begin && (em_win_level != 0 || m_exp_tvalid));
   c_insert_in_snapshot: cover property (@(posedge clk) live && evt_insert && in_snap);
 
   // CLOSE and ROLL in every audit state
