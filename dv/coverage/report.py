@@ -124,6 +124,13 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def run_tool(command, cwd=None):
+    try:
+        return subprocess.run(command, capture_output=True, text=True, cwd=cwd)
+    except OSError as error:
+        return subprocess.CompletedProcess(command, 1, "", str(error))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", required=True)
@@ -152,8 +159,7 @@ def main():
 
     # Merge with verilator_coverage, then read the merged file
     merged = os.path.join(args.build, "merged.dat")
-    run = subprocess.run(["verilator_coverage", "--write", merged] + files,
-                         capture_output=True, text=True)
+    run = run_tool(["verilator_coverage", "--write", merged] + files)
     if run.returncode != 0:
         print(run.stdout + run.stderr)
         print("FAIL coverage: verilator_coverage merge")
@@ -215,8 +221,7 @@ def main():
             body = "".join(f"\x01{k}\x02{v}" for k, v in fields)
             out.write(f"C '{body}' {count}\n")
     annotated = os.path.join(args.build, "annotated")
-    run = subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", kept],
-                         capture_output=True, text=True, cwd=root)
+    run = run_tool(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", kept], root)
     if run.returncode != 0:
         failures.append("verilator_coverage annotate: " + (run.stderr.strip() or "failed"))
 

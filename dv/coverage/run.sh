@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Coverage regression: unit benches and top-level tests built with coverage,
 # then the merged report.
-# Usage: run.sh BUILD_DIR [units|tests|report|all]
+# Usage: run.sh BUILD_DIR [all | tests | report | units [NAME...]]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cov=$(mkdir -p "$1" && cd "$1" && pwd)
 stage="${2:-all}"
+shift $(($# < 2 ? $# : 2))
 jobs="${JOBS:-2}"
 status=0
 
@@ -23,6 +24,9 @@ export PATH="$root/dv/coverage/bin:$PATH"
 run_units() {
   for makefile in "$root"/dv/unit/*/Makefile; do
     unit=$(basename "$(dirname "$makefile")")
+    if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$unit"; then
+      continue
+    fi
     data="$cov/data/unit-$unit"
     rm -rf "$data" && mkdir -p "$data" "$cov/unit/$unit"
     echo "coverage: unit $unit"
@@ -51,11 +55,11 @@ run_tests() {
 }
 
 case "$stage" in
-  units) run_units ;;
+  units) run_units "$@" ;;
   tests) run_tests ;;
   report) ;;
   all) run_units; run_tests ;;
-  *) echo "usage: run.sh BUILD_DIR [units|tests|report|all]"; exit 2 ;;
+  *) echo "usage: run.sh BUILD_DIR [all | tests | report | units [NAME...]]"; exit 2 ;;
 esac
 
 python3 "$root/dv/coverage/report.py" --root "$root" --build "$cov" \
