@@ -1,0 +1,335 @@
+Mineola-GTD verification plan
+=============================
+
+We verify the block against its interface specification in layers. The
+top-level tests drive mg_sweeper at its ports and compare every handshake with
+a transaction-level reference model written from the specification. Each
+complex unit also has its own bench against a C++ model of that unit. Bound
+checkers watch the internal contracts in every simulation, formal proofs
+cover the properties that random stimulus reaches poorly, and coverage and
+mutants measure how much of this actually bites.
+
+Where each property is checked
+------------------------------
+
+==================  ==========================================  =====================================
+Layer               Checks                                      Where, how run
+==================  ==========================================  =====================================
+Reference model     requests, replies, counters, error log,     ``dv/model``, ``dv/tb``,
+                    registers and interrupt at the ports,       ``dv/tests/list.txt``, ``make test``
+                    with both outcomes of every stated race
+Unit benches        one unit against its own C++ model, at      ``dv/unit/*``, ``make test``
+                    full size and at the formal size
+Bound checkers      internal contracts: handshakes, queue       ``dv/checkers``, in every top-level
+                    limits, pipeline ordering, ownership of     and unit build
+                    lists and nodes, audit sequencing
+Formal              the same contracts at the formal size       ``dv/formal``, ``make formal``
+                    (NODE_AW=4, four-slot levels)
+Coverage            RTL line and branch coverage and the        ``dv/coverage``, ``make coverage``
+                    cover points below
+Mutants             planted one-line bugs that a named test     ``dv/mutants``, ``make mutants``
+                    must catch
+==================  ==========================================  =====================================
+
+The reference model decides what the block must send and what each register
+must read. Where the specification names a race window (event latency of 4
+to 64 cycles, the 72-cycle request window, an insert near cur, a CLOSE against
+its tick), the model keeps both outcomes open until a later observation
+settles it, and counters that depend on such a race are checked against a
+range. ``dv/README.rst`` describes how the testbench feeds it.
+
+Unit benches
+------------
+
+=============  ================================  =================================================
+Bench          Unit                              Checked against
+=============  ================================  =================================================
+convert        mg_tick_convert                   ceil(expiry / 10^6) in C++, every width corner
+regs           mg_regs, mg_errlog                register map, side effects and the 16-entry log
+session        mg_session                        a model of the bucket and date bindings and pool
+storage        node store, slot table, RAM,      a model of each array, with bit flips, and the
+               find-next-set                     ASAP7 wrapper with the macro models
+list           mg_list_engine with storage       a list model, every pair of operations at issue
+                                                 distances 1 to 7 and random interleavings
+tick           mg_time_track, mg_tick_engine     time steps of every size, catch-up, cascades,
+                                                 against a behavioural list engine
+emitter        mg_emitter                        drain order, first-request latency, kills, tags,
+                                                 faults, against a behavioural list engine
+=============  ================================  =================================================
+
+Bound checkers
+--------------
+
+Every checker is bound into its unit through ``dv/checkers/checkers.f``, so
+the top-level build carries all of them, and the unit benches add their own.
+A failed assertion fails the test in which it fires.
+
+=======================  ==================  ===============================================
+Checker                  Bound into          Main properties
+=======================  ==================  ===============================================
+mg_frontend_checker      mg_frontend         skid queue limit, operations in stream order
+mg_list_checker          mg_list_engine      issue order, forwarding, one owner per list
+mg_storage_checker       RAM, node store,    read-during-write, SECDED flags, find-next-set
+                         slot table, FNS
+mg_tick_checker          mg_tick_engine      cur never passes now_tick, cascade ordering
+mg_emitter_checker       mg_emitter          AXI4-Stream rules, window and prefetch limits
+mg_session_checker       mg_session          pool accounting, bindings never shared
+mg_audit_checker         mg_audit            audit sequencing and the fault outputs
+mg_regs_checker          mg_regs             APB timing, W1C and counter side effects
+mg_cover_checker         mg_sweeper          the cover points of this plan, no assertions
+=======================  ==================  ===============================================
+
+Formal
+------
+
+The proofs run at the formal size, where every list, slot and pool entry can
+be reached in a few cycles. Each proof property is a single clocked
+expression with explicit past-valid guards, because the formal front end takes
+no implications or sequences, and the full concurrent form of the same
+property stays in the checker for simulation.
+
+Code coverage
+-------------
+
+``make coverage`` builds every unit bench and the top-level testbench with
+Verilator line, branch and cover-property coverage and with assertions on,
+runs them, and merges the data with ``verilator_coverage``. Only the RTL
+counts: the modules declared in ``rtl/``, without the ASAP7 macro models,
+the checkers or the testbench. Lines and branches are folded over instances,
+parameter sets and benches, so a module's figure is the union of what every
+bench did to it. A source line counts once and is hit when any point that
+covers it is hit. Branches count one by one, both arms of every ``if`` and
+of every conditional operator. Verilator gives case items line points, not
+branch points, so a case item missed shows as missed lines. Verilator puts no line
+points on continuous assignments, so a module built of them alone (the SECDED
+encoder) shows no lines, but the conditional operators in them still count as
+branches.
+
+The target is 90 % of lines and 90 % of branches in total. The report prints
+both figures per module and in total, lists every missed point in
+``build/coverage/missed.txt`` and writes annotated sources to
+``build/coverage/annotated``. It fails below either target, when a bench left
+no data, when a figure cannot be computed and when any cover point is missed.
+A failing unit bench or test fails the target as well, because its figures
+cannot be trusted.
+
+Exclusions are kept in one file, ``dv/coverage/exclusions``, one rule a line
+with its reason. A rule names a file and a source text that occurs on exactly
+one line of it, or a range from that line to a later one, so the rules follow
+the RTL as it changes. A rule that matches no point fails the report. We
+exclude only what no stimulus can reach by design, never a point that is
+merely hard to reach.
+
+The coverage build goes through ``dv/coverage/bin/verilator``, which adds the
+coverage options and a small module that writes the counts of every model
+just before the model is freed, because the benches create and delete their
+models without writing coverage themselves.
+
+Cover points
+------------
+
+The cover points are cover properties in ``dv/checkers/mg_cover_checker.sv``,
+bound into mg_sweeper, so they are counted in the top-level tests only. Each
+point is one condition in one cycle, and its label is its name in the report.
+Events are seen at the handshake of their last beat, requests at their
+handshake and replies at theirs. We count in the checker rather than with
+covergroups, because Verilator's covergroups report no figures of their own.
+
+Opcodes, classes, framing, requests and replies:
+
+==========================  ==========================================================
+Point                       Condition
+==========================  ==========================================================
+c_insert_time, _day, _gtd   INSERT of each class
+c_insert_class3             INSERT with class 3
+c_cancel, c_fill            CANCEL, FILL
+c_amend_time, _day, _gtd    AMEND to each class
+c_close, c_roll             CLOSE, ROLL
+c_snap_begin, c_snap_end    SNAP_BEGIN, SNAP_END
+c_snap_time, _day, _gtd     SNAP_ORDER of each class
+c_opcode_zero, _high        opcode 0, opcode 10 to 15
+c_framing_first             a first beat with TLAST set
+c_framing_missing           a second beat without TLAST
+c_request_time, _day, _gtd  a request of each class
+c_request_overdue           a request with the overdue bit
+c_reply_accept, _stale      an accept, a stale-reject
+c_reply_protocol            a reply that matches no request
+c_grant_withheld            TVALID high without TREADY for 256 cycles
+c_request_disabled          a request sent while CTRL.ENABLE is 0
+==========================  ==========================================================
+
+Every error code is logged at least once: c_err_framing, c_err_opcode,
+c_err_not_enabled, c_err_elapsed, c_err_past_horizon, c_err_handle_live,
+c_err_handle_range, c_err_class, c_err_session_closed, c_err_date_range,
+c_err_close_closed, c_err_roll_date, c_err_roll_open, c_err_roll_pool,
+c_err_snap_misplaced and c_err_recovering. HANDLE_RANGE cannot occur at full
+size, where the 16-bit handle field names exactly the 65,536 handles, so
+c_err_handle_range exists only in builds with NODE_AW below 16.
+
+A CANCEL, FILL or AMEND racing an expiry, one point for each row of the race
+table of the specification. The checker keeps the handle and generation of
+every outstanding tag, the last four CANCEL, FILL and AMEND events and the
+last accept.
+
+==========================  ==========================================================
+Point                       Condition
+==========================  ==========================================================
+c_race_kill_cancel          a CANCEL or FILL reaches an order the emitter has popped
+c_race_kill_amend           an AMEND reaches an order the emitter has popped
+c_race_dropped              a waiting request is dropped (CNT_DROPPED)
+c_race_cancel_committed     CANCEL or FILL of the order whose TVALID is high
+c_race_amend_committed      AMEND of the order whose TVALID is high
+c_race_cancel_sent          CANCEL or FILL of an order with an outstanding tag
+c_race_amend_sent           AMEND of an order with an outstanding tag
+c_race_rise_after_event     TVALID rises for an order within 72 cycles of its event
+c_race_accept_same_cycle    an accept in the cycle of an event for the same order
+c_race_stale_same_cycle     a stale-reject in the cycle of an event for the order
+c_race_stale_after_event    a stale-reject within 64 cycles after such an event
+c_race_event_after_accept   an event for an order within 1,024 cycles of its accept
+c_race_request_again        a request for an order within 1,024 cycles of a reply for it
+==========================  ==========================================================
+
+Time, cascades and the wheel. A time step is seen as a change of
+floor(time_ns / 10^6) from one cycle to the next, and cur at its page,
+superpage and hyperpage starts.
+
+==========================  ==========================================================
+Point                       Condition
+==========================  ==========================================================
+c_step_in_page              forward step of more than one tick within a page
+c_step_page                 forward step across a page boundary only
+c_step_super                forward step across a superpage boundary only
+c_step_hyper                forward step across a hyperpage boundary, under H
+c_step_horizon              forward step of H ticks or more
+c_step_back_in_page         backward step within a page
+c_step_back_page            backward step across a page boundary
+c_catching_up               STATUS.CATCHING_UP
+c_cur_page, _super, _hyper  cur starts a page, a superpage, a hyperpage
+c_cascade_l1, _l2, _l3      the tick engine checks out a slot of level 1, 2, 3
+c_advance                   an ADVANCE for an empty slot
+c_page_end_pending          cur at the last tick of a page while level 0 lists wait
+c_l0_no_room                the due queue has no room for another level 0 list
+==========================  ==========================================================
+
+Sessions, queues and pipeline hazards:
+
+==========================  ==========================================================
+Point                       Condition
+==========================  ==========================================================
+c_close_waits               CLOSE whose close tick is ahead of cur
+c_close_late                CLOSE whose close tick is at or behind cur
+c_close_at_zero             CLOSE with close time 0
+c_close_behind_insert       CLOSE right behind a DAY INSERT into the same bucket
+c_close_push                the tick engine pushes a waiting close list
+c_roll_during_drain         ROLL issued while the emitter has a list checked out
+c_pool_return               a drained list goes back to the pool
+c_pool_empty                no free pool list
+c_buckets_all_closed        every bucket closed
+c_insert_near_cur           TIME INSERT for tick cur + 1
+c_window_full               32 requests outstanding
+c_prefetch_full             four orders in the prefetch queue
+c_skid_urgent               the skid queue above its urgent level
+c_skid_near_full            the skid queue near full
+c_due_many                  more due lists waiting than there are buckets
+c_link_then_unlink          LINK and UNLINK of one list in consecutive issue cycles
+c_head_mismatch             a POP or MOVE whose expected head was wrong
+c_range_skip                an emptiness decision overturned by the scoreboard
+==========================  ==========================================================
+
+Faults and the rebuild. The audit states are read from the STATUS flags, so
+CLEARING splits into the clear pass (operations issuing) and the settle
+behind it.
+
+==========================  ==========================================================
+Point                       Condition
+==========================  ==========================================================
+c_fault_in_run              an uncorrectable word in normal operation
+c_fault_in_clear            the same during the clear pass
+c_fault_in_settle           the same while clearing settles
+c_fault_in_ready            the same while waiting for SNAP_BEGIN
+c_fault_in_snapshot         the same during the snapshot
+c_fault_from_fe             FAULT entered from an operation of the front end
+c_fault_from_te             the same from the tick engine
+c_fault_from_em             the same from the emitter
+c_fault_from_au             the same from the audit unit
+c_fault_scrub_cause         FAULT from a scrubber mismatch
+c_fault_due_kept            FAULT while due lists wait
+c_snap_abandons             SNAP_BEGIN with a request in the window or committed
+c_insert_in_snapshot        a live INSERT during the snapshot
+c_close_in_fault            CLOSE issued in FAULT
+c_close_in_clearing         CLOSE issued while clearing
+c_close_in_ready            CLOSE issued while REBUILD_READY is set
+c_close_in_snapshot         CLOSE issued during the snapshot
+c_roll_in_fault             ROLL issued in FAULT
+c_roll_in_clearing          ROLL issued while clearing
+c_roll_in_ready             ROLL issued while REBUILD_READY is set
+c_roll_in_snapshot          ROLL issued during the snapshot
+c_corrected                 a single-bit error corrected
+c_uncorrectable             a double-bit error found
+c_scrub_list                the scrubber completes a list
+c_scrub_mismatch            the scrubber finds a mismatch
+c_reset_busy                rst_n asserted with traffic or operations in flight
+==========================  ==========================================================
+
+The design review adds cases that these points cover: an INSERT at a tail
+followed at once by a CANCEL (c_link_then_unlink), a drain overtaken by a
+cancel (c_head_mismatch, c_race_kill_cancel), the cascade into a page whose
+last tick is still draining (c_page_end_pending), an insert skipped by a
+bitmap decision (c_range_skip), due lists kept across a rebuild
+(c_fault_due_kept, c_request_overdue), a CLOSE of a closed bucket
+(c_err_close_closed), a fault in a cascade (c_fault_from_te), an all-amend
+stream (c_skid_near_full) and the window and prefetch limits.
+
+Mutants
+-------
+
+A mutant is a one-line change planted in a copy of the RTL under the build
+folder, never in ``rtl/`` and never through a switch in the product. The
+table ``dv/mutants/mutants.tsv`` gives per row the file, the line where the
+text was, the old and new text and the test (with its seed) that must catch
+it. ``dv/mutants/run.sh`` copies the tree for each row, finds the old text
+(which must occur exactly once in the file), builds the testbench and runs
+the test, two mutants side by side by default.
+
+A mutant is killed when its test fails a check: a model mismatch, a failed
+assertion, a missed metric or the cycle watchdog of the test. A build error,
+a crash without a verdict and a wall-clock time-out are not kills, and the
+run reports them apart. ``make mutants`` fails unless every mutant is killed.
+
+The 30 rows are drawn once the RTL has settled, 15 from control lines
+(conditions, case items, state, valid and handshake flags) and 15 from the
+rest, with ``dv/mutants/run.sh draw``. The draw uses ``shuf`` with a fixed
+random source, so it can be repeated.
+
+Status
+------
+
+The coverage run was made on the tree before the scrubber, the close ticks
+and CLOSE and ROLL in FAULT were built, with the seven unit benches and the 48
+lines of ``dv/tests/list.txt``, all passing. It measured 1,816 of 1,825 lines
+(99.5 %) and 523 of 532 branches (98.3 %), with 117 points excluded by seven
+rules. The missed points are the else arms of the audit sequencer's waits in
+the clear pass and the flush, three overdue-list cases of the snapshot
+placement, the overdue-list release in mg_session, a cascade result
+arriving while it checks its source, a link wait in the front end, the reset
+arm of one block in mg_tick_convert and the parameter-constant arm of the
+audit pass length, which only the formal size takes.
+
+Of the 118 cover points, 92 were hit. The 26 missed fall into three groups:
+
+- behaviour not yet in the RTL or the tests: c_close_waits, c_close_late and
+  c_close_push (close ticks), the eight c_close_in and c_roll_in points (CLOSE
+  and ROLL in FAULT), and c_scrub_list, c_scrub_mismatch, c_fault_scrub_cause
+  and c_fault_from_au (the scrubber),
+- stimulus that no test produces yet: c_fault_from_em, c_fault_in_snapshot,
+  c_race_accept_same_cycle, c_race_stale_same_cycle, c_step_in_page,
+  c_step_back_in_page, c_window_full and c_snap_abandons,
+- c_fault_in_clear, c_fault_in_settle and c_fault_in_ready, which may be
+  unreachable, because only clears and register-only operations issue in
+  those states and neither reads a stored word. They stay in the plan until
+  the audit design settles it.
+
+``make coverage`` therefore fails on the cover points, not on the figures. The
+mutant table has no rows yet. The harness was tried on three trial mutants
+that are not in the table: one was killed by ``registers``, one survived
+``mix_basic`` and one did not build and was reported as not judged.
