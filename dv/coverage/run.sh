@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Coverage regression: unit benches and top-level tests built with coverage,
-# then the merged report.
+# Coverage run of the unit benches and the top-level tests, then the report
 # Usage: run.sh BUILD_DIR [all | tests | report | units [NAME...]]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)

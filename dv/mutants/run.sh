@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Mutant runs: each row of the table is planted in its own copy of the RTL,
-# built, and judged by one top-level test.
+# Mutant runs, each row planted in its own copy of the RTL
 # Usage: run.sh BUILD_DIR [TABLE]    run every row, MUTANT_JOBS at a time
 #        run.sh draw                 draw the candidate lines for a new table
 set -u
@@ -79,8 +78,9 @@ EOF
     return
   fi
 
+  # The test keeps its own cycle watchdog unless MUTANT_MAX_CYCLES sets one.
   timeout "${MUTANT_TIMEOUT:-1800}" "$dir/build/tb/Vmg_sweeper" --test "$test" --seed "$seed" \
-    +verilator+rand+reset+2 >"$log" 2>&1
+    ${MUTANT_MAX_CYCLES:+--max-cycles "$MUTANT_MAX_CYCLES"} +verilator+rand+reset+2 >"$log" 2>&1
   local rc=$?
   if [ "$rc" = 124 ]; then
     echo "ERROR $id $file:$line$moved: wall-clock time-out in $test, not a kill"
