@@ -67,15 +67,20 @@ A failed assertion fails the test in which it fires.
 =======================  ==================  ===============================================
 Checker                  Bound into          Main properties
 =======================  ==================  ===============================================
-mg_frontend_checker      mg_frontend         skid queue limit, operations in stream order
-mg_list_checker          mg_list_engine      issue order, forwarding, one owner per list
+mg_frontend_checker      mg_frontend         event stream, skid queue occupancy, list engine
+                                             handshake, snapshot markers and error log
+mg_list_checker          mg_list_engine      grants, pair lock, placement bubble, results,
+                                             writes, range check against the link history
 mg_storage_checker       RAM, node store,    read-during-write, SECDED flags, find-next-set
                          slot table, FNS
-mg_tick_checker          mg_tick_engine      cur never passes now_tick, cascade ordering
-mg_emitter_checker       mg_emitter          AXI4-Stream rules, window and prefetch limits
-mg_session_checker       mg_session          pool accounting, bindings never shared
-mg_audit_checker         mg_audit            audit sequencing and the fault outputs
-mg_regs_checker          mg_regs             APB timing, W1C and counter side effects
+mg_tick_checker          mg_tick_engine      wheel position, frontiers, operation handshake
+mg_emitter_checker       mg_emitter          request stream, outstanding tags, due and
+                                             prefetch queues, list operations
+mg_session_checker       mg_session          issued commands, lists handed to the drain,
+                                             one place for every pool list
+mg_audit_checker         mg_audit            every CLEAR of the init and rebuild passes, in
+                                             order, and the INIT_DONE edge
+mg_regs_checker          mg_regs             APB protocol and register side effects
 mg_cover_checker         mg_sweeper          the cover points of this plan, no assertions
 =======================  ==================  ===============================================
 
