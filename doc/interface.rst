@@ -295,8 +295,9 @@ AMEND of an order whose request is committed  The order is filed under its new e
 or sent and not yet answered                  accept then removes it, a stale-reject leaves it
                                               filed.
 Request against a CANCEL, FILL or AMEND       A request is committed when its TVALID rises.
-                                              An event whose operation issues before that
-                                              stops it. Later, the request is sent. So a
+                                              An event whose operation issues 6 cycles or
+                                              more before that stops it, and one that issues
+                                              later may not. So a
                                               request for such an order rises at most 72
                                               cycles after the event's last beat, and may
                                               leave later if the grant is withheld.

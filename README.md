@@ -37,15 +37,18 @@ the book's event stream.
 - Expiries in (tick, insertion sequence) order, every skipped tick of a
   forward time step expired in order, nothing expired again on a backward
   step.
-- CLOSE and ROLL events in band, with the ring head spliced into its bucket in
-  one cycle at a date roll.
+- CLOSE and ROLL events in band. A CLOSE carries its close time, so its list is
+  due right after the slot of its close tick whatever the cycle it arrives in,
+  and the ring head is spliced into its bucket in one cycle at a date roll.
 - 32-entry request window with tags bound at send and a four-entry prefetch
   queue, and exactly-once handling of cancels, fills and amends that race a
-  request.
-- SECDED on every node word and list entry, with correction on every read,
-  FAULT on an uncorrectable word, and a rebuild from the book's snapshot that
-  keeps cur, the bucket states and the due lists, so deadlines are deferred and
-  never lost.
+  request, including a stale-reject that overtakes its own event.
+- SECDED on every node word and list entry, with correction on every read, a
+  background scrubber that walks every list and checks its links and count
+  under any traffic, FAULT on an uncorrectable word or a scrubber mismatch,
+  and a rebuild from the book's snapshot that keeps cur, the bucket states,
+  the waiting closes and every due list not yet committed, so deadlines are
+  deferred and never lost. CLOSE and ROLL still take effect in FAULT.
 - APB registers, counters, a 16-entry error log and a level interrupt. The
   register map is in `sw/mg_gtd_regs.h`.
 - Verilog-2005, one clock, active-low asynchronous reset synchronized inside,
@@ -77,8 +80,12 @@ packages it needs and runs `make lint`, `make test` and `make elab`.
 | `make lint` | Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size |
 | `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on |
 | `make elab` | Yosys reads the whole design at full, small and layout size and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs at the small size, see `dv/formal/README.rst` (outside CI) |
+| `make coverage` | line, branch and cover-point coverage over the unit and top-level tests (outside CI) |
+| `make mutants` | planted one-line faults in copies of the RTL, each against its test (outside CI) |
 | `make model` | both Murphi models with rumur (outside CI) |
-| `make synth` | full-size synthesis and static timing at the slow corner (outside CI) |
+| `make synth` | synthesis and static timing at the slow corner, full size or `SYNTH_NODE_AW=10` (outside CI) |
+| `make pnr` | the OpenROAD flow to GDS at `PNR_NODE_AW=10` (outside CI) |
 
 Verilator 5.052, Yosys 0.69 with slang, and slang 11 are expected on the PATH.
 `make model` needs the Debian package `rumur`.
