@@ -234,6 +234,10 @@ module mg_audit (
   wire walk_skip = scrub_result & (le_res_status == RES_SKIP);
   wire scrub_mismatch = (scrub_result & (le_res_status == RES_MISMATCH)) | walk_count_bad;
 
+  // A mismatch stops the block one cycle after the step's result, because
+  // the count compare sits behind the execute stage's result.
+  reg scrub_mismatch_q;
+
   wire notice_on = (au_state == AU_RUN) & le_res_valid & ~walk_fresh & (le_res_list == walk_list);
   wire notice_checkout = notice_on & le_walk_checkout;
   wire notice_unlink = notice_on & le_walk_unlink;
@@ -249,7 +253,7 @@ module mg_audit (
   // Fault detection
   // Operations issued before a rebuild have left the pipeline by the time the
   // clear pass starts, so a fault result in CLEAR, READY or SNAP is a new one.
-  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | scrub_mismatch;
+  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | scrub_mismatch_q;
   wire au_watching = au_state == AU_RUN || au_state == AU_CLEAR || au_state == AU_SETTLE ||
     au_state == AU_READY || au_state == AU_SNAP;
 
@@ -264,8 +268,6 @@ module mg_audit (
     if (!rst_n) begin
       au_state <= AU_INIT;
       clear_valid <= 1'b1;
-      clear_node <= {NODE_AW{1'b0}};
-      clear_list <= {LIST_W{1'b0}};
       au_init_done <= 1'b0;
       au_hold <= 1'b1;
       au_defer <= 1'b0;
@@ -284,16 +286,14 @@ module mg_audit (
       au_clear_pass <= 1'b0;
       au_rebuild_ready <= 1'b0;
       au_snapshot <= 1'b0;
-      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= scrub_mismatch ? FAULT_CAUSE_MISMATCH :
+      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= scrub_mismatch_q ? FAULT_CAUSE_MISMATCH :
         FAULT_CAUSE_UNCORRECTABLE;
-      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= le_res_src;
+      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= scrub_mismatch_q ? SRC_AU : le_res_src;
       au_state <= AU_FAULT;
     end else begin
       case (au_state)
         AU_INIT, AU_CLEAR: begin
           if (au_issue) begin
-            clear_node <= clear_node + 1'b1;
-            clear_list <= au_list_last ? {LIST_W{1'b0}} : clear_list + 1'b1;
             if (au_pass_last) begin
               clear_valid <= 1'b0;
               au_state <= (au_state == AU_INIT) ? AU_DRAIN : AU_SETTLE;
@@ -319,8 +319,6 @@ module mg_audit (
         AU_FLUSH: begin
           if (le_idle) begin
             clear_valid <= 1'b1;
-            clear_node <= {NODE_AW{1'b0}};
-            clear_list <= {LIST_W{1'b0}};
             au_state <= AU_CLEAR;
           end
         end
@@ -358,6 +356,23 @@ module mg_audit (
     end
   end
 
+  // Clear pass counters
+  // They step on every CLEAR grant, also in the cycle of a fault, which a
+  // rebuild undoes when it starts the pass again. Keeping them out of the
+  // fault branch keeps the execute result off their enables.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_node <= {NODE_AW{1'b0}};
+      clear_list <= {LIST_W{1'b0}};
+    end else if ((au_state == AU_FLUSH) && le_idle) begin
+      clear_node <= {NODE_AW{1'b0}};
+      clear_list <= {LIST_W{1'b0}};
+    end else if (au_issue) begin
+      clear_node <= clear_node + 1'b1;
+      clear_list <= au_list_last ? {LIST_W{1'b0}} : clear_list + 1'b1;
+    end
+  end
+
   // Walk sequencer
   // A walk starts at list 0 after reset and after SNAP_END, and stops in
   // FAULT. The first step of a list reads its entry and takes the walk's mark
@@ -381,9 +396,11 @@ module mg_audit (
       step_wait <= 16'd0;
       au_cnt_scrub_list <= 1'b0;
       au_cnt_scrub_mismatch <= 1'b0;
+      scrub_mismatch_q <= 1'b0;
     end else begin
       au_cnt_scrub_list <= walk_pass;
-      au_cnt_scrub_mismatch <= scrub_mismatch;
+      au_cnt_scrub_mismatch <= scrub_mismatch_q;
+      scrub_mismatch_q <= scrub_mismatch;
 
       if (step_wait != 16'd0) begin
         step_wait <= step_wait - 1'b1;

@@ -33,6 +33,7 @@ module mg_audit_checker (
     au_cnt_scrub_list,
     au_cnt_scrub_mismatch,
     au_scrub_live,
+    scrub_mismatch_q,
     walk_count,
     walk_list
 );
@@ -81,6 +82,7 @@ module mg_audit_checker (
   input logic au_cnt_scrub_list;
   input logic au_cnt_scrub_mismatch;
   input logic au_scrub_live;
+  input logic scrub_mismatch_q;
   input logic [COUNT_W-1:0] walk_count;
   input logic [LIST_W-1:0] walk_list;
 
@@ -90,9 +92,15 @@ module mg_audit_checker (
   localparam FAULT_SRC_LSB = 8;
 
   logic past_valid;
+  logic past2_valid;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) past_valid <= 1'b0;
-    else past_valid <= 1'b1;
+    if (!rst_n) begin
+      past_valid  <= 1'b0;
+      past2_valid <= 1'b0;
+    end else begin
+      past_valid  <= 1'b1;
+      past2_valid <= past_valid;
+    end
   end
 
   // Clear pass tracking
@@ -250,10 +258,14 @@ module mg_audit_checker (
   assert_fault_entry : assert property (@(posedge clk)
     !rst_n || !past_valid || !$past(au_init_done && fault_result) || (au_fault && au_hold && au_recovering));
   assert_fault_cause : assert property (@(posedge clk)
-    !rst_n || !past_valid || $past(au_fault) || !au_fault || $past(au_init_done && fault_result));
+    !rst_n || !past_valid || $past(au_fault) || !au_fault || $past(au_init_done && fault_result) ||
+      $past(scrub_mismatch_q));
   assert_fault_source : assert property (@(posedge clk)
     !rst_n || !past_valid || $past(au_fault) || !au_fault ||
-      (au_fault_info[FAULT_SRC_LSB+:SRC_W] == $past(le_res_src)));
+      (au_fault_info[FAULT_SRC_LSB+:SRC_W] == ($past(scrub_mismatch_q) ? SRC_AU : $past(le_res_src))));
+  assert_fault_mismatch_cause : assert property (@(posedge clk)
+    !rst_n || !past_valid || $past(au_fault) || !au_fault ||
+      ((au_fault_info[7:0] == 8'd2) == $past(scrub_mismatch_q)));
   assert_fault_sticky : assert property (@(posedge clk)
     !rst_n || !past_valid || !$past(au_fault) || au_fault || $past(au_snapshot && fe_snap_end));
   assert_fault_recovering : assert property (@(posedge clk)
@@ -311,7 +323,7 @@ module mg_audit_checker (
       (au_fault && ($past(au_fault) || (au_fault_info[7:0] == 8'd2 &&
         au_fault_info[FAULT_SRC_LSB+:SRC_W] == SRC_AU))));
   assert_scrub_mismatch_cause : assert property (@(posedge clk)
-    !rst_n || !past_valid || !$past(scrub_result && (le_res_status == RES_MISMATCH)) ||
+    !rst_n || !past2_valid || !$past(scrub_result && (le_res_status == RES_MISMATCH), 2) ||
       au_cnt_scrub_mismatch);
   assert_scrub_count_bound : assert property (@(posedge clk)
     !rst_n || !past_valid || (int'(walk_count) <= NODE_COUNT));
@@ -365,6 +377,7 @@ bind mg_audit mg_audit_checker #(
     .au_cnt_scrub_list    (au_cnt_scrub_list),
     .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch),
     .au_scrub_live        (au_scrub_live),
+    .scrub_mismatch_q     (scrub_mismatch_q),
     .walk_count           (walk_count),
     .walk_list            (walk_list)
 );

@@ -1755,6 +1755,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
 
   // A whole round over every list, twice, in list order
   t.open(b, "scrub_round");
+  std::string round_note;
   for (uint32_t interval : {0u, 64u}) {
     setup(3, interval);
     ScrubWatch watch(b);
@@ -1776,6 +1777,9 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
       first_round++;
     }
     if (first_round > size_t(p.nodes + p.list_count)) b.fail("a round took more than 2^NODE_AW + lists steps");
+    if (b.model->passes.size() >= size_t(p.list_count) && !watch.steps.empty())
+      round_note += " interval " + std::to_string(interval) + ": " + std::to_string(first_round) + " steps in " +
+                    std::to_string(b.model->passes[p.list_count - 1].second - watch.steps.front().issue) + " cycles;";
     for (size_t i = 1; i < watch.steps.size(); i++)
       if (watch.steps[i].issue - watch.steps[i - 1].issue < interval) {
         b.fail("scrubber steps closer than SCRUB_INTERVAL");
@@ -1783,7 +1787,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
       }
     b.check_memory(r.nodes(), b.all_lists());
   }
-  t.close(b, "scrub_round");
+  t.close(b, "scrub_round", " (first round," + round_note + " 5 nodes linked)");
 
   // Traffic on the walked list at every distance behind one of its steps
   enum { K_LINK, K_UNLINK_HEAD, K_UNLINK_MIDDLE, K_UNLINK_TAIL, K_AMEND, K_CHECKOUT, K_POP, K_MOVE_IN, K_KINDS };
