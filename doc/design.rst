@@ -452,10 +452,14 @@ A step that issued before a notice moved the walk would check the wrong node
 or the wrong back pointer. The audit unit therefore compares the step it
 issued with the walk as it stands, and the pipeline drops a step that is no
 longer the walk's next step (result STALE, nothing written or counted). The
-audit unit issues it again. Notices of every older operation have reached the
-walk by the time a step is at P5, so a live step checks against the current
-walk, and its own writes reach younger operations through the usual
-forwarding.
+audit unit issues it again. To keep the execute stage off the walk registers,
+the audit unit registers every result and notice and applies it one cycle
+later, and the request, the live check and the back pointer given to P5 all
+use the walk with that last event already applied. Notices of every older
+operation have therefore reached the walk by the time a step is at P5, so a
+live step checks against the current walk, and its own writes reach younger
+operations through the usual forwarding. A mismatch puts the block in FAULT
+one cycle after the step's result.
 
 For example, take list 5 holding A, B and C with E = 1. The step at A passes,
 and the step at B is in flight when the UNLINK of B reaches P5. B is not

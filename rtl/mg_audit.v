@@ -177,6 +177,16 @@ module mg_audit (
   reg [NODE_AW-1:0] walk_prev;
   reg walk_prev_valid;
   reg [COUNT_W-1:0] walk_count;
+  reg [LIST_W-1:0] walk_list_next;
+  reg walk_fresh_next;
+  reg [CLASS_W-1:0] walk_step_next;
+  reg walk_mark_next;
+  reg [NODE_AW-1:0] walk_next_next;
+  reg [NODE_AW-1:0] walk_prev_next;
+  reg walk_prev_valid_next;
+  reg [COUNT_W-1:0] walk_count_next;
+  wire [NODE_AW-1:0] walk_node_next = (walk_step_next == SCRUB_REVISIT) ? walk_prev_next :
+    walk_next_next;
 
   // The step in flight, as it was issued
   reg step_busy;
@@ -189,29 +199,82 @@ module mg_audit (
   reg au_cnt_scrub_list;
   reg au_cnt_scrub_mismatch;
 
+  // Results and notices from P5, taken one cycle late so that nothing of the
+  // execute stage reaches the walk registers in the same cycle
+  reg res_valid_q;
+  reg [SRC_W-1:0] res_src_q;
+  reg [LOP_W-1:0] res_code_q;
+  reg [RES_W-1:0] res_status_q;
+  reg [NODE_AW-1:0] res_node_q;
+  reg [LIST_W-1:0] res_list_q;
+  reg [NODE_AW-1:0] res_head_q;
+  reg [COUNT_W-1:0] res_count_q;
+  reg res_last_q;
+  reg res_mark_q;
+  reg notice_unlink_q;
+  reg notice_checkout_q;
+  reg notice_mark_q;
+  reg [NODE_AW-1:0] notice_prev_q;
+  reg [NODE_AW-1:0] notice_next_q;
+  reg notice_head_q;
+  reg notice_tail_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_q <= 1'b0;
+      res_src_q <= SRC_FE;
+      res_code_q <= LOP_NOP;
+      res_status_q <= RES_OK;
+      res_node_q <= {NODE_AW{1'b0}};
+      res_list_q <= {LIST_W{1'b0}};
+      res_head_q <= {NODE_AW{1'b0}};
+      res_count_q <= {COUNT_W{1'b0}};
+      res_last_q <= 1'b0;
+      res_mark_q <= 1'b0;
+      notice_unlink_q <= 1'b0;
+      notice_checkout_q <= 1'b0;
+      notice_mark_q <= 1'b0;
+      notice_prev_q <= {NODE_AW{1'b0}};
+      notice_next_q <= {NODE_AW{1'b0}};
+      notice_head_q <= 1'b0;
+      notice_tail_q <= 1'b0;
+    end else begin
+      res_valid_q <= le_res_valid;
+      res_src_q <= le_res_src;
+      res_code_q <= le_res_code;
+      res_status_q <= le_res_status;
+      res_node_q <= le_res_node;
+      res_list_q <= le_res_list;
+      res_head_q <= le_res_head;
+      res_count_q <= le_res_count;
+      res_last_q <= le_res_last;
+      res_mark_q <= le_res_mark;
+      notice_unlink_q <= le_walk_unlink;
+      notice_checkout_q <= le_walk_checkout;
+      notice_mark_q <= le_walk_mark;
+      notice_prev_q <= le_walk_prev;
+      notice_next_q <= le_walk_next;
+      notice_head_q <= le_walk_head;
+      notice_tail_q <= le_walk_tail;
+    end
+  end
+
   // Scrubber request
   // A node step visits the walk's next node, a revisit the last visited node
-  // when the node after it has gone.
-  wire [NODE_AW-1:0] walk_node = (walk_step == SCRUB_REVISIT) ? walk_prev : walk_next;
+  // when the node after it has gone. The request follows the walk with the
+  // result or notice of the last cycle applied.
   wire scrub_request = (au_state == AU_RUN) & rg_scrub_en & ~step_busy &
     (step_wait == 16'd0);
 
   assign au_op_valid = clear_valid | scrub_request;
   assign au_op_code = clear_valid ? LOP_CLEAR : LOP_SCRUB;
-  assign au_op_node = clear_valid ? clear_node : walk_node;
-  assign au_op_list = clear_valid ? clear_list : walk_list;
-  assign au_op_step = walk_step;
-  assign au_walk_prev = walk_prev;
-  assign au_walk_prev_valid = walk_prev_valid;
-  assign au_walk_mark = walk_mark;
+  assign au_op_node = clear_valid ? clear_node : walk_node_next;
+  assign au_op_list = clear_valid ? clear_list : walk_list_next;
+  assign au_op_step = walk_step_next;
+  assign au_walk_prev = walk_prev_next;
+  assign au_walk_prev_valid = walk_prev_valid_next;
+  assign au_walk_mark = walk_mark_next;
 
-  // A step is live while the walk would still issue it. Any notice that
-  // moved the walk in the meantime makes the pipeline drop the step.
-  wire step_same_node = (walk_step == SCRUB_ENTRY) | (step_node == walk_node);
-  wire step_same_prev = (walk_step != SCRUB_NODE) |
-    ((step_prev_valid == walk_prev_valid) & (~walk_prev_valid | (step_prev == walk_prev)));
-  assign au_scrub_live = step_busy & (step_list == walk_list) & (step_kind == walk_step) &
-    step_same_node & step_same_prev;
 
   // Clear pass progress
   wire au_issue = clear_valid & le_au_grant;
@@ -221,31 +284,28 @@ module mg_audit (
   wire au_pass_last = NODES_LEAD ? au_node_last : au_list_last;
 
   // Scrubber results and notices
-  wire scrub_result = le_res_valid & (le_res_src == SRC_AU) & (le_res_code == LOP_SCRUB) &
+  wire scrub_result = res_valid_q & (res_src_q == SRC_AU) & (res_code_q == LOP_SCRUB) &
     (au_state == AU_RUN);
-  wire scrub_ok = scrub_result & (le_res_status == RES_OK);
+  wire scrub_ok = scrub_result & (res_status_q == RES_OK);
+  wire scrub_returned = res_valid_q & (res_src_q == SRC_AU) & (res_code_q == LOP_SCRUB);
   wire [COUNT_W-1:0] count_one = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   wire [COUNT_W-1:0] walk_count_up = walk_count + count_one;
   wire [COUNT_W-1:0] walk_count_down = walk_count - count_one;
   wire [COUNT_W-1:0] walk_expect = (walk_step == SCRUB_NODE) ? walk_count_up : walk_count;
-  wire walk_end = scrub_ok & le_res_last;
-  wire walk_count_bad = walk_end & (le_res_count != walk_expect);
+  wire walk_end = scrub_ok & res_last_q;
+  wire walk_count_bad = walk_end & (res_count_q != walk_expect);
   wire walk_pass = walk_end & ~walk_count_bad;
-  wire walk_skip = scrub_result & (le_res_status == RES_SKIP);
-  wire scrub_mismatch = (scrub_result & (le_res_status == RES_MISMATCH)) | walk_count_bad;
+  wire walk_skip = scrub_result & (res_status_q == RES_SKIP);
+  wire scrub_mismatch = (scrub_result & (res_status_q == RES_MISMATCH)) | walk_count_bad;
 
-  // A mismatch stops the block one cycle after the step's result, because
-  // the count compare sits behind the execute stage's result.
-  reg scrub_mismatch_q;
-
-  wire notice_on = (au_state == AU_RUN) & le_res_valid & ~walk_fresh & (le_res_list == walk_list);
-  wire notice_checkout = notice_on & le_walk_checkout;
-  wire notice_unlink = notice_on & le_walk_unlink;
-  wire notice_visited = le_walk_mark == walk_mark;
+  wire notice_on = (au_state == AU_RUN) & res_valid_q & ~walk_fresh & (res_list_q == walk_list);
+  wire notice_checkout = notice_on & notice_checkout_q;
+  wire notice_unlink = notice_on & notice_unlink_q;
+  wire notice_visited = notice_mark_q == walk_mark;
   wire notice_prev = notice_unlink & notice_visited & walk_prev_valid &
-    (le_res_node == walk_prev);
+    (res_node_q == walk_prev);
   wire notice_next = notice_unlink & ~notice_visited & (walk_step == SCRUB_NODE) &
-    (le_res_node == walk_next);
+    (res_node_q == walk_next);
   wire walk_done = walk_pass | walk_skip | notice_checkout;
   wire [LIST_W-1:0] list_after = (walk_list == LIST_LAST) ? {LIST_W{1'b0}} :
     walk_list + 1'b1;
@@ -253,7 +313,7 @@ module mg_audit (
   // Fault detection
   // Operations issued before a rebuild have left the pipeline by the time the
   // clear pass starts, so a fault result in CLEAR, READY or SNAP is a new one.
-  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | scrub_mismatch_q;
+  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | scrub_mismatch;
   wire au_watching = au_state == AU_RUN || au_state == AU_CLEAR || au_state == AU_SETTLE ||
     au_state == AU_READY || au_state == AU_SNAP;
 
@@ -286,9 +346,9 @@ module mg_audit (
       au_clear_pass <= 1'b0;
       au_rebuild_ready <= 1'b0;
       au_snapshot <= 1'b0;
-      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= scrub_mismatch_q ? FAULT_CAUSE_MISMATCH :
+      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= scrub_mismatch ? FAULT_CAUSE_MISMATCH :
         FAULT_CAUSE_UNCORRECTABLE;
-      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= scrub_mismatch_q ? SRC_AU : le_res_src;
+      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= scrub_mismatch ? SRC_AU : le_res_src;
       au_state <= AU_FAULT;
     end else begin
       case (au_state)
@@ -356,6 +416,72 @@ module mg_audit (
     end
   end
 
+  // Walk after the result or notice of the last cycle
+  always @(*) begin
+    walk_list_next = walk_list;
+    walk_fresh_next = walk_fresh;
+    walk_step_next = walk_step;
+    walk_mark_next = walk_mark;
+    walk_next_next = walk_next;
+    walk_prev_next = walk_prev;
+    walk_prev_valid_next = walk_prev_valid;
+    walk_count_next = walk_count;
+    if (walk_done) begin
+      walk_list_next = list_after;
+      walk_fresh_next = 1'b1;
+      walk_step_next = SCRUB_ENTRY;
+      walk_prev_valid_next = 1'b0;
+      walk_count_next = {COUNT_W{1'b0}};
+    end else if (scrub_ok) begin
+      if (walk_step == SCRUB_ENTRY) begin
+        if (walk_fresh) begin
+          walk_mark_next = ~res_mark_q;
+        end
+        walk_fresh_next = 1'b0;
+        walk_step_next = SCRUB_NODE;
+        walk_next_next = res_head_q;
+        walk_prev_valid_next = 1'b0;
+      end else if (walk_step == SCRUB_NODE) begin
+        walk_prev_next = walk_next;
+        walk_prev_valid_next = 1'b1;
+        walk_next_next = res_head_q;
+        walk_count_next = walk_count_up;
+      end else begin
+        walk_step_next = SCRUB_NODE;
+        walk_next_next = res_head_q;
+      end
+    end else if (notice_unlink) begin
+      // A visited node leaves the walked part. When it was the last visited
+      // node, its predecessor takes its place.
+      if (notice_visited) begin
+        walk_count_next = walk_count_down;
+      end
+      if (notice_prev) begin
+        walk_prev_next = notice_prev_q;
+        walk_prev_valid_next = ~notice_head_q;
+        if ((walk_step == SCRUB_REVISIT) && notice_head_q) begin
+          walk_step_next = SCRUB_ENTRY;
+        end
+      end
+      if (notice_next) begin
+        walk_next_next = notice_next_q;
+        if (notice_tail_q) begin
+          walk_step_next = walk_prev_valid ? SCRUB_REVISIT : SCRUB_ENTRY;
+        end
+      end
+    end
+  end
+
+  // A step is live while the walk would still issue it, the result or
+  // notice of the last cycle included. Any notice that moved the walk since
+  // the step issued makes the pipeline drop it.
+  wire step_same_node = (walk_step_next == SCRUB_ENTRY) | (step_node == walk_node_next);
+  wire step_same_prev = (walk_step_next != SCRUB_NODE) |
+    ((step_prev_valid == walk_prev_valid_next) &
+    (~walk_prev_valid_next | (step_prev == walk_prev_next)));
+  assign au_scrub_live = step_busy & ~scrub_returned & (step_list == walk_list_next) &
+    (step_kind == walk_step_next) & step_same_node & step_same_prev;
+
   // Clear pass counters
   // They step on every CLEAR grant, also in the cycle of a fault, which a
   // rebuild undoes when it starts the pass again. Keeping them out of the
@@ -396,11 +522,9 @@ module mg_audit (
       step_wait <= 16'd0;
       au_cnt_scrub_list <= 1'b0;
       au_cnt_scrub_mismatch <= 1'b0;
-      scrub_mismatch_q <= 1'b0;
     end else begin
       au_cnt_scrub_list <= walk_pass;
-      au_cnt_scrub_mismatch <= scrub_mismatch_q;
-      scrub_mismatch_q <= scrub_mismatch;
+      au_cnt_scrub_mismatch <= scrub_mismatch;
 
       if (step_wait != 16'd0) begin
         step_wait <= step_wait - 1'b1;
@@ -417,62 +541,25 @@ module mg_audit (
         // Issue
         if (scrub_issue) begin
           step_busy <= 1'b1;
-          step_list <= walk_list;
-          step_kind <= walk_step;
-          step_node <= walk_node;
-          step_prev <= walk_prev;
-          step_prev_valid <= walk_prev_valid;
+          step_list <= walk_list_next;
+          step_kind <= walk_step_next;
+          step_node <= walk_node_next;
+          step_prev <= walk_prev_next;
+          step_prev_valid <= walk_prev_valid_next;
           step_wait <= rg_scrub_interval;
         end
         if (scrub_result) begin
           step_busy <= 1'b0;
         end
 
-        // Walk progress
-        if (walk_done) begin
-          walk_list <= list_after;
-          walk_fresh <= 1'b1;
-          walk_step <= SCRUB_ENTRY;
-          walk_prev_valid <= 1'b0;
-          walk_count <= {COUNT_W{1'b0}};
-        end else if (scrub_ok) begin
-          if (walk_step == SCRUB_ENTRY) begin
-            if (walk_fresh) begin
-              walk_mark <= ~le_res_mark;
-            end
-            walk_fresh <= 1'b0;
-            walk_step <= SCRUB_NODE;
-            walk_next <= le_res_head;
-            walk_prev_valid <= 1'b0;
-          end else if (walk_step == SCRUB_NODE) begin
-            walk_prev <= walk_next;
-            walk_prev_valid <= 1'b1;
-            walk_next <= le_res_head;
-            walk_count <= walk_count_up;
-          end else begin
-            walk_step <= SCRUB_NODE;
-            walk_next <= le_res_head;
-          end
-        end else if (notice_unlink) begin
-          // A visited node leaves the walked part. When it was the last
-          // visited node, its predecessor takes its place.
-          if (notice_visited) begin
-            walk_count <= walk_count_down;
-          end
-          if (notice_prev) begin
-            walk_prev <= le_walk_prev;
-            walk_prev_valid <= ~le_walk_head;
-            if ((walk_step == SCRUB_REVISIT) && le_walk_head) begin
-              walk_step <= SCRUB_ENTRY;
-            end
-          end
-          if (notice_next) begin
-            walk_next <= le_walk_next;
-            if (le_walk_tail) begin
-              walk_step <= walk_prev_valid ? SCRUB_REVISIT : SCRUB_ENTRY;
-            end
-          end
-        end
+        walk_list <= walk_list_next;
+        walk_fresh <= walk_fresh_next;
+        walk_step <= walk_step_next;
+        walk_mark <= walk_mark_next;
+        walk_next <= walk_next_next;
+        walk_prev <= walk_prev_next;
+        walk_prev_valid <= walk_prev_valid_next;
+        walk_count <= walk_count_next;
       end
     end
   end

@@ -316,8 +316,8 @@ module mg_audit_checker (
   assert_scrub_counts_apart : assert property (@(posedge clk)
     !rst_n || !past_valid || !(au_cnt_scrub_list && au_cnt_scrub_mismatch));
   assert_scrub_list_pass : assert property (@(posedge clk)
-    !rst_n || !past_valid || !au_cnt_scrub_list ||
-      $past(scrub_result && (le_res_status == RES_OK)));
+    !rst_n || !past2_valid || !au_cnt_scrub_list ||
+      $past(scrub_result && (le_res_status == RES_OK), 2));
   assert_scrub_mismatch_fault : assert property (@(posedge clk)
     !rst_n || !past_valid || !au_cnt_scrub_mismatch ||
       (au_fault && ($past(au_fault) || (au_fault_info[7:0] == 8'd2 &&
@@ -377,7 +377,7 @@ bind mg_audit mg_audit_checker #(
     .au_cnt_scrub_list    (au_cnt_scrub_list),
     .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch),
     .au_scrub_live        (au_scrub_live),
-    .scrub_mismatch_q     (scrub_mismatch_q),
+    .scrub_mismatch_q     (scrub_mismatch),
     .walk_count           (walk_count),
     .walk_list            (walk_list)
 );
