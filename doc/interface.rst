@@ -525,8 +525,10 @@ counts once in CNT_SCRUB_LISTS, and after the last list the scrubber starts
 again at list 0.
 
 Events, ticks and drains that link, unlink or pop nodes of the list being
-walked do not restart the walk, so a round over every list takes at most
-2^NODE_AW + 512 steps under any traffic. A list that is checked out by a drain
+walked do not restart the walk. A round over every list takes 2^NODE_AW + 512
+steps, plus one step for each operation on the walked list that overtakes a
+step in flight and one for each node that a cascade moves into a list the
+round has not reached yet. A list that is checked out by a drain
 or a cascade when the walk reaches it, or during its walk, is skipped for the
 round and is not counted. A single-bit error that a step finds is corrected in
 the RAM and counted in CNT_CORRECTED. A double-bit error is handled like one
