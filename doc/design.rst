@@ -832,16 +832,19 @@ SNAP      snapshot records linked                     SNAP_END
 The clear pass starts only once the operations that were in flight at the
 fault have left the pipeline. A CLEAR of a checked-out list frees its
 register, so the emitter's and the cascade's lists are released as well. The
-arbiter grants only the audit unit through FAULT, CLEAR and READY. In SNAP it
-grants the front end again, so the snapshot records are linked at the normal
-event rate. A fault in any of these states returns to FAULT.
+arbiter grants only the audit unit and the front end's CLOSE and ROLL through
+FAULT, CLEAR and READY, because those two change only the session registers
+and the close queue, which the rebuild keeps. In SNAP it grants the front end
+again, so the snapshot records are linked at the normal event rate. A fault in any of these states returns to FAULT.
 
 The audit unit gives the tick engine and the emitter a separate defer signal
 (au_defer), which is high from the fault until SNAP_END. While it is high they
 abandon their cascades and drains and issue nothing, and cur, now_tick, the
-frontiers, DATE, the bucket states and the due queue are kept. The emitter
-puts the list it was draining back at the front of the due queue, and
-SNAP_BEGIN drops its prefetch queue, request register and window. When the
+frontiers, DATE, the bucket states, the close queue and the due queue are
+kept. The emitter rewinds the due queue to the oldest list that has not
+retired, so every list whose orders were taken off but not committed is back
+in its place, and SNAP_BEGIN drops its prefetch queue, request register and
+window. When the
 defer signal falls, both units restart from the frontiers and the head of the
 due queue, and the deferred ticks are processed in order.
 
@@ -852,10 +855,11 @@ Every snapshot record is filed where its order was at the fault.
   the due queue and T lies in cur's page. The due queue keeps one bit per
   level 0 slot for this (em_l0_queued). A record from an older page goes to
   the overdue list, because the list in its slot belongs to a later tick.
-- A DAY record joins its bucket. A closed bucket whose list has already been
-  drained and returned to the pool sends the record to the overdue list.
-- A GTD record joins the list of its date, or, for the current date, the list
-  of the bucket that the last ROLL named.
+- A GTD record for a future date joins the list of its date.
+- A DAY record, and a GTD record for a date at or before D, are filed by the
+  bucket and date they carry against the bucket history of the session
+  manager: the bucket's current list, its previous list while that list is
+  waiting, or the overdue list (see the session section).
 
 Records are checked like an INSERT (HANDLE_RANGE, CLASS, PAST_HORIZON,
 DATE_RANGE, then HANDLE_LIVE in the pipeline), but never for ELAPSED or
