@@ -2149,6 +2149,7 @@ void test_close_replicas(Env& env) {
     for (int offset : offsets) {
       uint64_t tick = safe_tick(env) + 6;
       unsigned x = handle++, d = handle++;
+      size_t first = log.seen.size();
       insert_time(env, x, tick);
       env.send(env.book.insert_day(d, bucket, env.cycle()));
       env.wait_events_sent();
@@ -2158,7 +2159,6 @@ void test_close_replicas(Env& env) {
       uint64_t at = uint64_t(int64_t(edge) + offset - 2);
       if (at < env.cycle()) throw Fail("CLOSE cannot be placed at the tick edge");
       env.run(at - env.cycle());
-      size_t first = log.seen.size();
       env.send(Event::close(bucket, (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick));
       env.wait_events_sent();
       run_to_tick(env, tick + 2);
