@@ -293,6 +293,10 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
     }
     case 4: {
       if (model_.undrained_closes() >= 12) return false;
+      // A late CLOSE behind a waiting one waits as well, so every CLOSE is held
+      // back while a full set may be waiting. The count can only fall before
+      // this event is taken, because the next one is generated after that.
+      if (model_.waiting_closes() >= uint64_t(model_.params().sessions)) return false;
       std::vector<unsigned> open;
       for (unsigned k = 0; k < 8; ++k)
         if (model_.bucket_open(k)) open.push_back(k);
