@@ -12,11 +12,13 @@ module mg_prefetch_formal #(
 ) (
     clk,
     rst_n,
+    em_pf_fill,
     em_pf_write,
     em_pf_write_node,
     em_pf_write_gen,
     em_pf_write_class,
     em_pf_write_key,
+    em_pf_write_index,
     em_pf_take,
     em_pf_abandon,
     em_pf_ready,
@@ -24,6 +26,9 @@ module mg_prefetch_formal #(
     em_pf_head_gen,
     em_pf_head_class,
     em_pf_head_key,
+    em_pf_head_index,
+    em_pf_oldest_index,
+    em_pf_oldest,
     em_pf_used,
     em_pf_remove,
     le_kill_valid,
@@ -34,22 +39,27 @@ module mg_prefetch_formal #(
   `include "mg_defs.vh"
 
   localparam PF_AW = $clog2(PREFETCH_DEPTH);
-  localparam PF_ENTRY_W = NODE_AW + GEN_W + CLASS_W + REQ_KEY_W;
+  localparam PF_ENTRY_W = NODE_AW + GEN_W + CLASS_W + KEY_W + DUE_AW;
 
   input logic clk;
   input logic rst_n;
+  input logic em_pf_fill;
   input logic em_pf_write;
   input logic [NODE_AW-1:0] em_pf_write_node;
   input logic [GEN_W-1:0] em_pf_write_gen;
   input logic [CLASS_W-1:0] em_pf_write_class;
-  input logic [REQ_KEY_W-1:0] em_pf_write_key;
+  input logic [KEY_W-1:0] em_pf_write_key;
+  input logic [DUE_AW-1:0] em_pf_write_index;
   input logic em_pf_take;
   input logic em_pf_abandon;
   input logic em_pf_ready;
   input logic [NODE_AW-1:0] em_pf_head_node;
   input logic [GEN_W-1:0] em_pf_head_gen;
   input logic [CLASS_W-1:0] em_pf_head_class;
-  input logic [REQ_KEY_W-1:0] em_pf_head_key;
+  input logic [KEY_W-1:0] em_pf_head_key;
+  input logic [DUE_AW-1:0] em_pf_head_index;
+  input logic [DUE_AW-1:0] em_pf_oldest_index;
+  input logic em_pf_oldest;
   input logic [PF_AW:0] em_pf_used;
   input logic em_pf_remove;
   input logic le_kill_valid;
@@ -79,14 +89,16 @@ module mg_prefetch_formal #(
   wire model_remove = model_count != 0 && (!model_alive[0] || model_kill[0] || em_pf_take);
   wire [PF_AW:0] model_kept = model_count - model_remove;
   wire [PF_ENTRY_W-1:0] write_entry = {
-    em_pf_write_node, em_pf_write_gen, em_pf_write_class, em_pf_write_key
+    em_pf_write_node, em_pf_write_gen, em_pf_write_class, em_pf_write_key, em_pf_write_index
   };
 
   // Environment: the request register takes only a ready head, and the
-  // credits never let a write find the queue full.
+  // credits never let a write find the queue full. Every write is a fill, and
+  // a fill without a write still stores its data, so it needs room too.
   always_comb if (!past_valid) assume (!rst_n);
   always_comb assume (!(em_pf_take && !em_pf_ready));
-  always_comb assume (!(em_pf_write && model_kept == PREFETCH_DEPTH));
+  always_comb assume (!(em_pf_write && !em_pf_fill));
+  always_comb assume (!(em_pf_fill && model_kept == PREFETCH_DEPTH));
   always_comb assume (!(em_pf_write && em_pf_abandon));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,11 +139,22 @@ module mg_prefetch_formal #(
         if (model_alive[i] && {mg_prefetch.em_pf_node[PF_AW'(rd + i)],
                                mg_prefetch.em_pf_gen[PF_AW'(rd + i)],
                                mg_prefetch.em_pf_class[PF_AW'(rd + i)],
-                               mg_prefetch.em_pf_key[PF_AW'(rd + i)]} != model[i])
+                               mg_prefetch.em_pf_key[PF_AW'(rd + i)],
+                               mg_prefetch.em_pf_index[PF_AW'(rd + i)]} != model[i])
           entries_match = 1'b0;
       end else if (mg_prefetch.em_pf_valid[PF_AW'(rd + i)]) begin
         entries_match = 1'b0;
       end
+    end
+  end
+
+  logic model_oldest;
+
+  always_comb begin
+    model_oldest = 1'b0;
+    for (int i = 0; i < PREFETCH_DEPTH; i++) begin
+      if (i < model_count && model_alive[i] && model[i][DUE_AW-1:0] == em_pf_oldest_index)
+        model_oldest = 1'b1;
     end
   end
 
@@ -147,7 +170,10 @@ module mg_prefetch_formal #(
   assert property (@(posedge clk) !checked || em_pf_remove == model_remove);
   a_head_order :
   assert property (@(posedge clk) !checked || !em_pf_ready ||
-    {em_pf_head_node, em_pf_head_gen, em_pf_head_class, em_pf_head_key} == model_front);
+    {em_pf_head_node, em_pf_head_gen, em_pf_head_class, em_pf_head_key, em_pf_head_index} ==
+    model_front);
+  a_oldest :
+  assert property (@(posedge clk) !checked || em_pf_oldest == model_oldest);
   a_killed :
   assert property (@(posedge clk) !checked || em_pf_killed == (model_kill != 0));
 
@@ -173,24 +199,29 @@ bind mg_prefetch mg_prefetch_formal #(
     .DATE_BITS(DATE_BITS),
     .WIN_BITS (WIN_BITS)
 ) u_prefetch_formal (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .em_pf_write      (em_pf_write),
-    .em_pf_write_node (em_pf_write_node),
-    .em_pf_write_gen  (em_pf_write_gen),
-    .em_pf_write_class(em_pf_write_class),
-    .em_pf_write_key  (em_pf_write_key),
-    .em_pf_take       (em_pf_take),
-    .em_pf_abandon    (em_pf_abandon),
-    .em_pf_ready      (em_pf_ready),
-    .em_pf_head_node  (em_pf_head_node),
-    .em_pf_head_gen   (em_pf_head_gen),
-    .em_pf_head_class (em_pf_head_class),
-    .em_pf_head_key   (em_pf_head_key),
-    .em_pf_used       (em_pf_used),
-    .em_pf_remove     (em_pf_remove),
-    .le_kill_valid    (le_kill_valid),
-    .le_kill_node     (le_kill_node),
-    .le_kill_gen      (le_kill_gen),
-    .em_pf_killed     (em_pf_killed)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .em_pf_fill        (em_pf_fill),
+    .em_pf_write       (em_pf_write),
+    .em_pf_write_node  (em_pf_write_node),
+    .em_pf_write_gen   (em_pf_write_gen),
+    .em_pf_write_class (em_pf_write_class),
+    .em_pf_write_key   (em_pf_write_key),
+    .em_pf_write_index (em_pf_write_index),
+    .em_pf_take        (em_pf_take),
+    .em_pf_abandon     (em_pf_abandon),
+    .em_pf_ready       (em_pf_ready),
+    .em_pf_head_node   (em_pf_head_node),
+    .em_pf_head_gen    (em_pf_head_gen),
+    .em_pf_head_class  (em_pf_head_class),
+    .em_pf_head_key    (em_pf_head_key),
+    .em_pf_head_index  (em_pf_head_index),
+    .em_pf_oldest_index(em_pf_oldest_index),
+    .em_pf_oldest      (em_pf_oldest),
+    .em_pf_used        (em_pf_used),
+    .em_pf_remove      (em_pf_remove),
+    .le_kill_valid     (le_kill_valid),
+    .le_kill_node      (le_kill_node),
+    .le_kill_gen       (le_kill_gen),
+    .em_pf_killed      (em_pf_killed)
 );

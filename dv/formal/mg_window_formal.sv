@@ -18,6 +18,10 @@ module mg_window_formal #(
     s_rsp_tvalid,
     s_rsp_tready,
     s_rsp_tdata,
+    s_evt_tvalid,
+    s_evt_tready,
+    s_evt_tlast,
+    fe_evt_settled,
     fe_snap_begin,
     em_win_level
 );
@@ -33,6 +37,10 @@ module mg_window_formal #(
   input logic s_rsp_tvalid;
   input logic s_rsp_tready;
   input logic [RSP_W-1:0] s_rsp_tdata;
+  input logic s_evt_tvalid;
+  input logic s_evt_tready;
+  input logic s_evt_tlast;
+  input logic fe_evt_settled;
   input logic fe_snap_begin;
   input logic [WIN_BITS:0] em_win_level;
 
@@ -51,28 +59,68 @@ module mg_window_formal #(
 
   logic [TAG_W-1:0] sent;
   logic [TAGS-1:0] open;
+  logic [TAGS-1:0] held;
   logic [HANDLE_W-1:0] open_handle[0:TAGS-1];
   logic [GEN_W-1:0] open_gen[0:TAGS-1];
   logic rsp_valid;
   logic [RSP_W-1:0] rsp_data;
 
+  // Events whose last beat came up to the reply handshake, and settles
+  logic evt_arrived;
+  logic [EVT_COUNT_W-1:0] evt_count;
+  logic [EVT_COUNT_W-1:0] settle_count;
+  wire [EVT_COUNT_W-1:0] evt_target = evt_count + evt_arrived;
+
+  // Held stale-rejects in reply order, entry 0 the oldest
+  logic [TAG_W-1:0] held_tag[0:WINDOW-1];
+  logic [EVT_COUNT_W-1:0] held_target[0:WINDOW-1];
+  logic [WIN_BITS:0] held_count;
+
+  wire [TAG_W-1:0] release_tag = held_tag[0];
+  wire [EVT_COUNT_W-1:0] release_target = held_target[0];
+  wire [EVT_COUNT_W-1:0] release_past = settle_count - release_target;
+  wire release_now = held_count != 0 && !release_past[EVT_COUNT_W-1];
+
   wire [TAG_W-1:0] rsp_tag = rsp_data[RSP_TAG_LSB+:TAG_W];
+  wire rsp_accept = rsp_data[RSP_ACCEPT_BIT];
   wire [HANDLE_W-1:0] rsp_handle = rsp_data[RSP_HANDLE_LSB+:HANDLE_W];
   wire [GEN_W-1:0] rsp_gen = rsp_data[RSP_GEN_LSB+:GEN_W];
   wire [HANDLE_W-1:0] rsp_open_handle = open_handle[rsp_tag];
   wire [GEN_W-1:0] rsp_open_gen = open_gen[rsp_tag];
-  wire rsp_match = rsp_valid && open[rsp_tag] && rsp_open_handle == rsp_handle &&
-    rsp_open_gen == rsp_gen;
+  wire rsp_match = rsp_valid && open[rsp_tag] && !held[rsp_tag] &&
+    rsp_open_handle == rsp_handle && rsp_open_gen == rsp_gen;
+  wire rsp_settled = held_count == 0 && evt_target == settle_count;
+  wire rsp_close = rsp_match && (rsp_accept || rsp_settled);
+  wire rsp_hold = rsp_match && !rsp_accept && !rsp_settled && !fe_snap_begin;
+  wire [WIN_BITS:0] held_kept = held_count - release_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent <= '0;
       open <= '0;
+      held <= '0;
       rsp_valid <= 1'b0;
+      evt_arrived <= 1'b0;
+      evt_count <= '0;
+      settle_count <= '0;
+      held_count <= '0;
     end else begin
       rsp_valid <= s_rsp_tvalid && s_rsp_tready;
-      if (rsp_match) open[rsp_tag] <= 1'b0;
-      if (fe_snap_begin) open <= '0;
+      evt_arrived <= s_evt_tvalid && s_evt_tready && s_evt_tlast;
+      evt_count <= evt_target;
+      if (fe_evt_settled) settle_count <= settle_count + 1'b1;
+      held_count <= held_kept + rsp_hold;
+      if (rsp_close) open[rsp_tag] <= 1'b0;
+      if (rsp_hold) held[rsp_tag] <= 1'b1;
+      if (release_now) begin
+        open[release_tag] <= 1'b0;
+        held[release_tag] <= 1'b0;
+      end
+      if (fe_snap_begin) begin
+        open <= '0;
+        held <= '0;
+        held_count <= '0;
+      end
       if (handshake) begin
         sent <= sent + 1'b1;
         open[req_tag] <= 1'b1;
@@ -86,6 +134,15 @@ module mg_window_formal #(
       open_handle[req_tag] <= req_handle;
       open_gen[req_tag] <= req_gen;
     end
+    for (int i = 0; i < WINDOW; i++) begin
+      if (rsp_hold && i == held_kept) begin
+        held_tag[i] <= rsp_tag;
+        held_target[i] <= evt_target;
+      end else if (release_now && i < WINDOW - 1) begin
+        held_tag[i] <= held_tag[i+1];
+        held_target[i] <= held_target[i+1];
+      end
+    end
   end
 
   // Tracker state against the window
@@ -93,6 +150,33 @@ module mg_window_formal #(
   logic open_dup;
   logic tags_tied;
   logic tags_recent;
+  logic held_tied;
+  logic [TAG_W:0] held_tags;
+
+  always_comb begin
+    held_tied = 1'b1;
+    held_tags = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      held_tags = held_tags + held[t];
+      if (held[t] && !open[t]) held_tied = 1'b0;
+      if (held[t] != (open[t] && mg_emitter.u_window.em_win_held[t%WINDOW])) held_tied = 1'b0;
+    end
+    for (int i = 0; i < WINDOW; i++) begin
+      if (mg_emitter.u_window.em_win_held[i] && !mg_emitter.u_window.em_win_open[i])
+        held_tied = 1'b0;
+      if (i < held_count) begin
+        if (!held[held_tag[i]]) held_tied = 1'b0;
+        if (mg_emitter.u_window.em_held_slot[WIN_BITS'(mg_emitter.u_window.em_held_rd + i)] !=
+            held_tag[i][WIN_BITS-1:0] ||
+            mg_emitter.u_window.em_held_target[WIN_BITS'(mg_emitter.u_window.em_held_rd + i)] !=
+            held_target[i])
+          held_tied = 1'b0;
+        for (int j = 0; j < WINDOW; j++) begin
+          if (j < i && held_tag[j] == held_tag[i]) held_tied = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     open_count = '0;
@@ -113,7 +197,6 @@ module mg_window_formal #(
   end
 
   wire checked = past_valid && rst_n;
-  wire retired = mg_emitter.em_win_accept || mg_emitter.em_win_stale;
 
   // Request stream
   a_exp_held :
@@ -129,8 +212,12 @@ module mg_window_formal #(
   assert property (@(posedge clk) !checked || !m_exp_tvalid || !open_dup);
 
   // Replies
-  a_reply_retires_one :
-  assert property (@(posedge clk) !checked || retired == rsp_match);
+  a_reply_accept :
+  assert property (@(posedge clk) !checked ||
+    mg_emitter.em_win_accept == (rsp_match && rsp_accept));
+  a_reply_stale :
+  assert property (@(posedge clk) !checked ||
+    mg_emitter.em_win_stale == ((rsp_match && !rsp_accept && rsp_settled) || release_now));
   a_reply_protocol :
   assert property (@(posedge clk) !checked || !(mg_emitter.em_win_protocol && rsp_match));
   a_in_flight_tied :
@@ -148,6 +235,18 @@ module mg_window_formal #(
   assert property (@(posedge clk) !checked || tags_tied);
   a_tags_recent :
   assert property (@(posedge clk) !checked || tags_recent);
+  a_held_count :
+  assert property (@(posedge clk) !checked ||
+    (mg_emitter.u_window.em_win_held_count == held_count && held_tags == held_count));
+  a_held_tied :
+  assert property (@(posedge clk) !checked || held_tied);
+  a_held_pointers :
+  assert property (@(posedge clk) !checked || mg_emitter.u_window.em_held_wr ==
+    WIN_BITS'(mg_emitter.u_window.em_held_rd + held_count));
+  a_events_tied :
+  assert property (@(posedge clk) !checked || (mg_emitter.em_evt_arrived == evt_arrived &&
+    mg_emitter.u_window.em_evt_count == evt_count &&
+    mg_emitter.u_window.em_settle_count == settle_count));
   a_valid_slot_free :
   assert property (@(posedge clk) !checked || !m_exp_tvalid ||
     !mg_emitter.u_window.em_win_open[req_tag%WINDOW]);
@@ -167,14 +266,18 @@ bind mg_emitter mg_window_formal #(
     .DATE_BITS(DATE_BITS),
     .WIN_BITS (WIN_BITS)
 ) u_window_formal (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_exp_tvalid (m_exp_tvalid),
-    .m_exp_tready (m_exp_tready),
-    .m_exp_tdata  (m_exp_tdata),
-    .s_rsp_tvalid (s_rsp_tvalid),
-    .s_rsp_tready (s_rsp_tready),
-    .s_rsp_tdata  (s_rsp_tdata),
-    .fe_snap_begin(fe_snap_begin),
-    .em_win_level (em_win_level)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_exp_tvalid  (m_exp_tvalid),
+    .m_exp_tready  (m_exp_tready),
+    .m_exp_tdata   (m_exp_tdata),
+    .s_rsp_tvalid  (s_rsp_tvalid),
+    .s_rsp_tready  (s_rsp_tready),
+    .s_rsp_tdata   (s_rsp_tdata),
+    .s_evt_tvalid  (s_evt_tvalid),
+    .s_evt_tready  (s_evt_tready),
+    .s_evt_tlast   (s_evt_tlast),
+    .fe_evt_settled(fe_evt_settled),
+    .fe_snap_begin (fe_snap_begin),
+    .em_win_level  (em_win_level)
 );

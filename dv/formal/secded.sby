@@ -12,8 +12,8 @@ smtbmc yices
 
 [script]
 pointer: read_slang -I . mg_secded_formal.sv mg_secded_enc.v mg_secded_dec.v --top mg_secded_formal -G DATA_W=4
-info: read_slang -I . mg_secded_formal.sv mg_secded_enc.v mg_secded_dec.v --top mg_secded_formal -G DATA_W=33
-entry: read_slang -I . mg_secded_formal.sv mg_secded_enc.v mg_secded_dec.v --top mg_secded_formal -G DATA_W=13
+info: read_slang -I . mg_secded_formal.sv mg_secded_enc.v mg_secded_dec.v --top mg_secded_formal -G DATA_W=34
+entry: read_slang -I . mg_secded_formal.sv mg_secded_enc.v mg_secded_dec.v --top mg_secded_formal -G DATA_W=14
 prep -top mg_secded_formal
 
 [files]
