@@ -7,3 +7,6 @@ dv/checkers/mg_session_checker.sv
 dv/checkers/mg_storage_checker.sv
 dv/checkers/mg_tick_checker.sv
 dv/checkers/mg_cover_checker.sv
+dv/checkers/mg_queue_order_checker.sv
+dv/checkers/mg_window_order_checker.sv
+dv/checkers/mg_list_integrity_checker.sv

@@ -127,8 +127,11 @@ module mg_list_integrity_checker (
     end
   endfunction
 
+  // The walk polarity bit belongs to the audit and is not checked here.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] owner_entry = entry_of(owner, ram_entry_of_owner);
   wire [ENTRY_W-1:0] list_entry = entry_of(pick_list, ram_entry_of_list);
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NODE_AW-1:0] owner_head = owner_entry[ENTRY_HEAD_LSB+:NODE_AW];
   wire [NODE_AW-1:0] owner_tail = owner_entry[ENTRY_TAIL_LSB+:NODE_AW];
   wire [COUNT_W-1:0] owner_count = owner_entry[ENTRY_COUNT_LSB+:COUNT_W];

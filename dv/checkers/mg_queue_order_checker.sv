@@ -76,68 +76,87 @@ module mg_due_queue_order_checker #(
     input logic em_due_front,
     input logic [LIST_W-1:0] em_due_front_list,
     input logic em_due_pop,
-    input logic em_due_valid,
     input logic [LIST_W-1:0] em_due_head,
+    input logic em_due_retire,
+    input logic em_due_rewind,
+    input logic em_due_taken,
+    input logic [LIST_W-1:0] em_due_oldest_list,
     input logic [DUE_AW:0] em_due_count,
+    input logic [DUE_AW:0] em_due_held,
     input logic [DUE_AW:0] em_due_l0_count,
+    input logic [DUE_AW-1:0] ret_ptr,
     input logic [DUE_AW-1:0] rd_ptr,
     input logic [DUE_AW-1:0] wr_ptr
 );
   localparam DEPTH = 1 << DUE_AW;
 
+  // Unretired lists from the oldest, the first model_taken checked out
   logic [LIST_W-1:0] model[DEPTH];
-  logic [DUE_AW:0] model_count;
+  logic [DUE_AW:0] model_held;
+  logic [DUE_AW:0] model_taken;
   logic [DUE_AW:0] model_l0;
+
+  wire [DUE_AW:0] model_count = model_held - model_taken;
+  wire [DUE_AW:0] model_kept = model_held - em_due_retire + em_due_front;
 
   always_comb begin
     model_l0 = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (i < int'(model_count) && int'(model[i]) < L1_BASE) model_l0 = model_l0 + 1'b1;
+      if (i < int'(model_held) && int'(model[i]) < L1_BASE) model_l0 = model_l0 + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) model_count <= '0;
-    else model_count <= model_count + le_due_push + em_due_front - em_due_pop;
+    if (!rst_n) begin
+      model_held  <= '0;
+      model_taken <= '0;
+    end else begin
+      model_held <= model_kept + le_due_push;
+      if (em_due_rewind || em_due_front) model_taken <= '0;
+      else model_taken <= model_taken - em_due_retire + em_due_pop;
+    end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (em_due_front) begin
-        if (i == 0) model[i] <= em_due_front_list;
-        else if (le_due_push && i == int'(model_count) + 1) model[i] <= le_due_list;
-        else model[i] <= model[i-1];
-      end else if (em_due_pop) begin
-        if (model_count != 0) begin
-          if (le_due_push && i == int'(model_count) - 1) model[i] <= le_due_list;
-          else if (i < DEPTH - 1) model[i] <= model[i+1];
-        end
-      end else if (le_due_push && i == int'(model_count)) begin
-        model[i] <= le_due_list;
-      end
+      if (le_due_push && i == int'(model_kept)) model[i] <= le_due_list;
+      else if (em_due_front) model[i] <= i == 0 ? em_due_front_list : model[(i+DEPTH-1)%DEPTH];
+      else if (em_due_retire && i < DEPTH - 1) model[i] <= model[i+1];
     end
   end
 
   due_order_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) em_due_pop |-> em_due_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_due_pop |-> model_count != 0 || le_due_push);
+  due_order_retire_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) em_due_retire |-> model_taken != 0);
   due_order_one_end :
   assert property (@(posedge clk) disable iff (!rst_n) !(em_due_pop && em_due_front));
+  due_order_front_no_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) !(em_due_retire && em_due_front));
+  due_order_front_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_due_front |-> int'(em_due_front_list) >= L1_BASE);
   due_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(model_count) + int'(le_due_push) + int'(em_due_front) - int'(em_due_pop) <= DEPTH);
-  due_order_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    em_due_valid == (model_count != 0 || le_due_push));
+    int'(model_held) + int'(le_due_push) + int'(em_due_front) - int'(em_due_retire) <= DEPTH);
   due_order_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    em_due_valid |-> em_due_head == (model_count != 0 ? model[0] : le_due_list));
+    em_due_head == (model_count != 0 ? model[model_taken[DUE_AW-1:0]] : le_due_list));
   due_order_count :
   assert property (@(posedge clk) disable iff (!rst_n) em_due_count == model_count);
+  due_order_held :
+  assert property (@(posedge clk) disable iff (!rst_n) em_due_held == model_held);
+  due_order_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) em_due_taken == (model_taken != 0));
+  due_order_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    model_held != 0 |-> em_due_oldest_list == model[0]);
   due_order_l0_count :
   assert property (@(posedge clk) disable iff (!rst_n) em_due_l0_count == model_l0);
   due_order_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_ptr == DUE_AW'(rd_ptr + model_count));
+    rd_ptr == DUE_AW'(ret_ptr + model_taken) && wr_ptr == DUE_AW'(ret_ptr + model_held));
 
 endmodule
 
@@ -150,6 +169,7 @@ module mg_prefetch_order_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic em_pf_fill,
     input logic em_pf_write,
     input logic [NODE_AW-1:0] em_pf_write_node,
     input logic [GEN_W-1:0] em_pf_write_gen,
@@ -221,7 +241,9 @@ module mg_prefetch_order_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) em_pf_take |-> em_pf_ready);
   prefetch_write_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    em_pf_write |-> int'(model_kept) < DEPTH && !em_pf_abandon);
+    em_pf_write |-> em_pf_fill && int'(model_kept) < DEPTH && !em_pf_abandon);
+  prefetch_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) em_pf_fill |-> int'(model_kept) < DEPTH);
   prefetch_count :
   assert property (@(posedge clk) disable iff (!rst_n) em_pf_used == model_count);
   prefetch_ready :
@@ -334,30 +356,36 @@ bind mg_due_queue mg_due_queue_order_checker #(
     .DUE_AW (DUE_AW),
     .L1_BASE(LIST_L1_BASE)
 ) u_due_queue_order_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .le_due_push      (le_due_push),
-    .le_due_list      (le_due_list),
-    .em_due_front     (em_due_front),
-    .em_due_front_list(em_due_front_list),
-    .em_due_pop       (em_due_pop),
-    .em_due_valid     (em_due_valid),
-    .em_due_head      (em_due_head),
-    .em_due_count     (em_due_count),
-    .em_due_l0_count  (em_due_l0_count),
-    .rd_ptr           (em_due_rd),
-    .wr_ptr           (em_due_wr)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .le_due_push       (le_due_push),
+    .le_due_list       (le_due_list),
+    .em_due_front      (em_due_front),
+    .em_due_front_list (em_due_front_list),
+    .em_due_pop        (em_due_pop),
+    .em_due_head       (em_due_head),
+    .em_due_retire     (em_due_retire),
+    .em_due_rewind     (em_due_rewind),
+    .em_due_taken      (em_due_taken),
+    .em_due_oldest_list(em_due_oldest_list),
+    .em_due_count      (em_due_count),
+    .em_due_held       (em_due_held),
+    .em_due_l0_count   (em_due_l0_count),
+    .ret_ptr           (em_due_ret),
+    .rd_ptr            (em_due_rd),
+    .wr_ptr            (em_due_wr)
 );
 
 bind mg_prefetch mg_prefetch_order_checker #(
     .NODE_AW(NODE_AW),
     .GEN_W  (GEN_W),
     .CLASS_W(CLASS_W),
-    .KEY_W  (REQ_KEY_W),
+    .KEY_W  (KEY_W),
     .DEPTH  (PREFETCH_DEPTH)
 ) u_prefetch_order_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .em_pf_fill       (em_pf_fill),
     .em_pf_write      (em_pf_write),
     .em_pf_write_node (em_pf_write_node),
     .em_pf_write_gen  (em_pf_write_gen),

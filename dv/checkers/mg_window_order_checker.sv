@@ -12,8 +12,13 @@ module mg_window_order_checker #(
     input logic s_rsp_tvalid,
     input logic s_rsp_tready,
     input logic [31:0] s_rsp_tdata,
+    input logic s_evt_tvalid,
+    input logic s_evt_tready,
+    input logic s_evt_tlast,
+    input logic fe_evt_settled,
     input logic fe_snap_begin,
     input logic [WIN_BITS:0] em_win_level,
+    input logic [WIN_BITS:0] em_win_held_count,
     input logic em_win_accept,
     input logic em_win_stale,
     input logic em_win_protocol,
@@ -22,12 +27,14 @@ module mg_window_order_checker #(
     input logic [31:0] em_rsp_data,
     input logic em_out_full,
     input logic [(1<<WIN_BITS)-1:0] win_open,
+    input logic [(1<<WIN_BITS)-1:0] win_held,
     input logic [NODE_AW-1:0] win_node[1<<WIN_BITS],
     input logic [7:0] win_gen[1<<WIN_BITS]
 );
   localparam TAG_W = 5;
   localparam TAGS = 1 << TAG_W;
   localparam WINDOW = 1 << WIN_BITS;
+  localparam EVT_W = 8;
 
   logic past_valid;
 
@@ -43,24 +50,63 @@ module mg_window_order_checker #(
 
   logic [TAG_W-1:0] sent;
   logic [TAGS-1:0] open;
+  logic [TAGS-1:0] held;
   logic [15:0] open_handle[TAGS];
   logic [7:0] open_gen[TAGS];
   logic rsp_valid;
   logic [31:0] rsp_data;
 
+  // Events whose last beat came up to the reply handshake, and settles
+  logic evt_arrived;
+  logic [EVT_W-1:0] evt_count;
+  logic [EVT_W-1:0] settle_count;
+  wire [EVT_W-1:0] evt_target = evt_count + EVT_W'(evt_arrived);
+
+  // Held stale-rejects in reply order
+  logic [TAG_W-1:0] held_tag[WINDOW];
+  logic [EVT_W-1:0] held_target[WINDOW];
+  logic [WIN_BITS:0] held_count;
+
+  wire [EVT_W-1:0] release_past = settle_count - held_target[0];
+  wire release_now = held_count != 0 && !release_past[EVT_W-1];
+  wire [TAG_W-1:0] release_tag = held_tag[0];
+
   wire [TAG_W-1:0] rsp_tag = rsp_data[4:0];
-  wire rsp_match = rsp_valid && open[rsp_tag] && open_handle[rsp_tag] == rsp_data[23:8] &&
-    open_gen[rsp_tag] == rsp_data[31:24];
+  wire rsp_accept = rsp_data[5];
+  wire rsp_match = rsp_valid && open[rsp_tag] && !held[rsp_tag] &&
+    open_handle[rsp_tag] == rsp_data[23:8] && open_gen[rsp_tag] == rsp_data[31:24];
+  wire rsp_settled = held_count == 0 && evt_target == settle_count;
+  wire rsp_close = rsp_match && (rsp_accept || rsp_settled);
+  wire rsp_hold = rsp_match && !rsp_accept && !rsp_settled && !fe_snap_begin;
+  wire [WIN_BITS:0] held_kept = held_count - (WIN_BITS + 1)'(release_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent <= '0;
       open <= '0;
+      held <= '0;
       rsp_valid <= 1'b0;
+      evt_arrived <= 1'b0;
+      evt_count <= '0;
+      settle_count <= '0;
+      held_count <= '0;
     end else begin
       rsp_valid <= s_rsp_tvalid && s_rsp_tready;
-      if (rsp_match) open[rsp_tag] <= 1'b0;
-      if (fe_snap_begin) open <= '0;
+      evt_arrived <= s_evt_tvalid && s_evt_tready && s_evt_tlast;
+      evt_count <= evt_target;
+      if (fe_evt_settled) settle_count <= settle_count + 1'b1;
+      held_count <= held_kept + (WIN_BITS + 1)'(rsp_hold);
+      if (rsp_close) open[rsp_tag] <= 1'b0;
+      if (rsp_hold) held[rsp_tag] <= 1'b1;
+      if (release_now) begin
+        open[release_tag] <= 1'b0;
+        held[release_tag] <= 1'b0;
+      end
+      if (fe_snap_begin) begin
+        open <= '0;
+        held <= '0;
+        held_count <= '0;
+      end
       if (handshake) begin
         sent <= sent + 1'b1;
         open[req_tag] <= 1'b1;
@@ -73,6 +119,15 @@ module mg_window_order_checker #(
     if (handshake) begin
       open_handle[req_tag] <= req_handle;
       open_gen[req_tag] <= req_gen;
+    end
+    for (int i = 0; i < WINDOW; i++) begin
+      if (rsp_hold && i == int'(held_kept)) begin
+        held_tag[i] <= rsp_tag;
+        held_target[i] <= evt_target;
+      end else if (release_now && i < WINDOW - 1) begin
+        held_tag[i] <= held_tag[i+1];
+        held_target[i] <= held_target[i+1];
+      end
     end
   end
 
@@ -93,7 +148,8 @@ module mg_window_order_checker #(
       if (open[t] && open_handle[t] == req_handle && open_gen[t] == req_gen) open_dup = 1'b1;
       if (open[t] && int'(TAG_W'(sent - TAG_W'(t) - 1'b1)) >= WINDOW) tags_recent = 1'b0;
       if (open[t]) begin
-        if (!win_open[t%WINDOW] || open_handle[t] != 16'(win_node[t%WINDOW]) ||
+        if (!win_open[t%WINDOW] || held[t] != win_held[t%WINDOW] ||
+            open_handle[t] != 16'(win_node[t%WINDOW]) ||
             open_gen[t] != win_gen[t%WINDOW] || slot_taken[t%WINDOW])
           tags_tied = 1'b0;
         slot_taken[t%WINDOW] = 1'b1;
@@ -111,8 +167,13 @@ module mg_window_order_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> !open[req_tag]);
   win_order_free :
   assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> !open_dup);
-  win_reply_retires_one :
-  assert property (@(posedge clk) disable iff (!rst_n) (em_win_accept || em_win_stale) == rsp_match);
+  win_reply_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) em_win_accept == (rsp_match && rsp_accept));
+  win_reply_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_win_stale == ((rsp_match && !rsp_accept && rsp_settled) || release_now));
+  win_held_tied :
+  assert property (@(posedge clk) disable iff (!rst_n) em_win_held_count == held_count);
   win_reply_protocol :
   assert property (@(posedge clk) disable iff (!rst_n) em_win_protocol |-> !rsp_match);
   win_in_flight_tied :
@@ -139,24 +200,30 @@ bind mg_emitter mg_window_order_checker #(
     .NODE_AW (NODE_AW),
     .WIN_BITS(WIN_BITS)
 ) u_window_order_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .m_exp_tvalid   (m_exp_tvalid),
-    .m_exp_tready   (m_exp_tready),
-    .m_exp_tdata    (m_exp_tdata),
-    .s_rsp_tvalid   (s_rsp_tvalid),
-    .s_rsp_tready   (s_rsp_tready),
-    .s_rsp_tdata    (s_rsp_tdata),
-    .fe_snap_begin  (fe_snap_begin),
-    .em_win_level   (em_win_level),
-    .em_win_accept  (em_win_accept),
-    .em_win_stale   (em_win_stale),
-    .em_win_protocol(em_win_protocol),
-    .em_send_count  (em_send_count),
-    .em_rsp_valid   (em_rsp_valid),
-    .em_rsp_data    (em_rsp_data),
-    .em_out_full    (em_out_full),
-    .win_open       (u_window.em_win_open),
-    .win_node       (u_window.em_win_node),
-    .win_gen        (u_window.em_win_gen)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_exp_tvalid     (m_exp_tvalid),
+    .m_exp_tready     (m_exp_tready),
+    .m_exp_tdata      (m_exp_tdata),
+    .s_rsp_tvalid     (s_rsp_tvalid),
+    .s_rsp_tready     (s_rsp_tready),
+    .s_rsp_tdata      (s_rsp_tdata),
+    .s_evt_tvalid     (s_evt_tvalid),
+    .s_evt_tready     (s_evt_tready),
+    .s_evt_tlast      (s_evt_tlast),
+    .fe_evt_settled   (fe_evt_settled),
+    .fe_snap_begin    (fe_snap_begin),
+    .em_win_level     (em_win_level),
+    .em_win_held_count(em_win_held_count),
+    .em_win_accept    (em_win_accept),
+    .em_win_stale     (em_win_stale),
+    .em_win_protocol  (em_win_protocol),
+    .em_send_count    (em_send_count),
+    .em_rsp_valid     (em_rsp_valid),
+    .em_rsp_data      (em_rsp_data),
+    .em_out_full      (em_out_full),
+    .win_open         (u_window.em_win_open),
+    .win_held         (u_window.em_win_held),
+    .win_node         (u_window.em_win_node),
+    .win_gen          (u_window.em_win_gen)
 );
