@@ -97,51 +97,64 @@ from `make test` and are printed as `METRIC` and `INFO` lines.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Event rate without backpressure, 0, 25, 50 and 100 % amends | one event every 2 cycles | one every 2 cycles at every mix, `s_evt_tready` never low | `make test` (perf_event_rate) |
-| Background progress in 24,000 cycles at full event rate, 0 / 25 / 50 / 100 % amends | none | 2,250 / 1,527 / 1,183 / 1 requests, 240 / 241 / 240 / 6 ticks | `make test` (perf_event_rate) |
-| First request after a tick edge, idle and under full-rate traffic | at most 40 cycles | 27 and 27 cycles | `make test` (perf_first_request) |
-| Drain of 65,536 orders of one CLOSE, grant one cycle in two, replies within 56 cycles | at most 140,000 cycles | 131,100 cycles | `make test` (perf_drain) |
-| Rebuild from a 65,536-order snapshot, REBUILD_REQ to the last deferred request | at most 300,000 cycles | 220,211 cycles | `make test` (rebuild) |
+| Event rate without backpressure, 0, 25, 50 and 100 % amends | one event every 2 cycles | one every 2.02 cycles at every mix, `s_evt_tready` never low | `make test` (perf_event_rate) |
+| Background progress in 24,000 cycles at full event rate, 0 / 25 / 50 / 100 % amends | none | 2,392 / 1,469 / 1,155 / 1 requests, 240 / 240 / 240 / 6 ticks | `make test` (perf_event_rate) |
+| First request after a tick edge, idle and under full-rate traffic | at most 40 cycles | 28 and 28 cycles | `make test` (perf_first_request) |
+| First request at the start of a level 0 page, a level 1 period and a level 2 period, time at the real rate, idle and under full-rate traffic | at most 40 cycles | 28 to 29 cycles | `make test` (perf_first_request_pages) |
+| Drain of 65,536 orders of one CLOSE, grant one cycle in two, replies within 56 cycles | at most 140,000 cycles | 131,108 cycles | `make test` (perf_drain) |
+| Rebuild from a 65,536-order snapshot, REBUILD_REQ to the last deferred request | at most 300,000 cycles | 220,943 cycles | `make test` (rebuild) |
+| Scrubber round over every list, 30,000-order list under steady cancels, SCRUB_INTERVAL 16 | (2^16 + 512) x 16 cycles | 530,400 cycles | `make test` (scrub_long_list) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
-| Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,118,028 and 2,134,796 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack -468 ps (about 470 MHz), 252 failing endpoints; first run -762 ps | `make synth` |
-| Cells and macros, full size | none | 285,695 cells, 1,028 fakeregfile_128x64, 315,928 um2 | `make synth` |
-| Protocol models | no error | both pass (4.3 and 3.7 million states) | `make model` |
+| Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,572 and 2,165,708 cycles | `make test` (horizon_empty, horizon_sparse) |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack -205 ps (about 535 MHz), 492 failing endpoints | `make synth` |
+| Cells, flops and macros, full size, after buffering | none | 318,659 cells, 18,377 flops, 1,028 fakeregfile_128x64, 320,024 um2 | `make synth` |
+| Layout at NODE_AW=10 | every net routed, no DRC, no negative slack | stopped in detailed placement (19 cells not placed) | `make pnr` |
+| Formal proofs at 16 nodes with four-slot levels | every proof passes | skid, due and prefetch queues, find-next-set and request window proved by induction (depths 6 to 8, BMC as deep), SECDED by BMC at depth 2, list integrity by BMC at depth 12 only, 211 s in all (dv/formal/README.rst) | `make formal` |
+| Protocol models | no error | both pass (4.3 and 3.7 million states), models not updated since | `make model` |
 
 ## Known issues
 
 Each item is a line and its reason.
 
-- The scrubber is not built. SCRUB_EN, SCRUB_INTERVAL, CNT_SCRUB_LISTS and
-  CNT_SCRUB_MISMATCH exist as registers but nothing drives the counters, and
-  single-bit errors are corrected on read but written back only when the
-  operation rewrites the word.
+- 600 MHz is missed at the slow corner after four synthesis runs, by 205 ps
+  after pre-placement buffering (the runs gave -762, -468, -235 and -205 ps).
+  The worst paths run from the settle count of the held stale-reject into the
+  request register (`m_exp_tvalid`, `em_out_key`, -205 ps), from the list
+  engine's grant into the audit unit's clear and walk registers (-140 ps) and
+  into the tick engine's next cur (-129 ps). syn/README.rst lists them.
+- `make pnr` at NODE_AW=10 is 99,589 cells, past the 40,000 cells at which the
+  requirements ask for a smaller size or a unit-by-unit layout, and its one
+  attempt stopped in detailed placement (DPL-0036, 19 cells next to the slot
+  table macros not placed). The netlist checks (one top-level test on the
+  synthesized netlist, reset from X in Icarus) have not been run.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
-  page (about 8 cycles per page, 2.1 million cycles in all), so catch-up grows
-  with the elapsed pages rather than with the occupied slots only.
-- A tick that starts a level 0 page needs the cascade of its level 1 slot,
-  at one order every two cycles. The cascade starts once the lists of the
-  page's last tick have drained, so it normally ends within that last
-  millisecond, but a slot with more orders than fit in that time delays the
-  page's first request past 40 cycles. The perf_first_request test measures
-  only ticks that do not start a page.
+  page (about 8.2 cycles per page, 2.1 million cycles in all), so catch-up
+  grows with the elapsed pages rather than with the occupied slots only.
 - An overdue TIME order more than about 2^26 ticks older than cur after a
   rebuild carries wrong upper key bits in its request, because a node keeps
   only the low tick bits.
 - A TIME expiry more than 2^48 ns (about 78 hours) away from now_tick is
   rejected as PAST_HORIZON or ELAPSED, which is wrong only when cur is more
   than about three horizons away from now_tick.
-- At the formal size (NODE_AW=4) the initialization pass is shorter than the
-  69 cycles that now_tick needs to converge after reset.
+- The rebuild's clear pass waits for an empty list pipeline, so a book that
+  sent CLOSE and ROLL without pause in FAULT would hold it off.
+- An INSERT that reuses a handle just after a stale-reject for the handle's
+  old order is released could meet the held request in its liveness check and
+  be rejected with HANDLE_LIVE. This was found by reading the design and no
+  test covers it.
+- The rule that a ninth waiting close makes the oldest one due at once has no
+  directed test, and the random tests hold CLOSEs back before it applies.
 - The request-protocol model checks the block with two rules that the design
   replaced by an interface contract and a stated race (see model/README.rst),
-  and the list-pipeline model has at most two operations in flight.
-- 600 MHz is missed at the slow corner after two synthesis runs, by 468 ps
-  after pre-placement buffering. The worst paths run from the find-next-set
-  result into the 45-bit TICK target of the tick engine (-468 ps), from the
-  due-list result into the tick engine's operation register (-278 ps), from the
-  grant into the frontiers (-251 ps) and from `s_evt_tlast` into the event
-  index (-230 ps). syn/README.rst lists them. Layout has not been run.
-- Formal proofs, coverage and mutants (`make formal`, `make coverage`,
-  `make mutants`) are not set up yet, and `make pnr` (at NODE_AW=10) has a
-  configuration but has never been run.
+  and the list-pipeline model has at most two operations in flight. Neither
+  has been brought up to this release's rules (close ticks, held
+  stale-rejects).
+- `make formal` has no whole-block proof of request order, stale generations
+  or the progress bound, and its list integrity proof is a BMC of depth 12
+  (about three operations back to back), not an induction.
+- `make coverage` was last run on the RTL before the scrubber and close ticks
+  (99.5 % of lines, 98.3 % of branches, 26 of 118 cover points missed), so it
+  fails on the missed cover points. It takes well over an hour here and is
+  not in CI.
+- `make mutants` fails because its table has no rows yet: the draw of the 30
+  lines has not been made.
