@@ -283,6 +283,29 @@ module mg_audit (
   wire au_list_last = clear_list == LIST_LAST;
   wire au_pass_last = NODES_LEAD ? au_node_last : au_list_last;
 
+  // Stepped counter values
+  // The kept nets stop the mapper from folding the grant into the carry
+  // chain as a carry-in, so the grant only selects the next value.
+  (* keep *) wire [NODE_AW-1:0] clear_node_plus;
+  wire [LIST_W-1:0] clear_list_plus;
+
+  mg_increment #(
+      .WIDTH(NODE_AW)
+  ) u_node_increment (
+      .value(clear_node),
+      .sum  (clear_node_plus)
+  );
+
+  mg_increment #(
+      .WIDTH(LIST_W)
+  ) u_list_increment (
+      .value(clear_list),
+      .sum  (clear_list_plus)
+  );
+
+  (* keep *) wire [LIST_W-1:0] clear_list_after = au_list_last ? {LIST_W{1'b0}} :
+    clear_list_plus;
+
   // Scrubber results and notices
   wire scrub_result = res_valid_q & (res_src_q == SRC_AU) & (res_code_q == LOP_SCRUB) &
     (au_state == AU_RUN);
@@ -494,8 +517,8 @@ module mg_audit (
       clear_node <= {NODE_AW{1'b0}};
       clear_list <= {LIST_W{1'b0}};
     end else if (au_issue) begin
-      clear_node <= clear_node + 1'b1;
-      clear_list <= au_list_last ? {LIST_W{1'b0}} : clear_list + 1'b1;
+      clear_node <= clear_node_plus;
+      clear_list <= clear_list_after;
     end
   end
 

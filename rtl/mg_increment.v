@@ -1,20 +1,44 @@
-// Wide +1 with a prefix-AND carry per bit. Yosys maps a plain add of a
-// constant to a ripple chain, which does not fit a 45-bit tick in one cycle.
+// Wide +1 with a log-depth prefix AND of the low bits.
+// Yosys shares the terms of a plain per-bit reduce and chains them, which
+// does not fit a 45-bit tick and a select in one cycle, so we build the
+// prefix in explicit levels that it keeps as they are.
 module mg_increment (
     value,
     sum
 );
   parameter WIDTH = 45;
 
+  localparam LEVELS = (WIDTH > 1) ? $clog2(WIDTH) : 1;
+
   input [WIDTH-1:0] value;
   output [WIDTH-1:0] sum;
 
-  assign sum[0] = ~value[0];
+  // Prefix levels
+  wire [WIDTH-1:0] prefix[0:LEVELS];
 
+  assign prefix[0] = value;
+
+  genvar level;
   genvar index;
   generate
-    for (index = 1; index < WIDTH; index = index + 1) begin : g_bit
-      assign sum[index] = value[index] ^ (&value[index-1:0]);
+    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
+      for (index = 0; index < WIDTH; index = index + 1) begin : g_bit
+        if (index >= (1 << (level - 1))) begin : g_join
+          assign prefix[level][index] = prefix[level-1][index] &
+            prefix[level-1][index-(1<<(level-1))];
+        end else begin : g_pass
+          assign prefix[level][index] = prefix[level-1][index];
+        end
+      end
+    end
+  endgenerate
+
+  // Sum
+  assign sum[0] = ~value[0];
+
+  generate
+    for (index = 1; index < WIDTH; index = index + 1) begin : g_sum
+      assign sum[index] = value[index] ^ prefix[LEVELS][index-1];
     end
   endgenerate
 
