@@ -158,3 +158,6 @@ Each item is a line and its reason.
   not in CI.
 - `make mutants` fails because its table has no rows yet: the draw of the 30
   lines has not been made.
+- rtl/mg_list_pipe.v still holds about 670 lines of logic after its node
+  correction, entry correction and write record were split out, a little past
+  the split at about 600 lines.
