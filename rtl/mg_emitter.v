@@ -195,6 +195,7 @@ module mg_emitter (
   reg em_rsp_valid;
   reg [RSP_W-1:0] em_rsp_data;
   reg em_evt_arrived;
+  wire em_evt_arriving = s_evt_tvalid && s_evt_tready && s_evt_tlast;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +205,7 @@ module mg_emitter (
     end else begin
       s_rsp_tready   <= 1'b1;
       em_rsp_valid   <= s_rsp_tvalid && s_rsp_tready;
-      em_evt_arrived <= s_evt_tvalid && s_evt_tready && s_evt_tlast;
+      em_evt_arrived <= em_evt_arriving;
     end
   end
 
@@ -611,6 +612,7 @@ module mg_emitter (
       .em_rsp_accept      (em_rsp_data[RSP_ACCEPT_BIT]),
       .em_rsp_handle      (em_rsp_data[RSP_HANDLE_LSB+:HANDLE_W]),
       .em_rsp_gen         (em_rsp_data[RSP_GEN_LSB+:GEN_W]),
+      .em_evt_arriving    (em_evt_arriving),
       .em_evt_arrived     (em_evt_arrived),
       .fe_evt_settled     (fe_evt_settled),
       .au_hold            (au_hold),

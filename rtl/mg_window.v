@@ -18,6 +18,7 @@ module mg_window (
     em_rsp_accept,
     em_rsp_handle,
     em_rsp_gen,
+    em_evt_arriving,
     em_evt_arrived,
     fe_evt_settled,
     au_hold,
@@ -81,7 +82,8 @@ module mg_window (
   input [HANDLE_W-1:0] em_rsp_handle;
   input [GEN_W-1:0] em_rsp_gen;
 
-  // event arrivals, one cycle late, and settle pulses
+  // event arrivals, as taken and one cycle late, and settle pulses
+  input em_evt_arriving;
   input em_evt_arrived;
   input fe_evt_settled;
 
@@ -185,17 +187,26 @@ module mg_window (
   // em_evt_count plus the registered arrival pulse.
   reg [EVT_COUNT_W-1:0] em_evt_count;
   reg [EVT_COUNT_W-1:0] em_settle_count;
+  reg em_evt_balanced;
   wire [EVT_COUNT_W-1:0] em_evt_target = em_evt_count + {{(EVT_COUNT_W - 1) {1'b0}}, em_evt_arrived};
+
+  // em_evt_balanced is set when every arrival counted in em_evt_target has
+  // settled. We decide it a cycle ahead from the unregistered arrival and the
+  // settle pulse, which keeps the count adders off the request path.
+  wire [EVT_COUNT_W-1:0] em_evt_target_next = em_evt_target +
+    {{(EVT_COUNT_W - 1) {1'b0}}, em_evt_arriving};
+  wire [EVT_COUNT_W-1:0] em_settle_next = em_settle_count +
+    {{(EVT_COUNT_W - 1) {1'b0}}, fe_evt_settled};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_evt_count <= {EVT_COUNT_W{1'b0}};
       em_settle_count <= {EVT_COUNT_W{1'b0}};
+      em_evt_balanced <= 1'b1;
     end else begin
       em_evt_count <= em_evt_target;
-      if (fe_evt_settled) begin
-        em_settle_count <= em_settle_count + 1'b1;
-      end
+      em_settle_count <= em_settle_next;
+      em_evt_balanced <= (em_evt_target_next == em_settle_next);
     end
   end
 
@@ -206,16 +217,38 @@ module mg_window (
   reg [EVT_COUNT_W-1:0] em_held_target[0:WINDOW-1];
   reg [WIN_BITS-1:0] em_held_rd;
   reg [WIN_BITS-1:0] em_held_wr;
+  reg em_release;
+  reg [WINDOW-1:0] em_release_entry;
 
   wire em_held_any = (em_win_held_count != {(WIN_BITS + 1) {1'b0}});
-  wire [WIN_BITS-1:0] em_release_slot = em_held_slot[em_held_rd];
-  wire [EVT_COUNT_W-1:0] em_release_past = em_settle_count - em_held_target[em_held_rd];
-  wire em_release = em_held_any && !em_release_past[EVT_COUNT_W-1];
+
+  // Releases are decided a cycle ahead, from the settle count with this
+  // cycle's pulse and against the entry that will be at the head after this
+  // cycle's release. An entry written in this cycle waits one more, so the
+  // FIFO read never meets its own write.
+  wire [WIN_BITS-1:0] em_release_rd = em_held_rd + {{(WIN_BITS - 1) {1'b0}}, em_release};
+  wire em_release_waiting = (em_win_held_count > {{WIN_BITS{1'b0}}, em_release});
+  wire [WIN_BITS-1:0] em_release_next_slot = em_held_slot[em_release_rd];
+  wire [EVT_COUNT_W-1:0] em_release_past = em_settle_next - em_held_target[em_release_rd];
+  wire em_release_next = em_release_waiting && !em_release_past[EVT_COUNT_W-1] && !em_win_abandon;
+
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_release <= 1'b0;
+      em_release_entry <= {WINDOW{1'b0}};
+    end else begin
+      em_release <= em_release_next;
+      for (r = 0; r < WINDOW; r = r + 1) begin
+        em_release_entry[r] <= em_release_next && (em_release_next_slot == r[WIN_BITS-1:0]);
+      end
+    end
+  end
 
   // With nothing held and every earlier event settled, a stale-reject closes
   // at once.
-  wire [EVT_COUNT_W-1:0] em_rsp_wait = em_evt_target - em_settle_count;
-  wire em_rsp_settled = !em_held_any && (em_rsp_wait == {EVT_COUNT_W{1'b0}});
+  wire em_rsp_settled = !em_held_any && em_evt_balanced;
   wire em_rsp_now = em_rsp_accept || em_rsp_settled;
   wire em_rsp_close = em_rsp_hit && em_rsp_now;
   wire em_rsp_hold = em_rsp_hit && !em_rsp_now && !em_win_abandon;
@@ -262,8 +295,7 @@ module mg_window (
 
   always @(*) begin
     for (i = 0; i < WINDOW; i = i + 1) begin
-      em_win_close[i] = (em_rsp_close && (em_rsp_slot == i[WIN_BITS-1:0])) ||
-        (em_release && (em_release_slot == i[WIN_BITS-1:0]));
+      em_win_close[i] = (em_rsp_close && (em_rsp_slot == i[WIN_BITS-1:0])) || em_release_entry[i];
 
       // The liveness lookup feeds the list engine's P5, so each entry repeats
       // the reply match on its own fields instead of waiting for the muxed
@@ -271,7 +303,7 @@ module mg_window (
       em_win_close_local[i] = (em_rsp_valid && (em_rsp_slot == i[WIN_BITS-1:0]) &&
         !em_win_held[i] && em_rsp_now && em_win_tag_match[i] && em_rsp_handle_fits &&
         (em_win_node[i] == em_rsp_handle[NODE_AW-1:0]) && (em_win_gen[i] == em_rsp_gen)) ||
-        (em_release && (em_release_slot == i[WIN_BITS-1:0]));
+        em_release_entry[i];
       em_win_q_hit[i] = em_win_open[i] && !em_win_killed[i] && !em_win_amended[i] &&
         !em_win_close_local[i] && (em_win_node[i] == le_q_node) &&
         (le_q_any_gen || (em_win_gen[i] == le_q_gen));
