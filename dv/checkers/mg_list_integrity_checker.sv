@@ -54,6 +54,15 @@ module mg_list_integrity_checker (
 
   // A full check of 65,536 nodes every cycle is too slow, so we take one node
   // and one list per cycle, in turn.
+  // A test that plants a wrong but valid word in a RAM sets this flag through
+  // the simulator, because the planted word is a fault this checker would
+  // report before the scrubber finds it. It stays set until reset.
+  logic planted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) planted <= 1'b0;
+  end
+
   logic [NODE_AW-1:0] pick;
   logic [LIST_W-1:0] pick_list;
 
@@ -200,27 +209,27 @@ module mg_list_integrity_checker (
   wire list_live = live && double[9] == 1'b0;
 
   li_prev_link :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || planted)
     pick_linked && pick != owner_head && !double[1] && !double[3] && !double[5] |->
     linked_in(info_of_prev, owner) && next_of_prev == pick);
   li_next_link :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || planted)
     pick_linked && pick != owner_tail && !double[0] && !double[4] && !double[6] |->
     linked_in(info_of_next, owner) && prev_of_next == pick);
   li_insertion_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || planted)
     pick_linked && pick != owner_tail && !double[0] |-> link_seq[next_of_pick] > link_seq[pick]);
   li_member_listed :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_linked |-> owner_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || planted) pick_linked |-> owner_count != 0);
   li_empty_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || planted)
     list_live && list_count == 0 |-> list_head == 0 && list_tail == 0);
   li_ends :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || planted)
     list_live && list_count != 0 && !double[10] && !double[11] |->
     linked_in(info_of_head, pick_list) && linked_in(info_of_tail, pick_list));
   li_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || planted)
     list_live && counted && int'(pick_list) < LIST_COUNT |-> list_count == members[pick_list]);
 
 endmodule

@@ -402,8 +402,11 @@ void ram_write(Env& env, Ram ram, unsigned addr, uint64_t word) {
 // The list checker shadows every word from the write ports and checks each
 // read against it. A planted word never passed those ports, so we clear its
 // known flag, as after reset, and the checker skips it until its next write.
+// The list integrity checker would report the planted fault itself, so it is
+// switched off until the next reset.
 void forget(Env& env, Ram ram, unsigned addr) {
   auto* root = dut_of(env).rootp;
+  root->mg_sweeper__DOT__u_list_integrity_checker__DOT__planted = 1;
   switch (ram) {
     case Ram::kNext: root->mg_sweeper__DOT__u_list_engine__DOT__u_list_checker__DOT__known_next[addr] = 0; break;
     case Ram::kPrev: root->mg_sweeper__DOT__u_list_engine__DOT__u_list_checker__DOT__known_prev[addr] = 0; break;
