@@ -121,7 +121,9 @@ Each item is a line and its reason.
   The worst paths run from the settle count of the held stale-reject into the
   request register (`m_exp_tvalid`, `em_out_key`, -205 ps), from the list
   engine's grant into the audit unit's clear and walk registers (-140 ps) and
-  into the tick engine's next cur (-129 ps). syn/README.rst lists them.
+  into the tick engine's next cur (-129 ps). syn/README.rst lists them. The
+  retiming of these paths that followed has been timed per unit only, not by
+  a full-size `make synth`.
 - `make pnr` at NODE_AW=10 is 99,589 cells, past the 40,000 cells at which the
   requirements ask for a smaller size or a unit-by-unit layout, and its one
   attempt stopped in detailed placement (DPL-0036, 19 cells next to the slot
