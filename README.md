@@ -146,6 +146,8 @@ Each item is a line and its reason.
   test covers it.
 - The rule that a ninth waiting close makes the oldest one due at once has no
   directed test, and the random tests hold CLOSEs back before it applies.
+- The due-list field of LEVELS counts the lists waiting to be drained and not
+  those drained but not yet retired, and no test reads it during a drain.
 - The request-protocol model checks the block with two rules that the design
   replaced by an interface contract and a stated race (see model/README.rst),
   and the list-pipeline model has at most two operations in flight. Neither
