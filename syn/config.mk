@@ -44,6 +44,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+export PRE_FLOORPLAN_TCL = $(MG_ROOT)/syn/pre_floorplan.tcl
+
 # Detailed placement may move a cell far enough to leave the short rows
 # between macros, where the first layout attempt found no legal site.
 export DETAIL_PLACEMENT_ARGS ?= -max_displacement {1000 200}
