@@ -44,7 +44,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
-export PRE_FLOORPLAN_TCL = $(MG_ROOT)/syn/pre_floorplan.tcl
+# The floorplan step only removes the synthesis buffers and does not repair
+# timing. Its internal reset is still one unbuffered net to every flop there,
+# and the tens of nanoseconds of recovery slack on it kept repair_timing busy
+# on a path that placement buffers anyway. Timing is repaired after placement,
+# after clock tree synthesis and after global routing.
+export REMOVE_ABC_BUFFERS = 1
 
 # Detailed placement may move a cell far enough to leave the short rows
 # between macros, where the first layout attempt found no legal site.
