@@ -218,9 +218,9 @@ Bits       Field     Value
 Key bits outside the session or date field are 0. A node keeps only the low
 log2(H) bits of its tick, so the TIME key is the latest tick at or before cur
 whose low log2(H) bits are those of T. This is T itself unless the request is
-sent H or more ticks after cur passed T. That happens only to an overdue
-snapshot record whose tick lies H or more ticks before cur, and its key then
-differs from T by a multiple of H.
+sent H or more ticks after cur passed T, for example for an overdue snapshot
+record whose tick lies H or more ticks before cur. Its key then differs from
+T by a multiple of H.
 
 Tags are bound at the handshake, in send order modulo 32. A request whose tag
 is still outstanding waits with TVALID low, so at most 32 requests are
