@@ -2224,6 +2224,10 @@ void test_scrub_long_list(Env& env);
 void test_scrub_stop(Env& env);
 void test_perf_first_request_pages(Env& env);
 
+// In tb_tests_model.cpp
+void test_model_reuse_before_unlink(Env& env);
+void test_model_reuse_in_repop(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -2291,6 +2295,8 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_long_list", test_scrub_long_list, false, 5000000},
       {"scrub_stop", test_scrub_stop, false, 3500000},
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
+      {"model_reuse_before_unlink", test_model_reuse_before_unlink, false, 800000},
+      {"model_reuse_in_repop", test_model_reuse_in_repop, false, 800000},
   };
   return tests;
 }
