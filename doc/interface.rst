@@ -313,11 +313,24 @@ CLOSE against a tick                          The CLOSE's list is due right afte
 CLOSE or ROLL against inserts before it       Every insert ahead of it in the stream is
                                               filed before it takes effect.
 Accept against a CANCEL, FILL or AMEND of     The accept is applied first. The request is
-the same order in the same cycle              closed, the order counts as gone and the event
+the same order that has not taken effect      closed, the order counts as gone and the event
                                               is stale.
+Accept of a request whose order an AMEND      The refiled order is removed by a list
+has refiled                                   operation that follows the accept. If it has
+                                              been taken off its list again by then, its
+                                              second request is still sent and answered with
+                                              stale-reject.
 Stale-reject against a CANCEL, FILL or AMEND  The event is applied first, whenever its
 of the same order whose last beat is taken    operation issues. The stale-reject then closes
 in the same cycle or earlier                  the request.
+CANCEL, FILL or AMEND after a stale-reject    Stale, unless an AMEND ahead of the reply has
+                                              refiled the order. The event then applies to
+                                              the refiled order.
+INSERT that reuses a handle after an accept   Filed, whatever the block still holds of the
+                                              old order (a refiled order not yet removed or
+                                              a second request not yet answered). A later
+                                              stale-reject of the old order only closes its
+                                              request.
 Snapshot records against live events          Live events during a snapshot are rejected with
                                               RECOVERING.
 ============================================  ==============================================
