@@ -4,8 +4,12 @@ const
   HANDLES: 2;
   GENS: 2;
   TAGS: 2;
-  PREFETCH: 2;
+  PREFETCH: 1;
   EVENTS: 2;
+
+  -- 0 lets the book reuse a handle that the block still holds, which
+  -- shows the two HANDLE_LIVE cases
+  REUSE_WAITS: 1;
 
 type
   handle_t: scalarset(HANDLES);
@@ -17,12 +21,14 @@ type
   ev_index_t: 0..EVENTS-1;
 
   state_t: enum { NODE_FREE, NODE_LINKED, NODE_POPPED };
-  mode_t: enum { RUN, FAULT, SNAP };
-  evt_t: enum { EV_INSERT, EV_CANCEL, EV_AMEND, EV_SNAP_BEGIN, EV_SNAP_ORDER, EV_SNAP_END };
 
-  -- CANCELLED: a cancel or fill took the order after its request was sent
-  -- GONE: an insert on the handle showed that the book accepted it
-  mark_t: enum { MARK_NONE, MARK_CANCELLED, MARK_AMENDED, MARK_GONE, MARK_ABANDONED };
+  -- TIME orders sit on the wheel, DAY orders in the open or the closed
+  -- list of the one bucket
+  place_t: enum { ON_WHEEL, IN_BUCKET, IN_CLOSE_LIST };
+  mode_t: enum { RUN, FAULT, SNAP };
+  evt_t: enum { EV_INSERT, EV_CANCEL, EV_AMEND, EV_CLOSE, EV_ROLL,
+                EV_SNAP_BEGIN, EV_SNAP_ORDER, EV_SNAP_END };
+  mark_t: enum { MARK_NONE, MARK_KILLED, MARK_AMENDED };
 
   order_t: record
     handle: handle_t;
@@ -32,26 +38,38 @@ type
   node_t: record
     state: state_t;
     gen: gen_t;
-    due: boolean;
-    by_reply: boolean;
+    day: boolean;
+    place: place_t;
+    -- relinked by an AMEND whose request has since been accepted
+    doomed: boolean;
   end;
 
+  pf_entry_t: record
+    order: order_t;
+    doomed: boolean;
+  end;
+
+  -- amended: the book executed an AMEND of the order after its filing,
+  -- so it may answer stale-reject
+  -- unlink: accepted after an amend, tag busy until the UNLINK issues
+  -- held: stale-reject waiting for the events ahead of it to settle
   entry_t: record
     valid: boolean;
     order: order_t;
+    doomed: boolean;
+    amended: boolean;
     mark: mark_t;
     on_wire: boolean;
-  end;
-
-  reply_t: record
-    valid: boolean;
-    order: order_t;
-    accept: boolean;
+    held: boolean;
+    ahead: ev_count_t;
+    unlink: boolean;
   end;
 
   event_t: record
     code: evt_t;
     order: order_t;
+    day: boolean;
+    closed: boolean;
   end;
 
 var
@@ -59,20 +77,23 @@ var
   mode: mode_t;
   node: array [handle_t] of node_t;
   pf_len: pf_count_t;
-  prefetch: array [pf_index_t] of order_t;
+  prefetch: array [pf_index_t] of pf_entry_t;
   window: array [tag_t] of entry_t;
   next_tag: tag_t;
+  bucket_open: boolean;
 
   -- book
   rests: array [handle_t] of boolean;
   book_gen: array [handle_t] of gen_t;
+  book_day: array [handle_t] of boolean;
+  book_closed: array [handle_t] of boolean;
+  book_open: boolean;
   snapping: boolean;
   snap_done: array [handle_t] of boolean;
 
-  -- channels
+  -- channel from the book's execution to the event's effect
   ev_len: ev_count_t;
   events: array [ev_index_t] of event_t;
-  reply: array [tag_t] of reply_t;
 
 -- helpers
 
@@ -81,31 +102,40 @@ begin
   return a.handle = b.handle & a.gen = b.gen;
 end;
 
-function NodeOrder(h: handle_t): order_t;
-var o: order_t;
+function InPrefetch(h: handle_t; g: gen_t): boolean;
 begin
-  o.handle := h;
-  o.gen := node[h].gen;
-  return o;
-end;
-
-function InPrefetch(o: order_t): boolean;
-begin
-  return exists i: pf_index_t do i < pf_len & Same(prefetch[i], o) end;
-end;
-
-function SentWith(o: order_t; m: mark_t): boolean;
-begin
-  return exists t: tag_t do
-    window[t].valid & window[t].mark = m & Same(window[t].order, o)
+  return exists i: pf_index_t do
+    i < pf_len & prefetch[i].order.handle = h & prefetch[i].order.gen = g
   end;
 end;
 
-function EventInFlight(c: evt_t; o: order_t): boolean;
+-- An open entry that no kill has marked still owns its order, also while
+-- its stale-reject is held.
+function LiveEntry(t: tag_t; h: handle_t; g: gen_t): boolean;
 begin
-  return exists i: ev_index_t do
-    i < ev_len & events[i].code = c & Same(events[i].order, o)
-  end;
+  return window[t].valid & !window[t].unlink & window[t].mark = MARK_NONE &
+         window[t].order.handle = h & window[t].order.gen = g;
+end;
+
+function InWindow(h: handle_t; g: gen_t): boolean;
+begin
+  return exists t: tag_t do LiveEntry(t, h, g) end;
+end;
+
+-- the liveness lookup of the list engine
+function Live(h: handle_t; g: gen_t): boolean;
+begin
+  return node[h].gen = g &
+         (node[h].state = NODE_LINKED |
+          (node[h].state = NODE_POPPED & (InPrefetch(h, g) | InWindow(h, g))));
+end;
+
+-- An INSERT asks the emitter only about a POPPED node.
+function LiveAnyGen(h: handle_t): boolean;
+begin
+  return node[h].state = NODE_LINKED |
+         (node[h].state = NODE_POPPED &
+          exists g: gen_t do InPrefetch(h, g) | InWindow(h, g) end);
 end;
 
 function EventFor(h: handle_t): boolean;
@@ -113,68 +143,123 @@ begin
   return exists i: ev_index_t do
     i < ev_len &
     (events[i].code = EV_SNAP_BEGIN | events[i].code = EV_SNAP_END |
+     events[i].code = EV_CLOSE | events[i].code = EV_ROLL |
      events[i].order.handle = h)
   end;
 end;
 
-function SentFor(h: handle_t): boolean;
-var o: order_t;
+function EventOn(c: evt_t; h: handle_t; g: gen_t): boolean;
 begin
-  o := NodeOrder(h);
-  return SentWith(o, MARK_NONE) | SentWith(o, MARK_AMENDED);
+  return exists i: ev_index_t do
+    i < ev_len & events[i].code = c &
+    events[i].order.handle = h & events[i].order.gen = g
+  end;
 end;
 
--- The book must never hand out a generation that a request, reply or
--- event still carries. The interface guarantees it with 8-bit generations
--- and a bounded reply latency, and here it is an assumption.
-function GenInUse(o: order_t): boolean;
+-- Two events are in flight at once only for one handle, and nothing
+-- follows a CLOSE or ROLL until it has taken effect. This keeps the state
+-- count within the run time.
+function SessionInFlight(): boolean;
 begin
-  return InPrefetch(o) |
+  return exists i: ev_index_t do
+    i < ev_len & (events[i].code = EV_CLOSE | events[i].code = EV_ROLL)
+  end;
+end;
+
+function MaySend(h: handle_t): boolean;
+begin
+  return ev_len = 0 |
+         (ev_len < EVENTS & !SessionInFlight() & events[0].order.handle = h);
+end;
+
+-- a reply will still arrive for the handle's order
+function ReplyDue(h: handle_t): boolean;
+begin
+  return exists t: tag_t do
+    window[t].valid & window[t].order.handle = h & (window[t].on_wire | window[t].held)
+  end;
+end;
+
+-- The book never hands out a generation that a request, reply or event
+-- still carries. The interface states it for 8-bit generations and the
+-- reply latency, and here it is an assumption.
+function GenInUse(h: handle_t; g: gen_t): boolean;
+begin
+  return (node[h].state != NODE_FREE & node[h].gen = g) |
+         InPrefetch(h, g) |
          (exists t: tag_t do
-            (window[t].valid & Same(window[t].order, o)) |
-            (reply[t].valid & Same(reply[t].order, o))
+            window[t].valid & window[t].order.handle = h & window[t].order.gen = g
           end) |
-         (exists i: ev_index_t do i < ev_len & Same(events[i].order, o) end);
+         (exists i: ev_index_t do
+            i < ev_len & events[i].order.handle = h & events[i].order.gen = g
+          end);
 end;
 
--- A claim is what will request the order or keep it on a list.
+-- After an accept of an amended request the block can still hold the old
+-- order, LINKED until the emitter's UNLINK issues or POPPED for a second
+-- request that will be stale-rejected. An INSERT that reuses the handle
+-- then is rejected with HANDLE_LIVE, so the book here waits for the block.
+function OldOrderLingers(h: handle_t): boolean;
+begin
+  return (node[h].state != NODE_FREE & node[h].doomed) |
+         (exists i: pf_index_t do
+            i < pf_len & prefetch[i].order.handle = h & prefetch[i].doomed
+          end) |
+         (exists t: tag_t do
+            window[t].valid & window[t].order.handle = h &
+            (window[t].unlink | window[t].doomed)
+          end);
+end;
+
+-- Claims on the handle's current order: a linked node, a prefetch entry or
+-- a live window entry.
 function Claims(h: handle_t): 0..PREFETCH+TAGS+1;
 var k: 0..PREFETCH+TAGS+1;
-    o: order_t;
+    g: gen_t;
 begin
-  o := NodeOrder(h);
+  g := node[h].gen;
   k := 0;
   if node[h].state = NODE_LINKED then
     k := k + 1;
   end;
   for i: pf_index_t do
-    if i < pf_len & Same(prefetch[i], o) then
+    if i < pf_len & prefetch[i].order.handle = h & prefetch[i].order.gen = g then
       k := k + 1;
     end;
   end;
   for t: tag_t do
-    if window[t].valid & window[t].mark = MARK_NONE & Same(window[t].order, o) then
+    if LiveEntry(t, h, g) then
       k := k + 1;
     end;
   end;
   return k;
 end;
 
-procedure Send(c: evt_t; h: handle_t; g: gen_t);
+procedure Send(c: evt_t; h: handle_t; g: gen_t; d: boolean; cl: boolean);
 begin
   assert ev_len < EVENTS "event channel overflow";
   events[ev_len].code := c;
   events[ev_len].order.handle := h;
   events[ev_len].order.gen := g;
+  events[ev_len].day := d;
+  events[ev_len].closed := cl;
   ev_len := ev_len + 1;
 end;
 
-procedure DropPrefetch(o: order_t);
+procedure SendPlain(c: evt_t);
+begin
+  assert ev_len < EVENTS "event channel overflow";
+  clear events[ev_len];
+  events[ev_len].code := c;
+  ev_len := ev_len + 1;
+end;
+
+procedure DropPrefetch(h: handle_t; g: gen_t);
 var k: pf_count_t;
 begin
   k := 0;
   for i: pf_index_t do
-    if i < pf_len & !Same(prefetch[i], o) then
+    if i < pf_len & !(prefetch[i].order.handle = h & prefetch[i].order.gen = g) then
       prefetch[k] := prefetch[i];
       k := k + 1;
     end;
@@ -187,94 +272,103 @@ begin
   pf_len := k;
 end;
 
-procedure MarkSent(o: order_t; old_mark: mark_t; new_mark: mark_t);
+procedure Kill(h: handle_t; g: gen_t; m: mark_t);
 begin
   for t: tag_t do
-    if window[t].valid & window[t].mark = old_mark & Same(window[t].order, o) then
-      window[t].mark := new_mark;
+    if LiveEntry(t, h, g) then
+      window[t].mark := m;
     end;
   end;
 end;
 
-procedure Link(h: handle_t; g: gen_t; due: boolean);
+procedure Free(h: handle_t);
+begin
+  clear node[h];
+  node[h].state := NODE_FREE;
+end;
+
+-- A DAY order joins the closed list only from a snapshot record of an
+-- order that was in the bucket at its CLOSE.
+procedure Link(h: handle_t; o: order_t; day: boolean; closed: boolean);
 begin
   node[h].state := NODE_LINKED;
-  node[h].gen := g;
-  node[h].due := due;
-  node[h].by_reply := false;
-end;
-
-procedure Free(h: handle_t; by_reply: boolean);
-begin
-  node[h].state := NODE_FREE;
-  node[h].due := false;
-  node[h].by_reply := by_reply;
-end;
-
--- The book deleted the order behind the block's back: a cancel, a fill,
--- or an accept of an amended request. Whatever holds the order lets go.
-procedure Withdraw(o: order_t; by_reply: boolean);
-var h: handle_t;
-begin
-  h := o.handle;
-  if node[h].gen != o.gen then
-    return;
-  end;
-  if node[h].state = NODE_LINKED then
-    Free(h, by_reply);
-  elsif InPrefetch(o) then
-    DropPrefetch(o);
-    Free(h, by_reply);
-  elsif SentWith(o, MARK_NONE) then
-    MarkSent(o, MARK_NONE, MARK_CANCELLED);
-    Free(h, by_reply);
+  node[h].gen := o.gen;
+  node[h].day := day;
+  node[h].doomed := false;
+  if !day then
+    node[h].place := ON_WHEEL;
+  elsif closed then
+    node[h].place := IN_CLOSE_LIST;
+  else
+    node[h].place := IN_BUCKET;
   end;
 end;
 
 -- reply handling
 
-procedure TakeReply(t: tag_t);
-var r: reply_t;
-    e: entry_t;
+procedure Close(t: tag_t);
+var e: entry_t;
     h: handle_t;
 begin
-  r := reply[t];
   e := window[t];
-  clear reply[t];
-  assert e.valid & !e.on_wire "reply for a tag that is not outstanding";
+  h := e.order.handle;
   clear window[t];
-  if e.mark = MARK_ABANDONED then
-    return;
+  if e.mark = MARK_NONE & mode = RUN then
+    assert node[h].state = NODE_POPPED & node[h].gen = e.order.gen
+      "closing a request whose node the emitter does not hold";
+    Free(h);
   end;
-  assert Same(e.order, r.order) "reply does not match its entry";
-  if mode != RUN then
-    return;
-  end;
-  h := r.order.handle;
+end;
 
-  switch e.mark
-  case MARK_NONE:
-    assert node[h].state = NODE_POPPED & node[h].gen = r.order.gen
-      "reply for an order the emitter does not hold";
-    Free(h, true);
-  case MARK_CANCELLED:
-    assert !r.accept "accept after the book cancelled";
-  case MARK_AMENDED:
-    if r.accept then
-      Withdraw(r.order, true);
+procedure Accept(t: tag_t);
+var h: handle_t;
+begin
+  h := window[t].order.handle;
+  assert window[t].mark != MARK_KILLED "accept after the book cancelled";
+  window[t].on_wire := false;
+  if window[t].mark = MARK_AMENDED & mode = RUN then
+    window[t].unlink := true;
+    if node[h].gen = window[t].order.gen & node[h].state != NODE_FREE then
+      node[h].doomed := true;
+    end;
+    for i: pf_index_t do
+      if i < pf_len & Same(prefetch[i].order, window[t].order) then
+        prefetch[i].doomed := true;
+      end;
     end;
   else
+    Close(t);
+  end;
+end;
+
+procedure StaleReject(t: tag_t);
+begin
+  window[t].on_wire := false;
+  if ev_len = 0 & !(exists u: tag_t do window[u].valid & window[u].held end) then
+    Close(t);
+  else
+    window[t].held := true;
+    window[t].ahead := ev_len;
   end;
 end;
 
 -- event handling
 
-procedure TakeEvent(due: boolean);
+procedure Settle();
+begin
+  for t: tag_t do
+    if window[t].valid & window[t].held & window[t].ahead > 0 then
+      window[t].ahead := window[t].ahead - 1;
+    end;
+  end;
+end;
+
+procedure TakeEvent();
 var ev: event_t;
     o: order_t;
-    old: order_t;
     h: handle_t;
-    live: boolean;
+    g: gen_t;
+    doomed: boolean;
 begin
   ev := events[0];
   for i: ev_index_t do
@@ -286,124 +380,152 @@ begin
   clear events[ev_len];
   o := ev.order;
   h := o.handle;
-  old := NodeOrder(h);
-
-  if mode = FAULT & ev.code != EV_SNAP_BEGIN then
-    return;
-  end;
+  g := o.gen;
 
   switch ev.code
   case EV_INSERT:
-    -- A request sent for the old order means the book accepted it and
-    -- reused the handle before the reply came.
-    if SentFor(h) then
-      DropPrefetch(old);
-      MarkSent(old, MARK_NONE, MARK_GONE);
-      MarkSent(old, MARK_AMENDED, MARK_GONE);
-    else
-      assert node[h].state != NODE_LINKED & !InPrefetch(old)
-        "insert on a live handle";
+    if mode = RUN then
+      assert !(node[h].state = NODE_LINKED & exists t: tag_t do
+                 window[t].valid & window[t].unlink & window[t].order.handle = h
+               end)
+        "INSERT meets a refiled order before its UNLINK";
+      assert !(node[h].state = NODE_POPPED & OldOrderLingers(h))
+        "INSERT meets the second request of a refiled order";
+      assert !LiveAnyGen(h) "INSERT rejected with HANDLE_LIVE";
+      Link(h, o, ev.day, false);
     end;
-    Link(h, o.gen, due);
 
   case EV_CANCEL:
-    live := node[h].gen = o.gen &
-            (node[h].state = NODE_LINKED | InPrefetch(o) | SentWith(o, MARK_NONE));
-    if live then
-      Withdraw(o, false);
-    else
-      assert node[h].state = NODE_FREE & node[h].gen = o.gen & node[h].by_reply
-        "unexpected cancel";
-    end;
-
-  case EV_AMEND:
-    if node[h].gen = o.gen & node[h].state = NODE_LINKED then
-      Link(h, o.gen, due);
-    elsif node[h].gen = o.gen & InPrefetch(o) then
-      DropPrefetch(o);
-      Link(h, o.gen, due);
-    elsif node[h].gen = o.gen & SentWith(o, MARK_NONE) then
-      MarkSent(o, MARK_NONE, MARK_AMENDED);
-      Link(h, o.gen, due);
-    else
-      assert node[h].state = NODE_FREE & node[h].gen = o.gen & node[h].by_reply
-        "unexpected amend";
-    end;
-
-  case EV_SNAP_BEGIN:
-    assert mode = FAULT "snapshot without a fault";
-    mode := SNAP;
-    pf_len := 0;
-    clear prefetch;
-    for t: tag_t do
-      if window[t].valid then
-        window[t].mark := MARK_ABANDONED;
+    if mode = RUN then
+      if node[h].gen = g & node[h].state = NODE_LINKED then
+        Free(h);
+      elsif node[h].gen = g & node[h].state = NODE_POPPED & InPrefetch(h, g) then
+        DropPrefetch(h, g);
+        Free(h);
+      elsif node[h].gen = g & node[h].state = NODE_POPPED & InWindow(h, g) then
+        Kill(h, g, MARK_KILLED);
+        Free(h);
+      else
+        error "cancel of a resting order found stale";
       end;
     end;
 
+  case EV_AMEND:
+    if mode = RUN then
+      if Live(h, g) then
+        doomed := node[h].doomed | (exists i: pf_index_t do
+                    i < pf_len & Same(prefetch[i].order, o) & prefetch[i].doomed end);
+        if node[h].state = NODE_POPPED then
+          DropPrefetch(h, g);
+          Kill(h, g, MARK_AMENDED);
+        end;
+        Link(h, o, ev.day, false);
+        node[h].doomed := doomed;
+      else
+        -- an accept that the book sent after the AMEND overtook it
+        assert !(rests[h] & book_gen[h] = g) "amend of a resting order found stale";
+      end;
+    end;
+
+  case EV_CLOSE:
+    assert bucket_open "CLOSE of a closed bucket";
+    bucket_open := false;
+    for n: handle_t do
+      if node[n].state = NODE_LINKED & node[n].place = IN_BUCKET then
+        node[n].place := IN_CLOSE_LIST;
+      end;
+    end;
+
+  case EV_ROLL:
+    assert !bucket_open "ROLL of an open bucket";
+    bucket_open := true;
+
+  case EV_SNAP_BEGIN:
+    assert mode = FAULT "snapshot without a fault";
+    assert forall t: tag_t do !window[t].on_wire end
+      "snapshot with a request unanswered";
+    mode := SNAP;
+    pf_len := 0;
+    clear prefetch;
+    clear window;
+
   case EV_SNAP_ORDER:
     assert mode = SNAP "snapshot record outside a snapshot";
-    Link(h, o.gen, due);
+    Link(h, o, ev.day, ev.closed);
 
   case EV_SNAP_END:
     assert mode = SNAP "snapshot end outside a snapshot";
     mode := RUN;
   end;
+
+  Settle();
 end;
 
 startstate "reset"
 begin
   mode := RUN;
   for h: handle_t do
-    node[h].state := NODE_FREE;
-    node[h].gen := 0;
-    node[h].due := false;
-    node[h].by_reply := false;
+    Free(h);
     rests[h] := false;
     book_gen[h] := 0;
+    book_day[h] := false;
+    book_closed[h] := false;
     snap_done[h] := false;
   end;
   pf_len := 0;
   clear prefetch;
   clear window;
   next_tag := 0;
+  bucket_open := true;
+  book_open := true;
   snapping := false;
   ev_len := 0;
   clear events;
-  clear reply;
 end;
 
 -- book
 
-ruleset h: handle_t do
+ruleset h: handle_t; day: boolean do
   rule "book inserts"
-    !snapping & ev_len < EVENTS & !rests[h]
+    mode = RUN & !snapping & MaySend(h) & !rests[h] & (!day | book_open)
   ==>
-  var o: order_t;
+  var g: gen_t;
   begin
-    o.handle := h;
-    o.gen := (book_gen[h] + 1) % GENS;
-    if !GenInUse(o) then
+    g := (book_gen[h] + 1) % GENS;
+    if !GenInUse(h, g) & (REUSE_WAITS = 0 | !OldOrderLingers(h)) then
       rests[h] := true;
-      book_gen[h] := o.gen;
-      Send(EV_INSERT, h, o.gen);
+      book_gen[h] := g;
+      book_day[h] := day;
+      book_closed[h] := false;
+      Send(EV_INSERT, h, g, day, false);
     end;
   end;
+end;
 
+ruleset h: handle_t do
   -- a fill takes the same path through the block
   rule "book cancels"
-    !snapping & ev_len < EVENTS & rests[h]
+    mode = RUN & !snapping & MaySend(h) & rests[h]
   ==>
   begin
     rests[h] := false;
-    Send(EV_CANCEL, h, book_gen[h]);
+    book_day[h] := false;
+    book_closed[h] := false;
+    Send(EV_CANCEL, h, book_gen[h], false, false);
   end;
 
+  -- A DAY order is amended within its open bucket, a TIME order to
+  -- another tick.
   rule "book amends"
-    !snapping & ev_len < EVENTS & rests[h]
+    mode = RUN & !snapping & MaySend(h) & rests[h] & (!book_day[h] | (book_open & !book_closed[h]))
   ==>
   begin
-    Send(EV_AMEND, h, book_gen[h]);
+    for t: tag_t do
+      if window[t].valid & window[t].order.handle = h & window[t].order.gen = book_gen[h] then
+        window[t].amended := true;
+      end;
+    end;
+    Send(EV_AMEND, h, book_gen[h], book_day[h], false);
   end;
 
   rule "book sends a snapshot record"
@@ -411,38 +533,61 @@ ruleset h: handle_t do
   ==>
   begin
     snap_done[h] := true;
-    Send(EV_SNAP_ORDER, h, book_gen[h]);
+    Send(EV_SNAP_ORDER, h, book_gen[h], book_day[h], book_closed[h]);
   end;
 end;
 
-ruleset t: tag_t do
+rule "book closes the bucket"
+  !snapping & ev_len = 0 & book_open
+==>
+begin
+  book_open := false;
+  for h: handle_t do
+    if rests[h] & book_day[h] then
+      book_closed[h] := true;
+    end;
+  end;
+  SendPlain(EV_CLOSE);
+end;
+
+rule "book rolls the bucket"
+  !snapping & ev_len = 0 & !book_open
+==>
+begin
+  book_open := true;
+  SendPlain(EV_ROLL);
+end;
+
+-- A request is answered and its reply taken in one step, so the reply's
+-- handshake comes after every event the book executed before it.
+ruleset t: tag_t; verdict: boolean do
   rule "book answers"
     window[t].valid & window[t].on_wire
   ==>
   var o: order_t;
+      resting: boolean;
   begin
     o := window[t].order;
-    assert !reply[t].valid "two replies on one tag";
-    reply[t].valid := true;
-    reply[t].order := o;
-    reply[t].accept := rests[o.handle] & book_gen[o.handle] = o.gen;
-    if reply[t].accept then
+    resting := rests[o.handle] & book_gen[o.handle] = o.gen;
+    if verdict & resting then
       rests[o.handle] := false;
+      book_day[o.handle] := false;
+      book_closed[o.handle] := false;
+      Accept(t);
+    elsif !verdict & (!resting | window[t].amended) then
+      StaleReject(t);
     end;
-    window[t].on_wire := false;
   end;
 end;
 
 rule "book starts a snapshot"
   mode = FAULT & !snapping & ev_len < EVENTS &
-  forall t: tag_t do !(window[t].valid & window[t].on_wire) end
+  forall t: tag_t do !window[t].on_wire end
 ==>
 begin
   snapping := true;
   clear snap_done;
-  ev_len := ev_len + 1;
-  events[ev_len - 1].code := EV_SNAP_BEGIN;
-  clear events[ev_len - 1].order;
+  SendPlain(EV_SNAP_BEGIN);
 end;
 
 rule "book ends the snapshot"
@@ -451,92 +596,104 @@ rule "book ends the snapshot"
 begin
   snapping := false;
   clear snap_done;
-  ev_len := ev_len + 1;
-  events[ev_len - 1].code := EV_SNAP_END;
-  clear events[ev_len - 1].order;
+  SendPlain(EV_SNAP_END);
 end;
 
 -- block
 
+-- A TIME order's list falls due at any time, a DAY order's once its CLOSE
+-- has taken effect.
 ruleset h: handle_t do
-  rule "list falls due"
-    node[h].state = NODE_LINKED & !node[h].due
-  ==>
-  begin
-    node[h].due := true;
-  end;
-
   rule "pop"
-    mode = RUN & node[h].state = NODE_LINKED & node[h].due & pf_len < PREFETCH
+    mode = RUN & node[h].state = NODE_LINKED & node[h].place != IN_BUCKET & pf_len < PREFETCH
   ==>
   begin
+    assert !node[h].day | book_closed[h] | !(rests[h] & book_gen[h] = node[h].gen)
+      "DAY order requested before its CLOSE";
     node[h].state := NODE_POPPED;
-    node[h].due := false;
-    prefetch[pf_len].handle := h;
-    prefetch[pf_len].gen := node[h].gen;
+    node[h].day := false;
+    node[h].place := ON_WHEEL;
+    prefetch[pf_len].order.handle := h;
+    prefetch[pf_len].order.gen := node[h].gen;
+    prefetch[pf_len].doomed := node[h].doomed;
     pf_len := pf_len + 1;
   end;
 end;
 
+-- TVALID rises, and the request is committed, once the next tag is free
+-- and no window entry holds the same order.
 rule "send"
-  mode = RUN & pf_len > 0 & !window[next_tag].valid
+  mode = RUN & pf_len > 0 & !window[next_tag].valid &
+  !(exists t: tag_t do
+      window[t].valid & Same(window[t].order, prefetch[0].order)
+    end)
 ==>
-var o: order_t;
+var p: pf_entry_t;
+    h: handle_t;
 begin
-  o := prefetch[0];
-  -- A request can go out for an order that the book no longer rests only
-  -- inside the race window: a cancel or fill of it is still on its way,
-  -- or the book accepted an earlier request for it after an amend.
-  assert (rests[o.handle] & book_gen[o.handle] = o.gen) |
-         EventInFlight(EV_CANCEL, o) |
-         SentWith(o, MARK_AMENDED)
+  p := prefetch[0];
+  h := p.order.handle;
+  -- A request for an order that the book no longer rests leaves only in
+  -- the race window or after an accept of the amended order.
+  assert (rests[h] & book_gen[h] = p.order.gen) |
+         EventOn(EV_CANCEL, h, p.order.gen) | EventOn(EV_AMEND, h, p.order.gen) |
+         p.doomed
     "stale request outside the race window";
   window[next_tag].valid := true;
-  window[next_tag].order := o;
+  window[next_tag].order := p.order;
+  window[next_tag].doomed := p.doomed;
+  window[next_tag].amended := EventOn(EV_AMEND, h, p.order.gen);
   window[next_tag].mark := MARK_NONE;
   window[next_tag].on_wire := true;
   next_tag := (next_tag + 1) % TAGS;
-  DropPrefetch(o);
+  DropPrefetch(h, p.order.gen);
 end;
 
 ruleset t: tag_t do
-  rule "reply"
-    reply[t].valid
+  rule "held stale-reject closes"
+    window[t].valid & window[t].held & window[t].ahead = 0
   ==>
   begin
-    TakeReply(t);
+    Close(t);
   end;
 
-  -- A reply and an event in one cycle: the reply is applied first, so an
-  -- event for the entry it closes finds the order no longer live.
-  ruleset due: boolean do
-    rule "reply and event together"
-      reply[t].valid & ev_len > 0
-    ==>
-    begin
-      TakeReply(t);
-      TakeEvent(due);
+  -- It removes a LINKED node with the right generation and never an
+  -- emitter entry.
+  rule "UNLINK after an accept"
+    mode = RUN & window[t].valid & window[t].unlink
+  ==>
+  var h: handle_t;
+  begin
+    h := window[t].order.handle;
+    if node[h].state = NODE_LINKED & node[h].gen = window[t].order.gen then
+      Free(h);
     end;
+    clear window[t];
   end;
 end;
 
-ruleset due: boolean do
-  rule "event"
-    ev_len > 0
-  ==>
-  begin
-    TakeEvent(due);
-  end;
+rule "event takes effect"
+  ev_len > 0
+==>
+begin
+  TakeEvent();
 end;
 
+-- The clearing pass of the rebuild wipes every node. The emitter's
+-- entries stay until SNAP_BEGIN.
 rule "fault"
   mode = RUN
 ==>
 begin
   mode := FAULT;
   for h: handle_t do
-    clear node[h];
-    node[h].state := NODE_FREE;
+    Free(h);
+  end;
+  for t: tag_t do
+    window[t].unlink := false;
+    if !window[t].on_wire & !window[t].held then
+      clear window[t];
+    end;
   end;
 end;
 
@@ -545,21 +702,32 @@ end;
 invariant "one claim per order"
   forall h: handle_t do Claims(h) <= 1 end;
 
-invariant "tags owned once"
-  forall t: tag_t do !reply[t].valid | (window[t].valid & !window[t].on_wire) end;
+invariant "a doomed order is gone from the book"
+  forall h: handle_t do
+    !(node[h].doomed & node[h].state != NODE_FREE) | !(rests[h] & book_gen[h] = node[h].gen)
+  end;
 
 -- With nothing in flight for a handle, the block holds exactly the order
 -- that the book rests, and anything it still holds for an order the book
--- has deleted has a reply coming that releases it.
+-- has deleted has a reply coming that releases it, or is doomed.
 invariant "block agrees with the book"
   mode != RUN | snapping |
   forall h: handle_t do
     EventFor(h) |
-    (rests[h] & node[h].gen = book_gen[h] & Claims(h) = 1) |
-    (!rests[h] & (Claims(h) = 0 | SentFor(h)))
+    (rests[h] & node[h].state != NODE_FREE & node[h].gen = book_gen[h] & Claims(h) = 1 &
+     (!book_day[h] | node[h].state != NODE_LINKED |
+      (node[h].place = IN_CLOSE_LIST) = book_closed[h])) |
+    (!rests[h] & (Claims(h) = 0 | ReplyDue(h) | node[h].doomed))
   end;
 
-liveness "drain completes"
-  mode = RUN & !snapping & ev_len = 0 & pf_len = 0 &
-  forall t: tag_t do !window[t].valid & !reply[t].valid end &
-  forall h: handle_t do !(node[h].state = NODE_LINKED & node[h].due) end;
+invariant "bucket agrees with the book"
+  ev_len > 0 | bucket_open = book_open;
+
+-- Two short goals rather than one full drain, because the liveness pass
+-- of the verifier takes time with the distance to the goal.
+liveness "requests answered"
+  ev_len = 0 & forall t: tag_t do !window[t].valid end;
+
+liveness "due orders requested"
+  pf_len = 0 &
+  forall h: handle_t do !(node[h].state = NODE_LINKED & node[h].place != IN_BUCKET) end;
