@@ -76,13 +76,23 @@ test: model-selftest
 	if [ -x $(TB_BIN) ]; then dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests || status=1; else status=1; fi; \
 	exit $$status
 
-# Protocol models (outside CI)
+# Protocol models (outside CI). The list pipeline runs twice, with three
+# operations in flight on one list and with two in flight on two lists.
+# Unpacked states cost memory and save about a sixth of the run time.
+MODEL_THREADS ?= 0
+
 model:
 	@mkdir -p $(BUILD)/model
-	for m in request_protocol list_pipeline; do \
-	  $(RUMUR) --output=$(BUILD)/model/$$m.c model/$$m.m || exit 1; \
+	sed -e 's/^  LISTS: 1;$$/  LISTS: 2;/' -e 's/^  INFLIGHT: 3;$$/  INFLIGHT: 2;/' model/list_pipeline.m >$(BUILD)/model/list_pipeline_moves.m
+	grep -q '^  LISTS: 2;$$' $(BUILD)/model/list_pipeline_moves.m
+	grep -q '^  INFLIGHT: 2;$$' $(BUILD)/model/list_pipeline_moves.m
+	for m in request_protocol list_pipeline list_pipeline_moves; do \
+	  src=model/$$m.m; [ -f $$src ] || src=$(BUILD)/model/$$m.m; \
+	  $(RUMUR) --threads $(MODEL_THREADS) --pack-state off --output=$(BUILD)/model/$$m.c $$src || exit 1; \
 	  $(CC) -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread || exit 1; \
-	  timeout 300 $(BUILD)/model/$$m || exit 1; \
+	  timeout 300 $(BUILD)/model/$$m >$(BUILD)/model/$$m.log 2>&1; status=$$?; \
+	  sed -n '/^Status:/,$$p' $(BUILD)/model/$$m.log; \
+	  [ $$status -eq 0 ] && grep -q 'No error found' $(BUILD)/model/$$m.log || { tail -n 60 $(BUILD)/model/$$m.log; exit 1; }; \
 	done
 
 # Elaboration: no latch, combinational loop, undriven or multiply driven net

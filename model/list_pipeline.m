@@ -1,10 +1,13 @@
 -- Mineola-GTD list pipeline, one rule per clock cycle
 
+-- make model also runs this file with LISTS 2 and INFLIGHT 2, which is the
+-- smallest size that has MOVE and a node moving between lists. Three ops in
+-- flight on two lists do not finish in the run time.
 const
   NODES: 3;
-  LISTS: 2;
+  LISTS: 1;
   STAGES: 6;
-  INFLIGHT: 2;
+  INFLIGHT: 3;
 
 type
   node_t: 0..NODES-1;
@@ -654,9 +657,11 @@ ruleset n: node_t; a: list_t; b: list_t do
   end;
 end;
 
+-- Only list 0 is checked out. A MOVE's destination never is, and with two
+-- lists a second checked-out list could only be that destination.
 ruleset l: list_t do
   rule "checkout"
-    InFlight() < INFLIGHT & !held[l]
+    InFlight() < INFLIGHT & !held[l] & l = 0
   ==>
   var o: op_t;
   begin
