@@ -130,6 +130,32 @@ void test_model_reuse_before_unlink(Env& env) {
     size_t before = watch.requests.size();
     expect_reuse_filed(env, watch, reuse, before, format("lag %u", lag).c_str());
   }
+
+  // Again while a forward step drains 80 one-order lists, which keeps the
+  // drain sequencer busy and the UNLINK waiting
+  unsigned h = handle++;
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
+  mg::Request first = watch.requests[0].second;
+  env.send(env.book.amend(h, time_order(env, safe_tick(env) + 3000)));
+  uint64_t base = safe_tick(env) + 20;
+  for (unsigned k = 0; k < 80; ++k) insert_time(env, 3300 + k, base + k);
+  env.wait_events_sent();
+  env.run(150);
+  uint64_t sent = env.requests_sent;
+  uint64_t at = env.jump_time((base + 90) * kNsPerTick + 1);
+  env.wait_until([&] { return env.cycle() >= at && env.requests_sent >= sent + 5; }, 20000,
+                 "the drains after the step");
+  env.book.remove(h, env.cycle());
+  env.inject_reply(reply_word(first, true), 0);
+  env.wait_until([&] { return !watch.replies.empty(); }, 100, format("the accept of h=%u", h));
+  Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 30), env.cycle());
+  env.send(reuse);
+  env.wait_events_sent();
+  expect_reuse_filed(env, watch, reuse, watch.requests.size(), "busy drain");
+
   env.on_request = nullptr;
   env.on_reply = nullptr;
   env.final_checks();
