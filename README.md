@@ -148,11 +148,19 @@ Each item is a line and its reason.
   directed test, and the random tests hold CLOSEs back before it applies.
 - The due-list field of LEVELS counts the lists waiting to be drained and not
   those drained but not yet retired, and no test reads it during a drain.
-- The request-protocol model checks the block with two rules that the design
-  replaced by an interface contract and a stated race (see model/README.rst),
-  and the list-pipeline model has at most two operations in flight. Neither
-  has been brought up to this release's rules (close ticks, held
-  stale-rejects).
+- An AMEND that moves an order whose request is out to a tick due before the
+  reply makes a second request, which waits for the first tag. When the book
+  accepts the first request and reuses the handle at once, the INSERT meets
+  the waiting request and is rejected with HANDLE_LIVE, so the new order is
+  never filed. The request-protocol model found this, and the top-level test
+  model_reuse_in_repop fails on it (listed as xfail in dv/tests/list.txt).
+  The same model shows that an INSERT taking effect before the emitter's
+  UNLINK of such an order would also be refused, which no test has produced
+  because the UNLINK has always come first.
+- The protocol models leave out ticks and request order, and the list
+  pipeline model checks three operations in flight on one list only, with two
+  in flight on two lists (model/README.rst says what each leaves out). The
+  three-operation run takes about 260 of its 300 seconds here.
 - `make formal` has no whole-block proof of request order, stale generations
   or the progress bound, and its list integrity proof is a BMC of depth 12
   (about three operations back to back), not an induction.
