@@ -105,11 +105,15 @@ formal:
 # cover points of doc/verification_plan.rst (outside CI)
 COV_BUILD := $(BUILD)/coverage
 
-# Planted test bugs, each in its own copy of the RTL (outside CI)
+# Planted test bugs, each in its own copy of the RTL. Every mutant build has
+# one compile job, and the generated C++ is left ungrouped so that ccache
+# serves the files the planted line does not touch.
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_JOBS ?= 2
+MUTANT_BUILD_JOBS ?= 1
 MUTANT_TIMEOUT ?= 1800
+MUTANT_VFLAGS := $(VFLAGS) -j $(MUTANT_BUILD_JOBS) --output-groups 0
 
 .PHONY: coverage mutants
 
@@ -117,7 +121,8 @@ coverage:
 	JOBS=$(JOBS) VERILATOR=$(VERILATOR) dv/coverage/run.sh $(COV_BUILD)
 
 mutants:
-	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(MUTANT_BUILD) $(MUTANT_TABLE)
+	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=$(MUTANT_BUILD_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  MUTANT_VFLAGS="$(MUTANT_VFLAGS)" dv/mutants/run.sh $(MUTANT_BUILD) $(MUTANT_TABLE)
 
 clean:
 	rm -rf $(BUILD)

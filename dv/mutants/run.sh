@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Mutant runs, each row planted in its own copy of the RTL
 # Usage: run.sh BUILD_DIR [TABLE]    run every row, MUTANT_JOBS at a time
+#        run.sh one BUILD_DIR TABLE N  run row N of the table alone
 #        run.sh draw                 draw the candidate lines for a new table
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -28,28 +29,34 @@ draw() {
   candidates datapath | shuf -n 15 --random-source=<(yes mineola-gtd-datapath)
 }
 
-# Rows are file, line, old text, new text, test and seed, separated by tabs.
-# The line is where the text was when the row was written. The text decides.
+
+# Rows are file, line, old text, new text, test, seed and verdict, separated
+# by tabs. The line is where the text was when the row was written. The text
+# decides, and a "\n" in it stands for a line break.
 rows() {
   grep -v -E '^\s*(#|$)' "$1"
 }
 
-# One mutant: copy, plant, build, run, judge. Prints one result line.
-one() {
-  local build="$1" table="$2" number="$3"
-  local id file line old new test seed
-  id=$(printf 'm%02d' "$number")
-  IFS=$'\t' read -r file line old new test seed <<<"$(rows "$table" | sed -n "${number}p")"
-  local dir="$build/$id"
-  local log="$dir/run.log"
-  rm -rf "$dir" && mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$dir/"
+# Build cache. The copies differ in one RTL line, so ccache serves the
+# testbench, the model and most of the generated C++ from earlier builds.
+setup_cache() {
+  local build="$1"
+  command -v ccache >/dev/null 2>&1 || return 1
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${MUTANT_CCACHE_DIR:-$build/ccache}"
+  export CCACHE_BASEDIR="$build"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=4G
+}
 
-  local found
-  found=$(OLD="$old" NEW="$new" python3 - "$dir/$file" <<'EOF'
+# Plant a change in one file and print the line the change lands on
+plant() {
+  OLD="$2" NEW="$3" python3 -c '
 import os, sys
 path = sys.argv[1]
-old, new = os.environ["OLD"], os.environ["NEW"]
+old = os.environ["OLD"].replace("\\n", "\n")
+new = os.environ["NEW"].replace("\\n", "\n")
 try:
     text = open(path, encoding="utf-8").read()
 except OSError:
@@ -60,36 +67,89 @@ if count != 1:
     print("missing-text" if count == 0 else "ambiguous-text")
     sys.exit(0)
 at = text.index(old)
+same = len(os.path.commonprefix([old, new]))
 open(path, "w", encoding="utf-8").write(text.replace(old, new))
-print(text.count("\n", 0, at) + 1)
-EOF
-  )
+print(text.count("\n", 0, at + same) + 1)
+' "$1"
+}
+
+# Equivalence of the planted copy (gate) with the tree (gold) by an eqy script
+prove() {
+  local id="$1" dir="$2" where="$3" script="$4"
+  if [ ! -f "$root/$script" ]; then
+    echo "ERROR $id $where: no proof script $script, not proved"
+    return
+  fi
+  if ! command -v eqy >/dev/null 2>&1; then
+    echo "ERROR $id $where: eqy not found, not proved"
+    return
+  fi
+  ln -s "$root" "$dir/gold"
+  ln -s . "$dir/gate"
+  (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "$root/$script" -d "$dir/eqy" >"$dir/eqy.log" 2>&1)
+  local rc=$?
+  if [ "$rc" = 0 ] && [ -f "$dir/eqy/PASS" ]; then
+    echo "PROVED $id $where: equivalent by $script"
+  else
+    echo "ERROR $id $where: $script ended with status $rc and no proof, not proved"
+  fi
+}
+
+# One mutant: copy, plant, then build and run the test, prove the
+# equivalence or pass over the row, as its verdict says. Prints one line.
+one() {
+  local build="$1" table="$2" number="$3"
+  local id file line old new test seed verdict
+  id=$(printf 'm%02d' "$number")
+  IFS=$'\t' read -r file line old new test seed verdict <<<"$(rows "$table" | sed -n "${number}p")"
+  local dir="$build/$id"
+  local log="$dir/run.log"
+  rm -rf "$dir" && mkdir -p "$dir"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$dir/"
+
+  local found
+  found=$(plant "$dir/$file" "$old" "$new")
   case "$found" in
     '' | *[!0-9]*)
       echo "ERROR $id $file: ${found:-apply failed}"
       return
       ;;
   esac
-  local moved=""
-  [ "$found" != "$line" ] && moved=" (now line $found)"
+  local where="$file:$line"
+  [ "$found" != "$line" ] && where="$where (now line $found)"
 
-  if ! make -C "$dir" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" tb >"$dir/build.log" 2>&1; then
-    echo "ERROR $id $file:$line$moved: build failed, not a kill"
+  case "$verdict" in
+    waived\ *)
+      echo "WAIVED $id $where: ${verdict#waived }"
+      return
+      ;;
+    equivalent\ *)
+      prove "$id" "$dir" "$where" "${verdict#equivalent }"
+      return
+      ;;
+  esac
+
+  local start=$SECONDS
+  if ! make -C "$dir" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" ${MUTANT_VFLAGS:+VFLAGS="$MUTANT_VFLAGS"} \
+    tb >"$dir/build.log" 2>&1; then
+    echo "ERROR $id $where: build failed, not a kill"
     return
   fi
+  local built=$((SECONDS - start))
 
   # The test keeps its own cycle watchdog unless MUTANT_MAX_CYCLES sets one.
   timeout "${MUTANT_TIMEOUT:-1800}" "$dir/build/tb/Vmg_sweeper" --test "$test" --seed "$seed" \
     ${MUTANT_MAX_CYCLES:+--max-cycles "$MUTANT_MAX_CYCLES"} +verilator+rand+reset+2 >"$log" 2>&1
   local rc=$?
+  local took="build ${built} s, run $((SECONDS - start - built)) s"
   if [ "$rc" = 124 ]; then
-    echo "ERROR $id $file:$line$moved: wall-clock time-out in $test, not a kill"
+    echo "ERROR $id $where: wall-clock time-out in $test, not a kill ($took)"
   elif [ "$rc" = 0 ] && grep -q "^PASS $test $seed" "$log"; then
-    echo "SURVIVED $id $file:$line$moved: $test $seed passed"
+    echo "SURVIVED $id $where: $test $seed passed ($took)"
   elif [ "$rc" = 1 ] && grep -q "^FAIL $test $seed " "$log" && ! grep -q "^FAIL $test $seed unknown test" "$log"; then
-    echo "KILLED $id $file:$line$moved: $(grep -m1 "^FAIL $test $seed " "$log" | cut -c1-160)"
+    echo "KILLED $id $where: $(grep -m1 "^FAIL $test $seed " "$log" | cut -c1-160) ($took)"
   else
-    echo "ERROR $id $file:$line$moved: $test ended with status $rc and no verdict, not a kill"
+    echo "ERROR $id $where: $test ended with status $rc and no verdict, not a kill ($took)"
   fi
 }
 
@@ -99,7 +159,9 @@ if [ "${1:-}" = draw ]; then
 fi
 if [ "${1:-}" = one ]; then
   shift
-  one "$@"
+  build=$(mkdir -p "${1:?usage: run.sh one BUILD_DIR TABLE N}" && cd "$1" && pwd)
+  setup_cache "$build"
+  one "$build" "${2:?usage: run.sh one BUILD_DIR TABLE N}" "${3:?usage: run.sh one BUILD_DIR TABLE N}"
   exit 0
 fi
 
@@ -113,17 +175,29 @@ if [ "$total" -eq 0 ]; then
   echo "FAIL mutants: no mutants in $table"
   exit 1
 fi
-if awk -F'\t' 'NF != 6 || $2 !~ /^[0-9]+$/ || $6 !~ /^[0-9]+$/ {bad = 1} END {exit !bad}' "$build/rows.tsv"; then
-  echo "FAIL mutants: a row of $table does not have six tab-separated fields"
+if awk -F'\t' 'NF != 7 || $2 !~ /^[0-9]+$/ || $6 !~ /^[0-9]+$/ ||
+  $7 !~ /^(kill|equivalent [^ ]+|waived .+)$/ {bad = 1} END {exit !bad}' "$build/rows.tsv"; then
+  echo "FAIL mutants: a row of $table does not have seven tab-separated fields ending in a verdict"
   exit 1
 fi
 
+setup_cache "$build" || echo "mutants: no ccache, so every mutant is built from scratch"
+
 # Independent mutants side by side
+start=$SECONDS
 seq 1 "$total" | xargs -P "${MUTANT_JOBS:-2}" -I{} "$0" one "$build" "$build/rows.tsv" {} >"$results"
 
+# Every row marked kill must be killed and every claimed equivalence proved.
+# At most two rows are let off, each proved equivalent or waived.
 sort "$results"
 killed=$(grep -c '^KILLED' "$results")
+proved=$(grep -c '^PROVED' "$results")
+waived=$(grep -c '^WAIVED' "$results")
 survived=$(grep -c '^SURVIVED' "$results")
 errors=$(grep -c '^ERROR' "$results")
-echo "mutants: $killed killed, $survived survived, $errors not judged, of $total"
-[ "$killed" -eq "$total" ] && [ "$((killed + survived + errors))" -eq "$total" ]
+to_kill=$(awk -F'\t' '$7 == "kill"' "$build/rows.tsv" | wc -l)
+to_prove=$(awk -F'\t' '$7 ~ /^equivalent /' "$build/rows.tsv" | wc -l)
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived," \
+  "$errors not judged, of $total, in $((SECONDS - start)) s"
+[ "$killed" -eq "$to_kill" ] && [ "$proved" -eq "$to_prove" ] && [ "$((total - killed))" -le 2 ] &&
+  [ "$((killed + proved + waived + survived + errors))" -eq "$total" ]
