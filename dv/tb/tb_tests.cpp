@@ -2224,6 +2224,10 @@ void test_scrub_long_list(Env& env);
 void test_scrub_stop(Env& env);
 void test_perf_first_request_pages(Env& env);
 
+// In tb_tests_mutants.cpp
+void test_abandoned_replies(Env& env);
+void test_framing_before_enable(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -2291,6 +2295,8 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_long_list", test_scrub_long_list, false, 5000000},
       {"scrub_stop", test_scrub_stop, false, 3500000},
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
+      {"abandoned_replies", test_abandoned_replies, false, 400000},
+      {"framing_before_enable", test_framing_before_enable, false, 200000},
   };
   return tests;
 }

@@ -1,0 +1,204 @@
+// Directed tests for corners that the mutant table showed the suite missed
+
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdio>
+#include <vector>
+
+#include "tb_tests.h"
+
+using mg::Event;
+using mg::kNsPerTick;
+
+namespace tb {
+
+namespace {
+
+std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* fmt, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  return buffer;
+}
+
+// helpers
+
+// Time stands still through initialization so cur starts at the given tick
+void start_at(Env& env, uint64_t tick, uint64_t ns_per_cycle) {
+  env.jump_time(tick * kNsPerTick + 1);
+  env.set_time_rate(0);
+  env.init();
+  env.enable();
+  env.set_time_rate(ns_per_cycle);
+}
+
+uint64_t expiry_in(Env& env, uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
+
+uint64_t safe_tick(Env& env) { return env.model.cur_hi(env.committed_cycle()) + 1; }
+
+void insert_time(Env& env, unsigned handle, uint64_t tick) {
+  env.send(env.book.insert_time(handle, expiry_in(env, tick), env.cycle()));
+}
+
+void run_to_tick(Env& env, uint64_t tick) {
+  env.wait_until([&] { return env.now_tick() >= tick; }, 4000000, format("time to reach tick %" PRIu64, tick));
+}
+
+uint32_t reply_word(const mg::Request& q, bool accept) {
+  return q.tag | (accept ? MG_GTD_RSP_ACCEPT : 0u) | q.handle << 8 | q.gen << 24;
+}
+
+// rebuild steps
+
+uint64_t wait_fault(Env& env) {
+  uint64_t end = env.cycle() + 4000;
+  while (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) {
+    if (env.cycle() >= end) throw Fail("STATUS.FAULT not set within 4000 cycles of a double-bit error");
+    env.run(8);
+  }
+  uint64_t seen = env.cycle();
+  env.model.enter_fault(seen);
+  env.read_cur_tick();
+  return seen;
+}
+
+void request_rebuild(Env& env) {
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
+  env.model.rebuild_request(env.cycle() - 1);
+}
+
+void wait_rebuild_ready(Env& env) {
+  uint64_t end = env.cycle() + 120000;
+  while (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_REBUILD_READY)) {
+    if (env.cycle() >= end) throw Fail("STATUS.REBUILD_READY not set within 120000 cycles of REBUILD_REQ");
+    env.run(8);
+  }
+  env.model.rebuild_ready(env.cycle());
+}
+
+void wait_recovered(Env& env) {
+  env.wait_events_sent(400000);
+  uint64_t end = env.cycle() + 2000;
+  uint32_t status;
+  while ((status = env.read(MG_GTD_STATUS)) & (MG_GTD_STATUS_FAULT | MG_GTD_STATUS_SNAPSHOT)) {
+    if (env.cycle() >= end) throw Fail(format("STATUS = 0x%x long after SNAP_END", status));
+    env.run(8);
+  }
+}
+
+}  // namespace
+
+// Requests out at SNAP_BEGIN whose replies come late. The first late reply
+// reaches the block before SNAP_BEGIN has taken effect, so its stale-reject
+// still waits there when the window is abandoned, and its repeat later is a
+// reply to no request. The others come one by one after SNAP_BEGIN and are
+// dropped without a protocol error. The held orders are in the snapshot with
+// their level 0 lists long drained, so they come back overdue, and the orders
+// of the ticks deferred by the rebuild follow them. Between the requests of
+// the held orders and the fault every bucket closes, which puts eight pool
+// lists through the due FIFO while cur is still on the page of the held ticks.
+void test_abandoned_replies(Env& env) {
+  const uint64_t page = 1u << 8;
+  const uint64_t base = 12000 * page;
+  start_at(env, base + 100, 5000);
+
+  // far orders, the first of which takes the double-bit error
+  const unsigned victim = 1;
+  for (unsigned h = victim; h < victim + 8; ++h) insert_time(env, h, safe_tick(env) + 20000 + env.rng() % 1000);
+  for (unsigned bucket = 0; bucket < 8; ++bucket) env.send(env.book.insert_day(600 + bucket, bucket, env.cycle()));
+
+  // orders on ticks 192 to 207 of the page, whose requests the book leaves open
+  std::vector<mg::Request> held;
+  const unsigned first = 500, count = 16;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
+    if (q.handle >= first && q.handle < first + count) held.push_back(q);
+  };
+  for (unsigned i = 0; i < count; ++i) {
+    env.book.hold(first + i);
+    insert_time(env, first + i, base + 192 + i);
+  }
+  env.wait_events_sent();
+  run_to_tick(env, base + 192 + count + 2);
+  env.wait_until([&] { return held.size() == count; }, 20000, "the requests of the held orders");
+
+  // every bucket closes and its DAY order is requested and accepted
+  for (unsigned bucket = 0; bucket < 8; ++bucket) env.send(Event::close(bucket));
+  env.wait_events_sent();
+  env.wait_until([&] { return env.outstanding() == count && !env.book.replies_pending(); }, 20000,
+                 "the requests of the closed buckets");
+  if (env.now_tick() >= base + page - 8) throw Fail("cur left the page of the held orders before the fault");
+
+  // orders whose ticks pass during the rebuild follow the overdue ones out
+  uint64_t next = safe_tick(env) + 8;
+  for (unsigned i = 0; i < 40; ++i) insert_time(env, 700 + i, next + i / 2);
+  env.wait_events_sent();
+
+  env.poke(Ram::kInfo, victim, env.peek(Ram::kInfo, victim) ^ 0x5);
+  env.faults_injected = true;
+  BookOrder moved;
+  moved.cls = mg::kTime;
+  moved.expiry = expiry_in(env, safe_tick(env) + 30000);
+  env.send(env.book.amend(victim, moved));
+  env.wait_events_sent();
+  wait_fault(env);
+  env.drain_errlog();
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+
+  // late replies around SNAP_BEGIN
+  auto orders = env.book.snapshot();
+  env.send(Event::raw(mg::kSnapBegin));
+  env.wait_events_sent();
+  env.inject_reply(reply_word(held[0], false));
+  env.run(300);
+  for (unsigned i = 1; i < count; ++i) {
+    env.inject_reply(reply_word(held[i], false));
+    env.run(8);
+  }
+  env.run(100);
+  uint64_t errors_before = env.protocol_errors;
+  env.inject_reply(reply_word(held[0], false));
+  env.run(100);
+  if (env.protocol_errors != errors_before + 1) throw Fail("the repeated reply is not a protocol error to the monitor");
+
+  for (const auto& entry : orders) env.send(env.book.snapshot_record(entry.first, entry.second));
+  env.send(Event::raw(mg::kSnapEnd));
+  wait_recovered(env);
+
+  // every held order again
+  unsigned back = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { back += q.handle >= first && q.handle < first + count; };
+  env.wait_until([&] { return back == count; }, 20000, "the held orders after the rebuild");
+  env.on_request = nullptr;
+  env.final_checks();
+}
+
+// Framing errors before the first enable are logged as FRAMING, because that
+// check comes ahead of NOT_ENABLED. The orders between them are NOT_ENABLED.
+void test_framing_before_enable(Env& env) {
+  env.set_time_rate(0);
+  env.init();
+  uint64_t tick = env.now_tick() + 20;
+  Event a = Event::time_order(mg::kInsert, 11, 1, tick * kNsPerTick);
+  env.send_beat(Event::close(1).beat0, true);
+  env.send(Event::time_order(mg::kInsert, 10, 1, tick * kNsPerTick));
+  env.send_beat(a.beat0, false);
+  env.send_beat(a.beat1, false);
+  env.send_beat(Event::close(1).beat0, false);
+  env.send_beat(0, true);
+  env.send(Event::time_order(mg::kInsert, 12, 1, tick * kNsPerTick));
+  env.wait_events_sent();
+  env.run(200);
+  env.drain_errlog();
+  mg::CounterView view = env.model.counters();
+  if (view.rejected.lo != 4) throw Fail(format("model counts %" PRIu64 " rejections, expected 4", view.rejected.lo));
+  env.set_time_rate(5000);
+  env.enable();
+  env.final_checks();
+}
+
+}  // namespace tb
