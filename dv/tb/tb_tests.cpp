@@ -2227,6 +2227,8 @@ void test_perf_first_request_pages(Env& env);
 // In tb_tests_mutants.cpp
 void test_abandoned_replies(Env& env);
 void test_framing_before_enable(Env& env);
+void test_abandoned_day_orders(Env& env);
+void test_level1_orders(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2297,6 +2299,8 @@ const std::vector<TestEntry>& test_registry() {
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
       {"abandoned_replies", test_abandoned_replies, false, 400000},
       {"framing_before_enable", test_framing_before_enable, false, 200000},
+      {"abandoned_day_orders", test_abandoned_day_orders, false, 400000},
+      {"level1_orders", test_level1_orders, false, 200000},
   };
   return tests;
 }

@@ -111,9 +111,9 @@ void test_abandoned_replies(Env& env) {
   for (unsigned h = victim; h < victim + 8; ++h) insert_time(env, h, safe_tick(env) + 20000 + env.rng() % 1000);
   for (unsigned bucket = 0; bucket < 8; ++bucket) env.send(env.book.insert_day(600 + bucket, bucket, env.cycle()));
 
-  // orders on ticks 192 to 207 of the page, whose requests the book leaves open
+  // orders on ticks 192 to 215 of the page, whose requests the book leaves open
   std::vector<mg::Request> held;
-  const unsigned first = 500, count = 16;
+  const unsigned first = 500, count = 24;
   env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
     if (q.handle >= first && q.handle < first + count) held.push_back(q);
   };
@@ -133,8 +133,8 @@ void test_abandoned_replies(Env& env) {
   if (env.now_tick() >= base + page - 8) throw Fail("cur left the page of the held orders before the fault");
 
   // orders whose ticks pass during the rebuild follow the overdue ones out
-  uint64_t next = safe_tick(env) + 8;
-  for (unsigned i = 0; i < 40; ++i) insert_time(env, 700 + i, next + i / 2);
+  uint64_t next = safe_tick(env) + 3;
+  for (unsigned i = 0; i < 40; ++i) insert_time(env, 700 + i, next + i / 4);
   env.wait_events_sent();
 
   env.poke(Ram::kInfo, victim, env.peek(Ram::kInfo, victim) ^ 0x5);
@@ -165,8 +165,11 @@ void test_abandoned_replies(Env& env) {
   env.run(100);
   if (env.protocol_errors != errors_before + 1) throw Fail("the repeated reply is not a protocol error to the monitor");
 
+  // A sparse grant keeps the held orders in the prefetch queue while the
+  // lists of the deferred ticks come due behind them.
   for (const auto& entry : orders) env.send(env.book.snapshot_record(entry.first, entry.second));
   env.send(Event::raw(mg::kSnapEnd));
+  env.set_grant(Grant::kRandom, 0.2);
   wait_recovered(env);
 
   // every held order again
@@ -174,6 +177,7 @@ void test_abandoned_replies(Env& env) {
   env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { back += q.handle >= first && q.handle < first + count; };
   env.wait_until([&] { return back == count; }, 20000, "the held orders after the rebuild");
   env.on_request = nullptr;
+  env.set_grant(Grant::kAlways);
   env.final_checks();
 }
 
@@ -198,6 +202,83 @@ void test_framing_before_enable(Env& env) {
   if (view.rejected.lo != 4) throw Fail(format("model counts %" PRIu64 " rejections, expected 4", view.rejected.lo));
   env.set_time_rate(5000);
   env.enable();
+  env.final_checks();
+}
+
+// DAY orders of a bucket that closed and reopened, whose requests are open
+// at SNAP_BEGIN. The CLOSE list has drained and gone back to the pool by
+// then, so the records dated before the ROLL fit no waiting list.
+void test_abandoned_day_orders(Env& env) {
+  const unsigned bucket = 3, yesterday = 20;
+  env.set_time_rate(5000);
+  env.init();
+  env.write_date(yesterday);
+  env.enable();
+
+  const unsigned victim = 1;
+  for (unsigned h = victim; h < victim + 8; ++h) insert_time(env, h, safe_tick(env) + 20000 + env.rng() % 1000);
+  std::vector<mg::Request> held;
+  const unsigned first = 600, count = 12;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
+    if (q.handle >= first && q.handle < first + count) held.push_back(q);
+  };
+  for (unsigned h = first; h < first + count; ++h) {
+    env.book.hold(h);
+    env.send(env.book.insert_day(h, bucket, env.cycle()));
+  }
+  env.wait_events_sent();
+  env.send(Event::close(bucket));
+  env.send(Event::roll(yesterday + 1, bucket));
+  env.wait_events_sent();
+  env.wait_until([&] { return held.size() == count; }, 20000, "the requests of the held orders");
+  env.run(500);
+
+  env.poke(Ram::kInfo, victim, env.peek(Ram::kInfo, victim) ^ 0x5);
+  env.faults_injected = true;
+  env.send(env.book.cancel(victim, false, env.cycle()));
+  env.wait_events_sent();
+  wait_fault(env);
+  env.drain_errlog();
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+
+  auto orders = env.book.snapshot();
+  env.send(Event::raw(mg::kSnapBegin));
+  env.wait_events_sent();
+  env.run(300);
+  for (const auto& q : held) {
+    env.inject_reply(reply_word(q, false));
+    env.run(8);
+  }
+  env.run(100);
+  for (const auto& entry : orders) env.send(env.book.snapshot_record(entry.first, entry.second));
+  env.send(Event::raw(mg::kSnapEnd));
+  wait_recovered(env);
+
+  unsigned back = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { back += q.handle >= first && q.handle < first + count; };
+  env.wait_until([&] { return back == count; }, 20000, "the held orders after the rebuild");
+  env.on_request = nullptr;
+  env.final_checks();
+}
+
+// Orders filed in level 1 reach level 0 by a cascade as cur nears their
+// slot, and each must be requested on its tick.
+void test_level1_orders(Env& env) {
+  env.set_time_rate(0);
+  env.init();
+  env.enable();
+  uint64_t cur = env.read_cur_tick();
+  const unsigned count = 20;
+  for (unsigned h = 0; h < count; ++h) insert_time(env, 300 + h, cur + 300 + h);
+  env.wait_events_sent();
+  env.run(200);
+  unsigned seen = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { seen += q.handle >= 300 && q.handle < 300 + count; };
+  env.set_time_rate(100000);
+  run_to_tick(env, cur + 300 + count + 2);
+  env.wait_until([&] { return seen == count; }, 20000, "the requests of the level 1 orders");
+  env.on_request = nullptr;
   env.final_checks();
 }
 
