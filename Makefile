@@ -113,7 +113,7 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_JOBS ?= 2
 MUTANT_BUILD_JOBS ?= 1
 MUTANT_TIMEOUT ?= 1800
-MUTANT_VFLAGS := $(VFLAGS) -j $(MUTANT_BUILD_JOBS) --output-groups 0
+MUTANT_VFLAGS := $(subst -j $(JOBS) ,-j $(MUTANT_BUILD_JOBS) ,$(VFLAGS)) --output-groups 0
 
 .PHONY: coverage mutants
 

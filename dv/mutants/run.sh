@@ -29,10 +29,9 @@ draw() {
   candidates datapath | shuf -n 15 --random-source=<(yes mineola-gtd-datapath)
 }
 
-
 # Rows are file, line, old text, new text, test, seed and verdict, separated
-# by tabs. The line is where the text was when the row was written. The text
-# decides, and a "\n" in it stands for a line break.
+# by tabs. The line is where the change landed when the row was written. The
+# text decides, and a "\n" in it stands for a line break.
 rows() {
   grep -v -E '^\s*(#|$)' "$1"
 }
