@@ -2229,6 +2229,7 @@ void test_abandoned_replies(Env& env);
 void test_framing_before_enable(Env& env);
 void test_abandoned_day_orders(Env& env);
 void test_level1_orders(Env& env);
+void test_session_burst(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2301,6 +2302,7 @@ const std::vector<TestEntry>& test_registry() {
       {"framing_before_enable", test_framing_before_enable, false, 200000},
       {"abandoned_day_orders", test_abandoned_day_orders, false, 400000},
       {"level1_orders", test_level1_orders, false, 200000},
+      {"session_burst", test_session_burst, false, 200000},
   };
   return tests;
 }

@@ -282,4 +282,36 @@ void test_level1_orders(Env& env) {
   env.final_checks();
 }
 
+// CLOSE and ROLL among AMENDs at the full event rate. Each AMEND is two list
+// operations, so the front end queues up and its operations are granted back
+// to back, and every CLOSE and ROLL must still leave the cycle after it free.
+void test_session_burst(Env& env) {
+  env.set_time_rate(5000);
+  env.init();
+  env.write_date(20);
+  env.enable();
+  env.set_event_gap(2, 2);
+  const unsigned first = 100, count = 64;
+  for (unsigned h = first; h < first + count; ++h) insert_time(env, h, safe_tick(env) + 5000 + env.rng() % 2000);
+  env.wait_events_sent();
+  env.run(200);
+
+  auto far = [&]() {
+    BookOrder order;
+    order.cls = mg::kTime;
+    order.expiry = expiry_in(env, safe_tick(env) + 5000 + env.rng() % 2000);
+    return order;
+  };
+  unsigned h = first;
+  for (unsigned bucket = 0; bucket < 8; ++bucket) {
+    for (unsigned k = 0; k < 4; ++k) env.send(env.book.amend(h++, far()));
+    env.send(Event::close(bucket));
+    if (bucket == 0) env.send(Event::roll(21, 0));
+    for (unsigned k = 0; k < 4; ++k) env.send(env.book.amend(h++, far()));
+  }
+  env.wait_events_sent();
+  env.run(2000);
+  env.final_checks();
+}
+
 }  // namespace tb
