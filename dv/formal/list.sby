@@ -1,9 +1,10 @@
 [options]
+timeout 480
 mode bmc
-depth 12
+depth 9
 
 [engines]
-btor btormc
+smtbmc yices
 
 [script]
 read_slang -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal

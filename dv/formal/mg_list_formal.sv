@@ -12,9 +12,7 @@ module mg_list_formal (
     fe_op_pair,
     fe_op_amend,
     fe_urgent,
-    fe_near_full,
-    pick_node,
-    pick_list
+    fe_near_full
 );
   parameter NODE_AW = 4;
   parameter L0_BITS = 2;
@@ -28,7 +26,6 @@ module mg_list_formal (
 
   `include "mg_defs.vh"
 
-  localparam SEQ_W = 6;
   localparam LIST_SLOTS = 1 << LIST_W;
 
   input logic clk;
@@ -44,8 +41,6 @@ module mg_list_formal (
   input logic fe_op_amend;
   input logic fe_urgent;
   input logic fe_near_full;
-  input logic [NODE_AW-1:0] pick_node;
-  input logic [LIST_W-1:0] pick_list;
 
   // Units, wired as in mg_sweeper
   wire le_fe_grant;
@@ -365,34 +360,67 @@ module mg_list_formal (
     end
   end
 
-  // Reference state of every node from the results. A result leaves P5 one
-  // cycle ahead of its P6 write, so the reference follows it a cycle late and
-  // then agrees with the RAMs in every cycle.
+  // Reference of every node's list, generation and place in its list, from
+  // the results. A result leaves P5 one cycle ahead of its P6 write, so the
+  // reference follows it a cycle late and then agrees with the RAMs in every
+  // cycle. An unlink moves every member behind the node one place forward.
   logic [NODE_COUNT-1:0] ref_linked;
   logic [LIST_W-1:0] ref_list[0:NODE_COUNT-1];
   logic [GEN_W-1:0] ref_gen[0:NODE_COUNT-1];
-  logic [SEQ_W-1:0] ref_seq[0:NODE_COUNT-1];
-  logic [SEQ_W-1:0] seq;
+  logic [NODE_AW-1:0] ref_rank[0:NODE_COUNT-1];
+  logic [COUNT_W-1:0] ref_length[0:LIST_COUNT-1];
   logic done_link;
   logic done_unlink;
   logic [NODE_AW-1:0] done_node;
   logic [LIST_W-1:0] done_list;
   logic [GEN_W-1:0] done_gen;
 
+  // The reference after the pending update, which lands with the P6 write
+  logic [NODE_COUNT-1:0] new_linked;
+  logic [LIST_W-1:0] new_list[0:NODE_COUNT-1];
+  logic [GEN_W-1:0] new_ref_gen[0:NODE_COUNT-1];
+  logic [NODE_AW-1:0] new_rank[0:NODE_COUNT-1];
+  logic [COUNT_W-1:0] new_length[0:LIST_COUNT-1];
+
+  wire [LIST_W-1:0] gone_list = ref_list[done_node];
+  wire [NODE_AW-1:0] gone_rank = ref_rank[done_node];
+
+  always_comb begin
+    new_linked = ref_linked;
+    for (int n = 0; n < NODE_COUNT; n++) begin
+      new_list[n] = ref_list[n];
+      new_ref_gen[n] = ref_gen[n];
+      new_rank[n] = ref_rank[n];
+    end
+    for (int l = 0; l < LIST_COUNT; l++) new_length[l] = ref_length[l];
+    if (done_unlink) begin
+      for (int n = 0; n < NODE_COUNT; n++) begin
+        if (ref_linked[n] && ref_list[n] == gone_list && ref_rank[n] > gone_rank)
+          new_rank[n] = ref_rank[n] - 1'b1;
+      end
+      new_linked[done_node] = 1'b0;
+      new_length[gone_list] = ref_length[gone_list] - 1'b1;
+    end
+    if (done_link) begin
+      new_linked[done_node] = 1'b1;
+      new_list[done_node] = done_list;
+      new_ref_gen[done_node] = done_gen;
+      new_rank[done_node] = ref_length[done_list][NODE_AW-1:0];
+      new_length[done_list] = ref_length[done_list] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_link <= 1'b0;
       done_unlink <= 1'b0;
       ref_linked <= '0;
-      seq <= '0;
+      for (int l = 0; l < LIST_COUNT; l++) ref_length[l] <= '0;
     end else begin
       done_link <= le_res_valid && le_res_code == LOP_LINK && le_res_status == RES_OK;
       done_unlink <= le_res_valid && le_res_code == LOP_UNLINK && le_res_status == RES_OK;
-      if (done_unlink) ref_linked[done_node] <= 1'b0;
-      if (done_link) begin
-        ref_linked[done_node] <= 1'b1;
-        seq <= seq + 1'b1;
-      end
+      ref_linked <= new_linked;
+      for (int l = 0; l < LIST_COUNT; l++) ref_length[l] <= new_length[l];
     end
   end
 
@@ -400,105 +428,348 @@ module mg_list_formal (
     done_node <= le_res_node;
     done_list <= le_res_list;
     done_gen  <= le_res_gen;
-    if (done_link) begin
-      ref_list[done_node] <= done_list;
-      ref_gen[done_node] <= done_gen;
-      ref_seq[done_node] <= seq;
+    for (int n = 0; n < NODE_COUNT; n++) begin
+      ref_list[n] <= new_list[n];
+      ref_gen[n]  <= new_ref_gen[n];
+      ref_rank[n] <= new_rank[n];
     end
   end
 
   // Stored structure, data bits at the bottom of every codeword
   logic [NODE_AW-1:0] next[0:NODE_COUNT-1];
   logic [NODE_AW-1:0] prev[0:NODE_COUNT-1];
-  logic [STATE_W-1:0] state[0:NODE_COUNT-1];
-  logic [LIST_W-1:0] owner[0:NODE_COUNT-1];
-  logic [GEN_W-1:0] gen[0:NODE_COUNT-1];
-  logic [NODE_AW-1:0] head[0:LIST_COUNT-1];
-  logic [NODE_AW-1:0] tail[0:LIST_COUNT-1];
-  logic [COUNT_W-1:0] count[0:LIST_COUNT-1];
+  logic [ENTRY_W-1:0] entry[0:LIST_SLOTS-1];
 
   always_comb begin
     for (int n = 0; n < NODE_COUNT; n++) begin
       next[n]  = u_node_store.u_next_ram.mem[n][NODE_AW-1:0];
       prev[n]  = u_node_store.u_prev_ram.mem[n][NODE_AW-1:0];
-      state[n] = u_node_store.u_info_ram.mem[n][INFO_STATE_LSB+:STATE_W];
-      owner[n] = u_node_store.u_info_ram.mem[n][INFO_LIST_LSB+:LIST_W];
-      gen[n]   = u_node_store.u_info_ram.mem[n][INFO_GEN_LSB+:GEN_W];
     end
-    for (int l = 0; l < LIST_COUNT; l++) begin
-      head[l]  = u_slot_table.u_ram.mem[l][ENTRY_HEAD_LSB+:NODE_AW];
-      tail[l]  = u_slot_table.u_ram.mem[l][ENTRY_TAIL_LSB+:NODE_AW];
-      count[l] = u_slot_table.u_ram.mem[l][ENTRY_COUNT_LSB+:COUNT_W];
-    end
+    for (int l = 0; l < LIST_SLOTS; l++) entry[l] = u_slot_table.u_ram.mem[l][ENTRY_W-1:0];
   end
 
-  // Integrity, stated for one node and one list that the solver picks and
-  // holds.
-  // Each member but the head has a member in front of it that points back,
-  // each member but the tail one behind it, and the node behind is always
-  // the younger one. Together with the counts this makes every list one
-  // chain from head to tail in insertion order.
-  logic [NODE_AW-1:0] last_pick_node;
-  logic [LIST_W-1:0] last_pick_list;
-
-  always_ff @(posedge clk) begin
-    last_pick_node <= pick_node;
-    last_pick_list <= pick_list;
-  end
+  // The stored words once the P6 write has landed
+  logic [NODE_AW-1:0] new_next[0:NODE_COUNT-1];
+  logic [NODE_AW-1:0] new_prev[0:NODE_COUNT-1];
+  logic [INFO_W-1:0] new_info[0:NODE_COUNT-1];
+  logic [ENTRY_W-1:0] new_entry[0:LIST_SLOTS-1];
 
   always_comb begin
-    assume (pick_list < LIST_COUNT);
-    if (past_valid) assume (pick_node == last_pick_node && pick_list == last_pick_list);
-  end
-
-  wire n_linked = ref_linked[pick_node];
-  wire [LIST_W-1:0] n_list = ref_list[pick_node];
-  wire [NODE_AW-1:0] n_prev = prev[pick_node];
-  wire [NODE_AW-1:0] n_next = next[pick_node];
-  wire [NODE_AW-1:0] n_head = head[n_list];
-  wire [NODE_AW-1:0] n_tail = tail[n_list];
-  wire [SEQ_W-1:0] n_age = seq - ref_seq[pick_node];
-  wire [SEQ_W-1:0] n_next_age = seq - ref_seq[n_next];
-
-  wire node_ok = state[pick_node] == (n_linked ? NODE_LINKED : NODE_FREE) &&
-    (!n_linked || (owner[pick_node] == n_list && gen[pick_node] == ref_gen[pick_node]));
-  wire prev_ok = !n_linked || pick_node == n_head ||
-    (ref_linked[n_prev] && ref_list[n_prev] == n_list && next[n_prev] == pick_node);
-  wire next_ok = !n_linked || pick_node == n_tail ||
-    (ref_linked[n_next] && ref_list[n_next] == n_list && prev[n_next] == pick_node);
-  wire order_ok = !n_linked || pick_node == n_tail || n_next_age < n_age;
-
-  logic [COUNT_W-1:0] members;
-
-  always_comb begin
-    members = '0;
     for (int n = 0; n < NODE_COUNT; n++) begin
-      if (ref_linked[n] && ref_list[n] == pick_list) members = members + 1'b1;
+      new_next[n] = le_ns_next_we && le_ns_next_addr == n ? le_ns_next_data : next[n];
+      new_prev[n] = le_ns_prev_we && le_ns_prev_addr == n ? le_ns_prev_data : prev[n];
+      new_info[n] = le_ns_info_we && le_ns_info_addr == n ? le_ns_info_data :
+        u_node_store.u_info_ram.mem[n][INFO_W-1:0];
     end
+    for (int l = 0; l < LIST_SLOTS; l++)
+      new_entry[l] = le_st_wr_en && le_st_wr_list == l ? le_st_wr_entry : entry[l];
   end
 
-  wire [NODE_AW-1:0] l_head = head[pick_list];
-  wire [NODE_AW-1:0] l_tail = tail[pick_list];
-  wire [COUNT_W-1:0] l_count = count[pick_list];
-  wire ends_ok = l_count == 0 ? (l_head == 0 && l_tail == 0) :
-    (ref_linked[l_head] && ref_list[l_head] == pick_list &&
-     ref_linked[l_tail] && ref_list[l_tail] == pick_list);
+  // Integrity of every node and list. The reference rank numbers the members
+  // of a list from 0 at the head, so a member of rank r is the next of the
+  // member of rank r-1 and the prev of the member of rank r+1, and no two
+  // members share a rank. With the count equal to the members this makes each
+  // list one chain from head to tail, in insertion order, with no node twice.
+  logic [NODE_COUNT-1:0] node_ok;
+  logic [NODE_COUNT-1:0] rank_ok;
+  logic [NODE_COUNT-1:0] next_ok;
+  logic [NODE_COUNT-1:0] prev_ok;
+  logic [NODE_COUNT-1:0] unique_ok;
+  logic [LIST_COUNT-1:0] count_ok;
+  logic [LIST_COUNT-1:0] length_ok;
+  logic [LIST_SLOTS-1:0] empty_ok;
+  logic [COUNT_W-1:0] members[0:LIST_COUNT-1];
+
+  always_comb begin
+    for (int n = 0; n < NODE_COUNT; n++) begin
+      automatic logic [LIST_W-1:0] l = new_list[n];
+      automatic logic [NODE_AW-1:0] r = new_rank[n];
+      automatic logic [NODE_AW-1:0] behind = new_next[n];
+      automatic logic [NODE_AW-1:0] ahead = new_prev[n];
+      automatic logic [INFO_W-1:0] info = new_info[n];
+      automatic logic [ENTRY_W-1:0] own = new_entry[l];
+      automatic logic is_head = r == 0;
+      automatic logic is_tail = {1'b0, r} == new_length[l] - 1'b1;
+
+      node_ok[n] = (new_linked[n] ?
+        (info[INFO_STATE_LSB+:STATE_W] == NODE_LINKED && info[INFO_LIST_LSB+:LIST_W] == l &&
+         info[INFO_GEN_LSB+:GEN_W] == new_ref_gen[n] && (l < 3 || l == LIST_POOL_BASE)) :
+        info[INFO_STATE_LSB+:STATE_W] == NODE_FREE) && !info[INFO_MARK_BIT] &&
+        (info[INFO_LIST_LSB+:LIST_W] < 3 || info[INFO_LIST_LSB+:LIST_W] == LIST_POOL_BASE);
+      rank_ok[n] = !new_linked[n] ||
+        ({1'b0, r} < new_length[l] && (own[ENTRY_HEAD_LSB+:NODE_AW] == n) == is_head &&
+         (own[ENTRY_TAIL_LSB+:NODE_AW] == n) == is_tail);
+      next_ok[n] = !new_linked[n] || is_tail ||
+        (new_linked[behind] && new_list[behind] == l && new_rank[behind] == r + 1'b1 &&
+         new_prev[behind] == n);
+      prev_ok[n] = !new_linked[n] || is_head ||
+        (new_linked[ahead] && new_list[ahead] == l && new_rank[ahead] == r - 1'b1 &&
+         new_next[ahead] == n);
+      unique_ok[n] = 1'b1;
+      for (int m = 0; m < n; m++) begin
+        if (new_linked[n] && new_linked[m] && new_list[m] == l && new_rank[m] == r)
+          unique_ok[n] = 1'b0;
+      end
+    end
+
+    for (int l = 0; l < LIST_COUNT; l++) begin
+      members[l] = '0;
+      for (int n = 0; n < NODE_COUNT; n++) begin
+        if (new_linked[n] && new_list[n] == l) members[l] = members[l] + 1'b1;
+      end
+      count_ok[l]  = new_entry[l][ENTRY_COUNT_LSB+:COUNT_W] == new_length[l];
+      length_ok[l] = new_length[l] == members[l];
+      empty_ok[l]  = !new_entry[l][ENTRY_POLARITY_BIT] &&
+        (new_entry[l][ENTRY_COUNT_LSB+:COUNT_W] != 0 || new_entry[l] == '0);
+    end
+    for (int l = LIST_COUNT; l < LIST_SLOTS; l++) empty_ok[l] = new_entry[l] == '0;
+  end
+
+  // Stages in flight carry only what the front end issues here, and the LINK
+  // half of an amend pair runs one stage behind its UNLINK
+  function automatic logic fe_op(input logic [SRC_W-1:0] src, input logic [LOP_W-1:0] code,
+                                 input logic [LIST_W-1:0] list);
+    fe_op = src == SRC_FE && (code == LOP_LINK || code == LOP_UNLINK) &&
+      (list < 3 || list == LIST_POOL_BASE);
+  endfunction
+
+  wire [5:1] stage_valid = {u_list_engine.u_pipe.valid_p5, u_list_engine.u_pipe.valid_p4,
+    u_list_engine.u_pipe.valid_p3, u_list_engine.u_pipe.valid_p2, u_list_engine.u_pipe.valid_p1};
+  wire [5:1] stage_pair = {u_list_engine.u_pipe.pair_p5, u_list_engine.u_pipe.pair_p4,
+    u_list_engine.u_pipe.pair_p3, u_list_engine.u_pipe.pair_p2, u_list_engine.u_pipe.pair_p1};
+  wire [5:1] stage_amend = {u_list_engine.u_pipe.amend_p5, u_list_engine.u_pipe.amend_p4,
+    u_list_engine.u_pipe.amend_p3, u_list_engine.u_pipe.amend_p2, u_list_engine.u_pipe.amend_p1};
+  wire [NODE_AW-1:0] stage_node[1:5];
+  wire [LOP_W-1:0] stage_code[1:5];
+  wire [GEN_W-1:0] stage_gen[1:5];
+
+  assign stage_node[1] = u_list_engine.u_pipe.node_p1;
+  assign stage_node[2] = u_list_engine.u_pipe.node_p2;
+  assign stage_node[3] = u_list_engine.u_pipe.node_p3;
+  assign stage_node[4] = u_list_engine.u_pipe.node_p4;
+  assign stage_node[5] = u_list_engine.u_pipe.node_p5;
+  assign stage_code[1] = u_list_engine.u_pipe.code_p1;
+  assign stage_code[2] = u_list_engine.u_pipe.code_p2;
+  assign stage_code[3] = u_list_engine.u_pipe.code_p3;
+  assign stage_code[4] = u_list_engine.u_pipe.code_p4;
+  assign stage_code[5] = u_list_engine.u_pipe.code_p5;
+  assign stage_gen[1] = u_list_engine.u_pipe.gen_p1;
+  assign stage_gen[2] = u_list_engine.u_pipe.gen_p2;
+  assign stage_gen[3] = u_list_engine.u_pipe.gen_p3;
+  assign stage_gen[4] = u_list_engine.u_pipe.gen_p4;
+  assign stage_gen[5] = u_list_engine.u_pipe.gen_p5;
+
+  wire ops_ok = (!u_list_engine.u_pipe.valid_p1 || fe_op(u_list_engine.u_pipe.src_p1,
+      u_list_engine.u_pipe.code_p1, u_list_engine.u_pipe.list_p1)) &&
+    (!u_list_engine.u_pipe.valid_p2 || fe_op(u_list_engine.u_pipe.src_p2,
+      u_list_engine.u_pipe.code_p2, u_list_engine.u_pipe.list_p2)) &&
+    (!u_list_engine.u_pipe.valid_p3 || fe_op(u_list_engine.u_pipe.src_p3,
+      u_list_engine.u_pipe.code_p3, u_list_engine.u_pipe.list_p3)) &&
+    (!u_list_engine.u_pipe.valid_p4 || fe_op(u_list_engine.u_pipe.src_p4,
+      u_list_engine.u_pipe.code_p4, u_list_engine.u_pipe.list_p4)) &&
+    (!u_list_engine.u_pipe.valid_p5 || fe_op(u_list_engine.u_pipe.src_p5,
+      u_list_engine.u_pipe.code_p5, u_list_engine.u_pipe.list_p5));
+
+  logic pairs_ok;
+
+  always_comb begin
+    pairs_ok = u_list_engine.u_arbiter.pair_lock == last_pair &&
+      (!last_pair || (stage_valid[1] && stage_pair[1] && stage_node[1] == last_node &&
+                      stage_gen[1] == last_gen));
+    for (int s = 1; s < 5; s++) begin
+      if (stage_valid[s] && stage_amend[s] && !(stage_valid[s+1] && stage_pair[s+1] &&
+          stage_node[s+1] == stage_node[s] && stage_gen[s+1] == stage_gen[s]))
+        pairs_ok = 1'b0;
+      if (stage_valid[s+1] && stage_pair[s+1] && !(stage_valid[s] && stage_amend[s]))
+        pairs_ok = 1'b0;
+    end
+    if (stage_valid[1] && stage_pair[1] && !last_pair) pairs_ok = 1'b0;
+    for (int s = 1; s <= 5; s++) begin
+      if (stage_valid[s] && stage_pair[s] && (stage_code[s] != LOP_UNLINK || stage_amend[s]))
+        pairs_ok = 1'b0;
+      if (stage_valid[s] && stage_amend[s] && stage_code[s] != LOP_LINK) pairs_ok = 1'b0;
+    end
+    if (stage_valid[5] && stage_amend[5] &&
+        u_list_engine.u_pipe.pair_ok != (done_unlink && done_node == stage_node[5]))
+      pairs_ok = 1'b0;
+  end
+
+  // Words held in flight equal the stored words. Each stage forwards the P6
+  // write as it passes it on, so a registered word already carries every
+  // write that has landed and none that is still pending.
+  function automatic logic [NODE_AW-1:0] next_now(input logic [NODE_AW-1:0] n);
+    next_now = next[n];
+  endfunction
+
+  function automatic logic [NODE_AW-1:0] prev_now(input logic [NODE_AW-1:0] n);
+    prev_now = prev[n];
+  endfunction
+
+  function automatic logic [INFO_W-1:0] info_now(input logic [NODE_AW-1:0] n);
+    info_now = u_node_store.u_info_ram.mem[n][INFO_W-1:0];
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_now(input logic [LIST_W-1:0] l);
+    entry_now = entry[l];
+  endfunction
+
+  // The words read from the RAMs, once corrected at P2 and P4, equal the
+  // stored words with the P6 write applied, which is what the RAMs will hold
+  // when the stage moves on
+  function automatic logic [NODE_AW-1:0] next_next(input logic [NODE_AW-1:0] n);
+    next_next = le_ns_next_we && le_ns_next_addr == n ? le_ns_next_data : next[n];
+  endfunction
+
+  function automatic logic [NODE_AW-1:0] prev_next(input logic [NODE_AW-1:0] n);
+    prev_next = le_ns_prev_we && le_ns_prev_addr == n ? le_ns_prev_data : prev[n];
+  endfunction
+
+  function automatic logic [INFO_W-1:0] info_next(input logic [NODE_AW-1:0] n);
+    info_next = le_ns_info_we && le_ns_info_addr == n ? le_ns_info_data :
+      u_node_store.u_info_ram.mem[n][INFO_W-1:0];
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_next(input logic [LIST_W-1:0] l);
+    entry_next = le_st_wr_en && le_st_wr_list == l ? le_st_wr_entry : entry[l];
+  endfunction
+
+  wire read_ok = (!u_list_engine.u_pipe.valid_p2 ||
+    (u_list_engine.u_pipe.next_fwd_p2 == next_next(u_list_engine.u_pipe.node_p2) &&
+     u_list_engine.u_pipe.prev_fwd_p2 == prev_next(u_list_engine.u_pipe.node_p2) &&
+     u_list_engine.u_pipe.info_fwd_p2 == info_next(u_list_engine.u_pipe.node_p2))) &&
+    (!u_list_engine.u_pipe.valid_p4 ||
+     u_list_engine.u_pipe.entry_fwd_p4 == entry_next(u_list_engine.u_pipe.entry_list_fwd_p4));
+
+  // The retired record holds the writes that landed at the last edge
+  wire record_ok =
+    (!u_list_engine.u_pipe.next_we_p7 ||
+     next[u_list_engine.u_pipe.next_addr_p7] == u_list_engine.u_pipe.next_data_p7) &&
+    (!u_list_engine.u_pipe.prev_we_p7 ||
+     prev[u_list_engine.u_pipe.prev_addr_p7] == u_list_engine.u_pipe.prev_data_p7) &&
+    (!u_list_engine.u_pipe.info_we_p7 ||
+     u_node_store.u_info_ram.mem[u_list_engine.u_pipe.info_addr_p7][INFO_W-1:0] ==
+     u_list_engine.u_pipe.info_data_p7) &&
+    (!u_list_engine.u_pipe.st_en_p7 ||
+     entry[u_list_engine.u_pipe.st_list_p7] == u_list_engine.u_pipe.st_entry_p7) &&
+    !u_list_engine.u_pipe.co_we_p7 && !u_list_engine.u_pipe.co_we_p6 &&
+    (!le_st_wr_en || (le_st_wr_kind == ST_WR_NORMAL &&
+                      (le_st_wr_list < 3 || le_st_wr_list == LIST_POOL_BASE)));
+
+  // The entry each stage reads or holds is the one of its list, which for
+  // an UNLINK is the list in the node's info word
+  function automatic logic list_of_op(input logic valid, input logic [LOP_W-1:0] code,
+                                      input logic [LIST_W-1:0] list,
+                                      input logic [INFO_W-1:0] info,
+                                      input logic [LIST_W-1:0] entry_list);
+    list_of_op = !valid ||
+      entry_list == (code == LOP_UNLINK ? info[INFO_LIST_LSB+:LIST_W] : list);
+  endfunction
+
+  wire lists_ok =
+    list_of_op(u_list_engine.u_pipe.valid_p3, u_list_engine.u_pipe.code_p3,
+               u_list_engine.u_pipe.list_p3, u_list_engine.u_pipe.info_p3,
+               u_list_engine.u_pipe.entry_list_p3) &&
+    list_of_op(u_list_engine.u_pipe.valid_p4, u_list_engine.u_pipe.code_p4,
+               u_list_engine.u_pipe.list_p4, u_list_engine.u_pipe.info_p4,
+               u_list_engine.u_pipe.entry_list_p4) &&
+    list_of_op(u_list_engine.u_pipe.valid_p5, u_list_engine.u_pipe.code_p5,
+               u_list_engine.u_pipe.list_p5, u_list_engine.u_pipe.info_p5,
+               u_list_engine.u_pipe.entry_list_p5);
+
+  // The reference update in flight is the one of the P6 write
+  wire [INFO_W-1:0] done_info = le_ns_info_data;
+  wire done_ok = !(done_link && done_unlink) && le_ns_info_we == (done_link || done_unlink) &&
+    (!le_ns_info_we || le_ns_info_addr == done_node) &&
+    (!done_link || (done_info[INFO_STATE_LSB+:STATE_W] == NODE_LINKED &&
+                    done_info[INFO_LIST_LSB+:LIST_W] == done_list &&
+                    done_info[INFO_GEN_LSB+:GEN_W] == done_gen &&
+                    (done_list < 3 || done_list == LIST_POOL_BASE))) &&
+    (!done_unlink || (done_info[INFO_STATE_LSB+:STATE_W] == NODE_FREE &&
+                      done_info[INFO_LIST_LSB+:LIST_W] == ref_list[done_node] &&
+                      done_info[INFO_GEN_LSB+:GEN_W] == ref_gen[done_node])) &&
+    (!done_link || !ref_linked[done_node]) && (!done_unlink || ref_linked[done_node]) &&
+    le_st_wr_en == (done_link || done_unlink) &&
+    (!done_link || le_st_wr_list == done_list) &&
+    (!done_unlink || le_st_wr_list == ref_list[done_node]);
+
+  // The RAM outputs hold the words read at the last edge, which are the
+  // stored words unless the retired record landed on them at that edge
+  wire [NODE_AW-1:0] node_read = u_list_engine.u_pipe.node_p2;
+  wire [LIST_W-1:0] list_read = u_list_engine.u_pipe.entry_list_p4;
+  wire ram_out_ok = (!u_list_engine.u_pipe.valid_p2 ||
+    ((u_list_engine.u_pipe.next_we_p7 && u_list_engine.u_pipe.next_addr_p7 == node_read) ||
+     u_node_store.u_next_ram.rd_word == u_node_store.u_next_ram.mem[node_read]) &&
+    ((u_list_engine.u_pipe.prev_we_p7 && u_list_engine.u_pipe.prev_addr_p7 == node_read) ||
+     u_node_store.u_prev_ram.rd_word == u_node_store.u_prev_ram.mem[node_read]) &&
+    ((u_list_engine.u_pipe.info_we_p7 && u_list_engine.u_pipe.info_addr_p7 == node_read) ||
+     u_node_store.u_info_ram.rd_word == u_node_store.u_info_ram.mem[node_read])) &&
+    (!u_list_engine.u_pipe.valid_p4 ||
+     (u_list_engine.u_pipe.st_en_p7 && u_list_engine.u_pipe.st_list_p7 == list_read) ||
+     u_slot_table.u_ram.rd_word == u_slot_table.u_ram.mem[list_read]);
+
+  wire [5:3] words_ok;
+
+  assign words_ok[3] = !u_list_engine.u_pipe.valid_p3 ||
+    (u_list_engine.u_pipe.next_p3 == next_now(u_list_engine.u_pipe.node_p3) &&
+     u_list_engine.u_pipe.prev_p3 == prev_now(u_list_engine.u_pipe.node_p3) &&
+     u_list_engine.u_pipe.info_p3 == info_now(u_list_engine.u_pipe.node_p3));
+  assign words_ok[4] = !u_list_engine.u_pipe.valid_p4 ||
+    (u_list_engine.u_pipe.next_p4 == next_now(u_list_engine.u_pipe.node_p4) &&
+     u_list_engine.u_pipe.prev_p4 == prev_now(u_list_engine.u_pipe.node_p4) &&
+     u_list_engine.u_pipe.info_p4 == info_now(u_list_engine.u_pipe.node_p4));
+  assign words_ok[5] = !u_list_engine.u_pipe.valid_p5 ||
+    (u_list_engine.u_pipe.next_p5 == next_now(u_list_engine.u_pipe.node_p5) &&
+     u_list_engine.u_pipe.prev_p5 == prev_now(u_list_engine.u_pipe.node_p5) &&
+     u_list_engine.u_pipe.info_p5 == info_now(u_list_engine.u_pipe.node_p5));
+  wire entry_ok = !u_list_engine.u_pipe.valid_p5 ||
+    u_list_engine.u_pipe.entry_p5 == entry_now(u_list_engine.u_pipe.entry_list_p5);
+
+  // Nothing in this harness checks a list out, so the registers stay empty
+  wire co_idle = st_co_valid == '0 && !u_slot_table.rd_from_reg;
 
   wire quiet = past_valid && rst_n;
 
   a_no_fault :
-  assert property (@(posedge clk) !past_valid || !rst_n || !le_uncorrectable);
+  assert property (@(posedge clk) !quiet || !le_uncorrectable);
   a_node_state :
-  assert property (@(posedge clk) !quiet || node_ok);
-  a_prev_link :
-  assert property (@(posedge clk) !quiet || prev_ok);
+  assert property (@(posedge clk) !quiet || &node_ok);
+  a_rank :
+  assert property (@(posedge clk) !quiet || &rank_ok);
   a_next_link :
-  assert property (@(posedge clk) !quiet || next_ok);
-  a_insertion_order :
-  assert property (@(posedge clk) !quiet || order_ok);
+  assert property (@(posedge clk) !quiet || &next_ok);
+  a_prev_link :
+  assert property (@(posedge clk) !quiet || &prev_ok);
+  a_unique :
+  assert property (@(posedge clk) !quiet || &unique_ok);
   a_count :
-  assert property (@(posedge clk) !quiet || l_count == members);
-  a_head_tail :
-  assert property (@(posedge clk) !quiet || ends_ok);
+  assert property (@(posedge clk) !quiet || &count_ok);
+  a_length :
+  assert property (@(posedge clk) !quiet || &length_ok);
+  a_empty :
+  assert property (@(posedge clk) !quiet || &empty_ok);
+  a_registers_idle :
+  assert property (@(posedge clk) !quiet || co_idle);
+  a_stage_ops :
+  assert property (@(posedge clk) !quiet || ops_ok);
+  a_stage_pairs :
+  assert property (@(posedge clk) !quiet || pairs_ok);
+  a_ram_outputs :
+  assert property (@(posedge clk) !quiet || ram_out_ok);
+  a_stage_reads :
+  assert property (@(posedge clk) !quiet || read_ok);
+  a_write_record :
+  assert property (@(posedge clk) !quiet || record_ok);
+  a_stage_lists :
+  assert property (@(posedge clk) !quiet || lists_ok);
+  a_pending_result :
+  assert property (@(posedge clk) !quiet || done_ok);
+  a_stage_words_p3 :
+  assert property (@(posedge clk) !quiet || words_ok[3]);
+  a_stage_words_p4 :
+  assert property (@(posedge clk) !quiet || words_ok[4]);
+  a_stage_words_p5 :
+  assert property (@(posedge clk) !quiet || words_ok[5]);
+  a_stage_entry_p5 :
+  assert property (@(posedge clk) !quiet || entry_ok);
 
 endmodule
