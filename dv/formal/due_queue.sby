@@ -1,4 +1,5 @@
 [options]
+timeout 480
 mode prove
 depth 7
 

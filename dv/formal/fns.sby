@@ -3,6 +3,7 @@ small
 full
 
 [options]
+timeout 300
 mode prove
 depth 6
 

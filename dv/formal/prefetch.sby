@@ -1,4 +1,5 @@
 [options]
+timeout 300
 mode prove
 depth 7
 

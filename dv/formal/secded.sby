@@ -4,6 +4,7 @@ info
 entry
 
 [options]
+timeout 180
 mode bmc
 depth 2
 

@@ -1,4 +1,5 @@
 [options]
+timeout 420
 mode prove
 depth 8
 
