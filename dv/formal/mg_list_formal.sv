@@ -594,51 +594,15 @@ module mg_list_formal (
       pairs_ok = 1'b0;
   end
 
-  // Words held in flight equal the stored words. Each stage forwards the P6
-  // write as it passes it on, so a registered word already carries every
-  // write that has landed and none that is still pending.
-  function automatic logic [NODE_AW-1:0] next_now(input logic [NODE_AW-1:0] n);
-    next_now = next[n];
-  endfunction
-
-  function automatic logic [NODE_AW-1:0] prev_now(input logic [NODE_AW-1:0] n);
-    prev_now = prev[n];
-  endfunction
-
-  function automatic logic [INFO_W-1:0] info_now(input logic [NODE_AW-1:0] n);
-    info_now = u_node_store.u_info_ram.mem[n][INFO_W-1:0];
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] entry_now(input logic [LIST_W-1:0] l);
-    entry_now = entry[l];
-  endfunction
-
   // The words read from the RAMs, once corrected at P2 and P4, equal the
   // stored words with the P6 write applied, which is what the RAMs will hold
   // when the stage moves on
-  function automatic logic [NODE_AW-1:0] next_next(input logic [NODE_AW-1:0] n);
-    next_next = le_ns_next_we && le_ns_next_addr == n ? le_ns_next_data : next[n];
-  endfunction
-
-  function automatic logic [NODE_AW-1:0] prev_next(input logic [NODE_AW-1:0] n);
-    prev_next = le_ns_prev_we && le_ns_prev_addr == n ? le_ns_prev_data : prev[n];
-  endfunction
-
-  function automatic logic [INFO_W-1:0] info_next(input logic [NODE_AW-1:0] n);
-    info_next = le_ns_info_we && le_ns_info_addr == n ? le_ns_info_data :
-      u_node_store.u_info_ram.mem[n][INFO_W-1:0];
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] entry_next(input logic [LIST_W-1:0] l);
-    entry_next = le_st_wr_en && le_st_wr_list == l ? le_st_wr_entry : entry[l];
-  endfunction
-
   wire read_ok = (!u_list_engine.u_pipe.valid_p2 ||
-    (u_list_engine.u_pipe.next_fwd_p2 == next_next(u_list_engine.u_pipe.node_p2) &&
-     u_list_engine.u_pipe.prev_fwd_p2 == prev_next(u_list_engine.u_pipe.node_p2) &&
-     u_list_engine.u_pipe.info_fwd_p2 == info_next(u_list_engine.u_pipe.node_p2))) &&
+    (u_list_engine.u_pipe.next_fwd_p2 == new_next[u_list_engine.u_pipe.node_p2] &&
+     u_list_engine.u_pipe.prev_fwd_p2 == new_prev[u_list_engine.u_pipe.node_p2] &&
+     u_list_engine.u_pipe.info_fwd_p2 == new_info[u_list_engine.u_pipe.node_p2])) &&
     (!u_list_engine.u_pipe.valid_p4 ||
-     u_list_engine.u_pipe.entry_fwd_p4 == entry_next(u_list_engine.u_pipe.entry_list_fwd_p4));
+     u_list_engine.u_pipe.entry_fwd_p4 == new_entry[u_list_engine.u_pipe.entry_list_fwd_p4]);
 
   // The retired record holds the writes that landed at the last edge
   wire record_ok =
@@ -707,22 +671,25 @@ module mg_list_formal (
      (u_list_engine.u_pipe.st_en_p7 && u_list_engine.u_pipe.st_list_p7 == list_read) ||
      u_slot_table.u_ram.rd_word == u_slot_table.u_ram.mem[list_read]);
 
+  // Words held in flight equal the stored words. Each stage forwards the P6
+  // write as it passes it on, so a registered word already carries every
+  // write that has landed and none that is still pending.
   wire [5:3] words_ok;
 
   assign words_ok[3] = !u_list_engine.u_pipe.valid_p3 ||
-    (u_list_engine.u_pipe.next_p3 == next_now(u_list_engine.u_pipe.node_p3) &&
-     u_list_engine.u_pipe.prev_p3 == prev_now(u_list_engine.u_pipe.node_p3) &&
-     u_list_engine.u_pipe.info_p3 == info_now(u_list_engine.u_pipe.node_p3));
+    (u_list_engine.u_pipe.next_p3 == next[u_list_engine.u_pipe.node_p3] &&
+     u_list_engine.u_pipe.prev_p3 == prev[u_list_engine.u_pipe.node_p3] &&
+     u_list_engine.u_pipe.info_p3 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.node_p3][INFO_W-1:0]);
   assign words_ok[4] = !u_list_engine.u_pipe.valid_p4 ||
-    (u_list_engine.u_pipe.next_p4 == next_now(u_list_engine.u_pipe.node_p4) &&
-     u_list_engine.u_pipe.prev_p4 == prev_now(u_list_engine.u_pipe.node_p4) &&
-     u_list_engine.u_pipe.info_p4 == info_now(u_list_engine.u_pipe.node_p4));
+    (u_list_engine.u_pipe.next_p4 == next[u_list_engine.u_pipe.node_p4] &&
+     u_list_engine.u_pipe.prev_p4 == prev[u_list_engine.u_pipe.node_p4] &&
+     u_list_engine.u_pipe.info_p4 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.node_p4][INFO_W-1:0]);
   assign words_ok[5] = !u_list_engine.u_pipe.valid_p5 ||
-    (u_list_engine.u_pipe.next_p5 == next_now(u_list_engine.u_pipe.node_p5) &&
-     u_list_engine.u_pipe.prev_p5 == prev_now(u_list_engine.u_pipe.node_p5) &&
-     u_list_engine.u_pipe.info_p5 == info_now(u_list_engine.u_pipe.node_p5));
+    (u_list_engine.u_pipe.next_p5 == next[u_list_engine.u_pipe.node_p5] &&
+     u_list_engine.u_pipe.prev_p5 == prev[u_list_engine.u_pipe.node_p5] &&
+     u_list_engine.u_pipe.info_p5 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.node_p5][INFO_W-1:0]);
   wire entry_ok = !u_list_engine.u_pipe.valid_p5 ||
-    u_list_engine.u_pipe.entry_p5 == entry_now(u_list_engine.u_pipe.entry_list_p5);
+    u_list_engine.u_pipe.entry_p5 == entry[u_list_engine.u_pipe.entry_list_p5];
 
   // Nothing in this harness checks a list out, so the registers stay empty
   wire co_idle = st_co_valid == '0 && !u_slot_table.rd_from_reg;
