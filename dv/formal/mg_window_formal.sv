@@ -79,7 +79,11 @@ module mg_window_formal #(
   wire [TAG_W-1:0] release_tag = held_tag[0];
   wire [EVT_COUNT_W-1:0] release_target = held_target[0];
   wire [EVT_COUNT_W-1:0] release_past = settle_count - release_target;
-  wire release_now = held_count != 0 && !release_past[EVT_COUNT_W-1];
+  // The window decides a release a cycle ahead, so a reply held in the last
+  // cycle cannot be released in this one.
+  logic rsp_hold_q;
+  wire [WIN_BITS:0] held_ready = held_count - rsp_hold_q;
+  wire release_now = held_ready != 0 && !release_past[EVT_COUNT_W-1];
 
   wire [TAG_W-1:0] rsp_tag = rsp_data[RSP_TAG_LSB+:TAG_W];
   wire rsp_accept = rsp_data[RSP_ACCEPT_BIT];
@@ -104,8 +108,10 @@ module mg_window_formal #(
       evt_count <= '0;
       settle_count <= '0;
       held_count <= '0;
+      rsp_hold_q <= 1'b0;
     end else begin
       rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+      rsp_hold_q <= rsp_hold;
       evt_arrived <= s_evt_tvalid && s_evt_tready && s_evt_tlast;
       evt_count <= evt_target;
       if (fe_evt_settled) settle_count <= settle_count + 1'b1;
@@ -247,6 +253,13 @@ module mg_window_formal #(
   assert property (@(posedge clk) !checked || (mg_emitter.em_evt_arrived == evt_arrived &&
     mg_emitter.u_window.em_evt_count == evt_count &&
     mg_emitter.u_window.em_settle_count == settle_count));
+  a_release_tied :
+  assert property (@(posedge clk) !checked || (mg_emitter.u_window.em_release == release_now &&
+    mg_emitter.u_window.em_release_entry ==
+    (release_now ? (WINDOW'(1) << release_tag[WIN_BITS-1:0]) : '0)));
+  a_balance_tied :
+  assert property (@(posedge clk) !checked ||
+    mg_emitter.u_window.em_evt_balanced == (evt_target == settle_count));
   a_valid_slot_free :
   assert property (@(posedge clk) !checked || !m_exp_tvalid ||
     !mg_emitter.u_window.em_win_open[req_tag%WINDOW]);

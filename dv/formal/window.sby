@@ -1,5 +1,5 @@
 [options]
-timeout 420
+timeout 900
 mode prove
 depth 8
 
