@@ -53,6 +53,7 @@ module mg_audit (
     au_rebuild_ready,
     au_snapshot,
     au_recovering,
+    au_pipe_wait,
     au_fault_info,
     au_cnt_scrub_list,
     au_cnt_scrub_mismatch
@@ -122,6 +123,7 @@ module mg_audit (
   output au_rebuild_ready;
   output au_snapshot;
   output au_recovering;
+  output au_pipe_wait;
   output [31:0] au_fault_info;
   output au_cnt_scrub_list;
   output au_cnt_scrub_mismatch;
@@ -166,6 +168,7 @@ module mg_audit (
   reg au_rebuild_ready;
   reg au_snapshot;
   reg au_recovering;
+  reg au_pipe_wait;
   reg [31:0] au_fault_info;
 
   // Walk state
@@ -347,9 +350,13 @@ module mg_audit (
   assign au_clearing = au_clear_pass | au_rebuild_start;
 
   // Sequencer
+  // au_pipe_wait is high in FLUSH and SETTLE, where we wait for an empty list
+  // pipeline. The front end holds CLOSE and ROLL back then, because a book
+  // that sends them without pause would otherwise keep the pipeline busy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       au_state <= AU_INIT;
+      au_pipe_wait <= 1'b0;
       clear_valid <= 1'b1;
       au_init_done <= 1'b0;
       au_hold <= 1'b1;
@@ -369,6 +376,7 @@ module mg_audit (
       au_clear_pass <= 1'b0;
       au_rebuild_ready <= 1'b0;
       au_snapshot <= 1'b0;
+      au_pipe_wait <= 1'b0;
       au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= scrub_mismatch ? FAULT_CAUSE_MISMATCH :
         FAULT_CAUSE_UNCORRECTABLE;
       au_fault_info[FAULT_SRC_LSB+:SRC_W] <= scrub_mismatch ? SRC_AU : le_res_src;
@@ -379,6 +387,7 @@ module mg_audit (
           if (au_issue) begin
             if (au_pass_last) begin
               clear_valid <= 1'b0;
+              au_pipe_wait <= au_state == AU_CLEAR;
               au_state <= (au_state == AU_INIT) ? AU_DRAIN : AU_SETTLE;
             end
           end
@@ -395,6 +404,7 @@ module mg_audit (
         AU_FAULT: begin
           if (au_rebuild_start) begin
             au_clear_pass <= 1'b1;
+            au_pipe_wait <= 1'b1;
             au_state <= AU_FLUSH;
           end
         end
@@ -402,6 +412,7 @@ module mg_audit (
         AU_FLUSH: begin
           if (le_idle) begin
             clear_valid <= 1'b1;
+            au_pipe_wait <= 1'b0;
             au_state <= AU_CLEAR;
           end
         end
@@ -409,6 +420,7 @@ module mg_audit (
         AU_SETTLE: begin
           if (le_idle) begin
             au_clear_pass <= 1'b0;
+            au_pipe_wait <= 1'b0;
             au_rebuild_ready <= 1'b1;
             au_state <= AU_READY;
           end

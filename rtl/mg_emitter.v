@@ -18,6 +18,8 @@ module mg_emitter (
     s_evt_tready,
     s_evt_tlast,
     fe_evt_settled,
+    le_fe_grant,
+    fe_op_arrived,
     em_op_valid,
     em_op_code,
     em_op_node,
@@ -65,7 +67,8 @@ module mg_emitter (
     em_cnt_protocol,
     em_cnt_dropped,
     em_win_level,
-    em_due_level
+    em_due_level,
+    em_due_unretired
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -101,6 +104,8 @@ module mg_emitter (
   input s_evt_tready;
   input s_evt_tlast;
   input fe_evt_settled;
+  input le_fe_grant;
+  input [EVT_COUNT_W-1:0] fe_op_arrived;
 
   // list engine requests
   output em_op_valid;
@@ -170,6 +175,8 @@ module mg_emitter (
   output em_cnt_dropped;
   output [WIN_BITS:0] em_win_level;
   output [DUE_AW:0] em_due_level;
+  // due lists not yet retired, for LEVELS
+  output [DUE_AW:0] em_due_unretired;
 
   // Registered outputs
   reg m_exp_tvalid;
@@ -314,6 +321,7 @@ module mg_emitter (
 
   // Level 0 lists on the queue, checked out or not yet retired
   assign em_l0_pending = (em_due_l0_count != {(DUE_AW + 1) {1'b0}});
+  assign em_due_unretired = em_due_held;
   assign em_l0_room = (em_due_l0_count + L0_MARGIN <= DUE_L0_LIMIT);
 
   // Prefetch writes. Every POP result writes the free entry, and only a good
@@ -615,6 +623,8 @@ module mg_emitter (
       .em_evt_arriving    (em_evt_arriving),
       .em_evt_arrived     (em_evt_arrived),
       .fe_evt_settled     (fe_evt_settled),
+      .le_fe_grant        (le_fe_grant),
+      .fe_op_arrived      (fe_op_arrived),
       .au_hold            (au_hold),
       .em_win_abandon     (fe_snap_begin),
       .le_q_node          (le_q_node),

@@ -36,6 +36,7 @@ module mg_frontend (
     au_recovering,
     au_rebuild_ready,
     au_snapshot,
+    au_pipe_wait,
     fe_op_valid,
     fe_op_code,
     fe_op_node,
@@ -45,6 +46,7 @@ module mg_frontend (
     fe_op_key,
     fe_op_pair,
     fe_op_amend,
+    fe_op_arrived,
     fe_urgent,
     fe_near_full,
     le_fe_grant,
@@ -125,6 +127,7 @@ module mg_frontend (
   input au_recovering;
   input au_rebuild_ready;
   input au_snapshot;
+  input au_pipe_wait;
 
   // list engine
   output fe_op_valid;
@@ -136,6 +139,7 @@ module mg_frontend (
   output [KEY_W-1:0] fe_op_key;
   output fe_op_pair;
   output fe_op_amend;
+  output [EVT_COUNT_W-1:0] fe_op_arrived;
   output fe_urgent;
   output fe_near_full;
   input le_fe_grant;
@@ -165,8 +169,9 @@ module mg_frontend (
   // one pulse per TLAST beat, once its event has taken effect
   output fe_evt_settled;
 
-  // TLAST beats are counted modulo 2^SETTLE_W, well above the beats in flight
-  localparam SETTLE_W = 8;
+  // TLAST beats are counted modulo 2^SETTLE_W, well above the beats in flight,
+  // as the emitter counts them
+  localparam SETTLE_W = EVT_COUNT_W;
 
   // Queued event fields
   localparam E_FRAMING = 0;
@@ -660,7 +665,9 @@ module mg_frontend (
   end
 
   // Outputs
-  assign fe_op_valid = fe_r_issue;
+  // A CLOSE or ROLL waits while the rebuild's clear pass waits for an empty
+  // list pipeline.
+  assign fe_op_valid = fe_r_issue & ~(fe_r_session_op & au_pipe_wait);
   assign fe_op_code = fe_op_code_q;
   assign fe_op_node = fe_r_entry[E_HANDLE_LSB+:NODE_AW];
   assign fe_op_gen = fe_r_entry[E_GEN_LSB+:GEN_W];
@@ -669,6 +676,7 @@ module mg_frontend (
   assign fe_op_key = fe_op_key_q;
   assign fe_op_pair = fe_op_pair_q;
   assign fe_op_amend = fe_op_amend_q;
+  assign fe_op_arrived = fe_r_arrived;
   assign fe_urgent = fe_urgent_q;
   assign fe_near_full = fe_near_full_q;
   assign fe_snap_begin = fe_r_snap_begin;

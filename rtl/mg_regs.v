@@ -34,7 +34,7 @@ module mg_regs (
     ss_open,
     ss_pool_free,
     em_win_level,
-    em_due_level,
+    em_due_unretired,
     em_cnt_request,
     em_cnt_accept,
     em_cnt_stale_reject,
@@ -110,7 +110,7 @@ module mg_regs (
   input [SESSIONS-1:0] ss_open;
   input [POOL_BITS:0] ss_pool_free;
   input [WIN_BITS:0] em_win_level;
-  input [DUE_AW:0] em_due_level;
+  input [DUE_AW:0] em_due_unretired;
   input em_cnt_request;
   input em_cnt_accept;
   input em_cnt_stale_reject;
@@ -415,7 +415,7 @@ module mg_regs (
       REG_FAULT_INFO: rg_read_data = au_fault_info;
       REG_LEVELS: begin
         rg_read_data[WIN_BITS:0] = em_win_level;
-        rg_read_data[LEVELS_DUE_LSB+:DUE_AW+1] = em_due_level;
+        rg_read_data[LEVELS_DUE_LSB+:DUE_AW+1] = em_due_unretired;
         rg_read_data[LEVELS_SKID_LSB+:5] = fe_skid_level;
       end
       REG_CNT_EVENTS: rg_read_data = rg_counter_read[32*CNT_EVENTS+:32];

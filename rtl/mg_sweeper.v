@@ -77,6 +77,7 @@ module mg_sweeper (
   wire [KEY_W-1:0] fe_op_key;
   wire fe_op_pair;
   wire fe_op_amend;
+  wire [EVT_COUNT_W-1:0] fe_op_arrived;
   wire fe_urgent;
   wire fe_near_full;
   wire fe_snap_begin;
@@ -141,7 +142,11 @@ module mg_sweeper (
   wire em_cnt_protocol;
   wire em_cnt_dropped;
   wire [WIN_BITS:0] em_win_level;
+  // The due lists waiting to be checked out, read by the cover checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [DUE_AW:0] em_due_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DUE_AW:0] em_due_unretired;
 
   // session manager
   wire [SESSIONS-1:0] ss_open;
@@ -177,6 +182,7 @@ module mg_sweeper (
   wire au_rebuild_ready;
   wire au_snapshot;
   wire au_recovering;
+  wire au_pipe_wait;
   wire [31:0] au_fault_info;
   wire au_cnt_scrub_list;
   wire au_cnt_scrub_mismatch;
@@ -326,6 +332,7 @@ module mg_sweeper (
       .au_recovering    (au_recovering),
       .au_rebuild_ready (au_rebuild_ready),
       .au_snapshot      (au_snapshot),
+      .au_pipe_wait     (au_pipe_wait),
       .fe_op_valid      (fe_op_valid),
       .fe_op_code       (fe_op_code),
       .fe_op_node       (fe_op_node),
@@ -335,6 +342,7 @@ module mg_sweeper (
       .fe_op_key        (fe_op_key),
       .fe_op_pair       (fe_op_pair),
       .fe_op_amend      (fe_op_amend),
+      .fe_op_arrived    (fe_op_arrived),
       .fe_urgent        (fe_urgent),
       .fe_near_full     (fe_near_full),
       .le_fe_grant      (le_fe_grant),
@@ -442,6 +450,8 @@ module mg_sweeper (
       .s_evt_tready       (s_evt_tready),
       .s_evt_tlast        (s_evt_tlast),
       .fe_evt_settled     (fe_evt_settled),
+      .le_fe_grant        (le_fe_grant),
+      .fe_op_arrived      (fe_op_arrived),
       .em_op_valid        (em_op_valid),
       .em_op_code         (em_op_code),
       .em_op_node         (em_op_node),
@@ -489,7 +499,8 @@ module mg_sweeper (
       .em_cnt_protocol    (em_cnt_protocol),
       .em_cnt_dropped     (em_cnt_dropped),
       .em_win_level       (em_win_level),
-      .em_due_level       (em_due_level)
+      .em_due_level       (em_due_level),
+      .em_due_unretired   (em_due_unretired)
   );
 
   mg_session #(
@@ -587,6 +598,7 @@ module mg_sweeper (
       .au_rebuild_ready     (au_rebuild_ready),
       .au_snapshot          (au_snapshot),
       .au_recovering        (au_recovering),
+      .au_pipe_wait         (au_pipe_wait),
       .au_fault_info        (au_fault_info),
       .au_cnt_scrub_list    (au_cnt_scrub_list),
       .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch)
@@ -833,7 +845,7 @@ module mg_sweeper (
       .ss_open              (ss_open),
       .ss_pool_free         (ss_pool_free),
       .em_win_level         (em_win_level),
-      .em_due_level         (em_due_level),
+      .em_due_unretired     (em_due_unretired),
       .em_cnt_request       (em_cnt_request),
       .em_cnt_accept        (em_cnt_accept),
       .em_cnt_stale_reject  (em_cnt_stale_reject),

@@ -3,7 +3,8 @@
 // matching reply. A kill marks the entry killed or amended, and an accept of
 // an amended entry keeps the tag busy until its UNLINK has been issued. A
 // stale-reject waits in a FIFO, entry open and order live, until every event
-// whose last beat came no later than the reply has settled.
+// whose last beat came no later than the reply has settled. An event whose
+// last beat came after the reply already finds the order gone.
 module mg_window (
     clk,
     rst_n,
@@ -21,6 +22,8 @@ module mg_window (
     em_evt_arriving,
     em_evt_arrived,
     fe_evt_settled,
+    le_fe_grant,
+    fe_op_arrived,
     au_hold,
     em_win_abandon,
     le_q_node,
@@ -86,6 +89,10 @@ module mg_window (
   input em_evt_arriving;
   input em_evt_arrived;
   input fe_evt_settled;
+
+  // front-end grant and the TLAST beats that arrived before its event
+  input le_fe_grant;
+  input [EVT_COUNT_W-1:0] fe_op_arrived;
 
   input au_hold;
   input em_win_abandon;
@@ -264,6 +271,49 @@ module mg_window (
     end
   end
 
+  // Held replies ahead of the front-end operation at P5
+  // An event after the reply can reach P5 before the events ahead of the
+  // reply have settled, so every held entry keeps its target and the lookup
+  // skips the entries that the operation's arrival count has reached. The
+  // pipeline never stalls, so we follow the grant to P4 and register the
+  // compare there. A hold that an operation comes after is made at least 12
+  // cycles before its grant.
+  reg [EVT_COUNT_W-1:0] em_win_target[0:WINDOW-1];
+  reg [3:0] em_fe_stage;
+  reg [EVT_COUNT_W-1:0] em_fe_stage_arrived[0:3];
+  reg [WINDOW-1:0] em_win_passed;
+  reg [WINDOW-1:0] em_win_passed_next;
+  reg [EVT_COUNT_W-1:0] em_win_after[0:WINDOW-1];
+  integer p;
+  integer q;
+
+  always @(posedge clk) begin
+    if (em_rsp_hold) begin
+      em_win_target[em_rsp_slot] <= em_evt_target;
+    end
+    em_fe_stage_arrived[0] <= fe_op_arrived;
+    for (q = 1; q < 4; q = q + 1) begin
+      em_fe_stage_arrived[q] <= em_fe_stage_arrived[q-1];
+    end
+  end
+
+  always @(*) begin
+    for (p = 0; p < WINDOW; p = p + 1) begin
+      em_win_after[p] = em_fe_stage_arrived[3] - em_win_target[p];
+      em_win_passed_next[p] = em_fe_stage[3] && em_win_held[p] && !em_win_after[p][EVT_COUNT_W-1];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_fe_stage <= 4'b0000;
+      em_win_passed <= {WINDOW{1'b0}};
+    end else begin
+      em_fe_stage <= {em_fe_stage[2:0], le_fe_grant};
+      em_win_passed <= em_win_passed_next;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_held_rd <= {WIN_BITS{1'b0}};
@@ -305,7 +355,7 @@ module mg_window (
         (em_win_node[i] == em_rsp_handle[NODE_AW-1:0]) && (em_win_gen[i] == em_rsp_gen)) ||
         em_release_entry[i];
       em_win_q_hit[i] = em_win_open[i] && !em_win_killed[i] && !em_win_amended[i] &&
-        !em_win_close_local[i] && (em_win_node[i] == le_q_node) &&
+        !em_win_passed[i] && !em_win_close_local[i] && (em_win_node[i] == le_q_node) &&
         (le_q_any_gen || (em_win_gen[i] == le_q_gen));
       em_win_kill_hit[i] = le_kill_valid && em_win_open[i] && !em_win_killed[i] &&
         !em_win_amended[i] && !em_win_close[i] && (em_win_node[i] == le_kill_node) &&

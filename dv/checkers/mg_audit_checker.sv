@@ -29,6 +29,7 @@ module mg_audit_checker (
     au_rebuild_ready,
     au_snapshot,
     au_recovering,
+    au_pipe_wait,
     au_fault_info,
     au_cnt_scrub_list,
     au_cnt_scrub_mismatch,
@@ -78,6 +79,7 @@ module mg_audit_checker (
   input logic au_rebuild_ready;
   input logic au_snapshot;
   input logic au_recovering;
+  input logic au_pipe_wait;
   input logic [31:0] au_fault_info;
   input logic au_cnt_scrub_list;
   input logic au_cnt_scrub_mismatch;
@@ -91,8 +93,23 @@ module mg_audit_checker (
   localparam NODES_LEAD = NODE_COUNT >= LIST_COUNT;
   localparam FAULT_SRC_LSB = 8;
 
+  // The list pipeline empties within its seven stages once CLOSE and ROLL
+  // wait, so the clear pass waits for it no longer than this, before its
+  // first CLEAR and after its last one.
+  localparam PIPE_WAIT_MAX = 8;
+
   logic past_valid;
   logic past2_valid;
+  logic [3:0] pipe_wait_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_wait_cycles <= '0;
+    end else if (!au_pipe_wait) begin
+      pipe_wait_cycles <= '0;
+    end else if (pipe_wait_cycles != 4'hF) begin
+      pipe_wait_cycles <= pipe_wait_cycles + 4'd1;
+    end
+  end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       past_valid  <= 1'b0;
@@ -239,6 +256,8 @@ module mg_audit_checker (
       ((au_op_node == expect_node) && (au_op_list == expect_list)));
   assert_clear_once : assert property (@(posedge clk)
     !rst_n || !past_valid || !clear_issue || au_init_done || !repeat_clear);
+  assert_pipe_wait_bounded : assert property (@(posedge clk)
+    !rst_n || !past_valid || (int'(pipe_wait_cycles) <= PIPE_WAIT_MAX));
   assert_clear_bounded : assert property (@(posedge clk)
     !rst_n || !past_valid || (int'(clear_count) <= CLEAR_COUNT));
   assert_init_complete : assert property (@(posedge clk)
@@ -373,6 +392,7 @@ bind mg_audit mg_audit_checker #(
     .au_rebuild_ready     (au_rebuild_ready),
     .au_snapshot          (au_snapshot),
     .au_recovering        (au_recovering),
+    .au_pipe_wait         (au_pipe_wait),
     .au_fault_info        (au_fault_info),
     .au_cnt_scrub_list    (au_cnt_scrub_list),
     .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch),

@@ -16,6 +16,8 @@ module mg_emitter_checker (
     s_evt_tready,
     s_evt_tlast,
     fe_evt_settled,
+    le_fe_grant,
+    le_q_valid,
     em_win_open,
     em_win_pending,
     em_op_valid,
@@ -71,6 +73,8 @@ module mg_emitter_checker (
   input s_evt_tready;
   input s_evt_tlast;
   input fe_evt_settled;
+  input le_fe_grant;
+  input le_q_valid;
   input [WINDOW-1:0] em_win_open;
   input [EVT_COUNT_W-1:0] em_win_pending;
   input em_op_valid;
@@ -333,6 +337,16 @@ module mg_emitter_checker (
       m_exp_tvalid
   ));
 
+  // The window follows each front-end grant down the list pipeline by its
+  // fixed depth, so every liveness lookup at P5 comes from a grant five
+  // cycles earlier.
+  logic [4:0] fe_grant_stage;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_grant_stage <= '0;
+    else fe_grant_stage <= {fe_grant_stage[3:0], le_fe_grant};
+  end
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) le_q_valid |-> fe_grant_stage[4]);
+
 endmodule
 
 bind mg_emitter mg_emitter_checker #(
@@ -359,6 +373,8 @@ bind mg_emitter mg_emitter_checker #(
     .s_evt_tready    (s_evt_tready),
     .s_evt_tlast     (s_evt_tlast),
     .fe_evt_settled  (fe_evt_settled),
+    .le_fe_grant     (le_fe_grant),
+    .le_q_valid      (le_q_valid),
     .em_win_open     (u_window.em_win_open),
     .em_win_pending  (em_win_pending),
     .em_op_valid     (em_op_valid),

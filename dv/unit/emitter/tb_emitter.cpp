@@ -405,6 +405,8 @@ class Bench {
     top->s_evt_tready = 1;
     top->s_evt_tlast = 0;
     top->fe_evt_settled = 0;
+    top->le_fe_grant = 0;
+    top->fe_op_arrived = 0;
   }
 
   void clock() {
@@ -688,6 +690,12 @@ class Bench {
           Op op = *it;
           side.erase(it);
           op.issue = cyc;
+          // A front-end grant carries the TLAST beats ahead of its event,
+          // one per event here
+          if (op.src == SRC_FE) {
+            top->le_fe_grant = 1;
+            top->fe_op_arrived = op.event >= 0 ? (op.event & 0xFF) : (next_settle & 0xFF);
+          }
           pipe.push_back(op);
           granted = true;
           break;
@@ -1347,6 +1355,34 @@ static void test_stale_then_event() {
   report(b);
 }
 
+// An event whose last beat comes after a held stale-reject finds the order
+// gone, although its operation reaches P5 long before the events ahead of
+// the reply have settled. A CANCEL is stale and an INSERT of a new
+// generation is filed.
+static void test_stale_held_then_event(int code) {
+  Bench b(code == LOP_INSERT_FE ? "stale_held_then_insert" : "stale_held_then_cancel");
+  int l0 = 2 % L0_SLOTS;
+  send_one(b, l0);
+  b.settle_lag = 12;
+  int last = -1;
+  for (int i = 0; i < 3; i++) last = b.raw_event(LOP_INSERT_FE, h(30 + i), 1, -1, 6 + 2 * i);
+  b.run(4);
+  b.resting.erase(h(5));
+  b.answer_now(h(5), false);
+  b.run(2);
+  int ev = b.raw_event(code, h(5), code == LOP_INSERT_FE ? 2 : 1, -1, 8);
+  b.run_until([&] { return b.events[ev].executed; }, 100);
+  b.expect(b.events[last].settled_at == 0, "the later event reached P5 before the events ahead settled");
+  b.expect(b.top->em_win_level == 1, "the stale-reject is still held");
+  b.expect(b.events[ev].status == (code == LOP_INSERT_FE ? RES_OK : RES_STALE),
+           "the later event finds the order gone");
+  b.run_until([&] { return b.quiet(); }, 400);
+  b.run(2);
+  b.expect(b.cnt_stale == 1 && b.top->em_win_level == 0, "the stale-reject closes the request");
+  b.finish();
+  report(b);
+}
+
 // No event for the order: the stale-reject waits for the events ahead of it
 // and for none after it, and an accept never waits
 static void test_stale_no_event() {
@@ -1474,6 +1510,8 @@ int main(int argc, char** argv) {
   test_stale_behind_event("stale_behind_fill", LOP_CANCEL_FE);
   test_stale_same_cycle();
   test_stale_then_event();
+  test_stale_held_then_event(LOP_CANCEL_FE);
+  test_stale_held_then_event(LOP_INSERT_FE);
   test_stale_no_event();
   test_committed_event("committed_cancel", LOP_CANCEL_FE);
   test_committed_event("committed_fill", LOP_CANCEL_FE);

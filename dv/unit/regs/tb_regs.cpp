@@ -158,7 +158,7 @@ int main(int argc, char **argv) {
   top->te_cur = 0xABC12345678ull;
   top->te_now_tick = 0x00987654321ull;
   top->em_win_level = 33;
-  top->em_due_level = 129;
+  top->em_due_unretired = 129;
   top->fe_skid_level = 16;
   top->au_fault_info = 0xCAFEF00D;
   expect_eq("STATUS init", rd(MG_GTD_STATUS), MG_GTD_STATUS_INIT_DONE | MG_GTD_STATUS_CATCHING_UP);
