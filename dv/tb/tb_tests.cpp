@@ -2224,6 +2224,12 @@ void test_scrub_long_list(Env& env);
 void test_scrub_stop(Env& env);
 void test_perf_first_request_pages(Env& env);
 
+// In tb_tests_fixes.cpp
+void test_stale_reuse(Env& env);
+void test_repop_reuse_early(Env& env);
+void test_fault_session_stream(Env& env);
+void test_levels_drain(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -2291,6 +2297,10 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_long_list", test_scrub_long_list, false, 5000000},
       {"scrub_stop", test_scrub_stop, false, 3500000},
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
+      {"stale_reuse", test_stale_reuse, false, 1500000},
+      {"repop_reuse_early", test_repop_reuse_early, false, 1500000},
+      {"fault_session_stream", test_fault_session_stream, false, 1000000},
+      {"levels_drain", test_levels_drain, false, 600000},
   };
   return tests;
 }
