@@ -691,7 +691,9 @@ an empty list behind a stalled one waits for it. A pool list returns to the
 session manager when it retires. The level 0 count that limits TICK pushes,
 em_l0_pending that holds back cascades and em_l0_queued that snapshot
 records use all cover the unretired lists, so no cascade refills a level 0
-slot whose list a fault could still put back.
+slot whose list a fault could still put back. LEVELS shows the same count
+(em_due_unretired, retire to write pointer), so it reads 0 only once every
+due list has retired.
 
 Nothing retires while au_defer is high, and every cycle of it sets the read
 pointer back to the retire pointer. For example, take a CLOSE whose four DAY
@@ -722,8 +724,19 @@ For example, an AMEND that waits behind 15 queued events while its
 stale-reject arrives in the cycle of its last beat is applied first, marks
 the window entry amended and refiles the order. The stale-reject then closes
 the entry without an UNLINK, and the order stays filed under its new expiry.
-A held entry stays live for the liveness lookup and a second reply for its
-tag is a protocol error. SNAP_BEGIN empties the FIFO with the window.
+A held entry stays live for the liveness lookup of the events ahead of the
+reply, and a second reply for its tag is a protocol error. An event whose last
+beat came after the reply must find the order gone, but its operation can
+reach P5 before the events ahead of it have settled. Each held entry
+therefore keeps its target as well, and the window follows the arrival count
+of every front-end grant down to P4 (the pipeline never stalls, so that is
+four cycles after the grant). There it compares the count with the target of
+every held entry and registers the result, and the lookup at P5 ignores the
+held entries that the operation comes after. For example, the second request
+of an amended order is stale-rejected while 15 AMENDs ahead of it still wait,
+and the book reuses the handle in the next event. The INSERT reaches P5
+right behind the last AMEND, a few cycles before the settle pulses release
+the stale-reject, and links the handle. SNAP_BEGIN empties the FIFO with the window.
 
 Audit and recovery
 ------------------
@@ -830,7 +843,12 @@ SNAP      snapshot records linked                     SNAP_END
 ========  ==========================================  ====================
 
 The clear pass starts only once the operations that were in flight at the
-fault have left the pipeline. A CLEAR of a checked-out list frees its
+fault have left the pipeline, and READY waits likewise for the last CLEAR.
+While the audit unit waits for the pipeline in FLUSH or SETTLE
+(au_pipe_wait), the front end holds its CLOSE or ROLL back, so a book that
+sends them without pause cannot keep the pipeline busy, and each wait ends
+within the seven pipeline stages. During the pass a CLOSE or ROLL wins its
+slot and delays the pass by one cycle. A CLEAR of a checked-out list frees its
 register, so the emitter's and the cascade's lists are released as well. The
 arbiter grants only the audit unit and the front end's CLOSE and ROLL through
 FAULT, CLEAR and READY, because those two change only the session registers

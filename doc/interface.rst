@@ -248,7 +248,9 @@ it stays filed under its new expiry. An event for the order that comes after
 the reply is stale. A protocol error is counted in
 neither CNT_ACCEPTS nor CNT_STALE_REJECTS. Once an accept has been handed over,
 an INSERT of the same handle whose last beat comes later is never
-HANDLE_LIVE on its account.
+HANDLE_LIVE on its account, and the same holds for an INSERT whose last beat
+comes after a stale-reject that takes the order out, even while the
+stale-reject still waits for the events ahead of it.
 
 Contract with the book:
 
@@ -431,7 +433,7 @@ Offset  Name                  Access  Reset        Content
 0x030   SCRUB_INTERVAL        RW      64           cycles between scrubber steps (15:0)
 0x034   POOL                  RO      see text     free pool lists
 0x038   FAULT_INFO            RO      0            cause of the last FAULT
-0x03C   LEVELS                RO      0            window 5:0, due lists 15:8, skid queue 20:16
+0x03C   LEVELS                RO      0            window 5:0, unretired due lists 15:8, skid queue 20:16
 0x040   CNT_EVENTS            RO      0            events that took effect
 0x044   CNT_REJECTED          RO      0            rejected events and framing errors
 0x048   CNT_STALE             RO      0            stale CANCEL, FILL and AMEND
@@ -457,6 +459,11 @@ POOL resets to 64 minus the 40 lists bound to buckets and dates (24 at full
 size). A closed bucket's list returns to the pool when the request of its
 last order has been committed, which can be before the next ROLL. CUR_TICK and NOW_TICK read 0 in reset
 and follow time_ns from then on.
+
+LEVELS bits 15:8 count the due lists that have not retired: those waiting to
+be drained and those being drained. A due list retires once the request of
+its last order has been committed, so a read of 0 means that every due list
+has been drained and every request taken off one is committed.
 
 CTRL:
 
@@ -568,7 +575,11 @@ Bits   Field      Value
 Software recovers the block with a rebuild:
 
 1. Write CTRL.REBUILD_REQ. STATUS.CLEARING is set while every node word and
-   list entry is cleared (about 2^NODE_AW cycles).
+   list entry is cleared (about 2^NODE_AW cycles). The pass waits at most 8
+   cycles for the list operations in flight before its first clear, and at
+   most 8 cycles after its last one before REBUILD_READY is set, whatever
+   CLOSE and ROLL the book sends. They are held back during these waits, and
+   each one that takes effect during the pass delays it by one cycle.
 2. STATUS.REBUILD_READY and IRQ_STATUS.REBUILD_READY are set.
 3. The book answers every request it has received, then sends SNAP_BEGIN, one
    SNAP_ORDER for each resting order in insertion order (fields as in INSERT,

@@ -138,16 +138,15 @@ Each item is a line and its reason.
 - A TIME expiry more than 2^48 ns (about 78 hours) away from now_tick is
   rejected as PAST_HORIZON or ELAPSED, which is wrong only when cur is more
   than about three horizons away from now_tick.
-- The rebuild's clear pass waits for an empty list pipeline, so a book that
-  sent CLOSE and ROLL without pause in FAULT would hold it off.
-- An INSERT that reuses a handle just after a stale-reject for the handle's
-  old order is released could meet the held request in its liveness check and
-  be rejected with HANDLE_LIVE. This was found by reading the design and no
-  test covers it.
+- An INSERT that reuses the handle of an amended order after the book's
+  accept of its first request is rejected with HANDLE_LIVE while the block
+  still holds the order's second request, taken off its list again before
+  the accept. The test repop_reuse_early reproduces it and is listed as
+  xfail. Reading the design, the same can happen with the refiled node when
+  a full skid queue keeps the UNLINK that follows the accept from issuing
+  before the INSERT, which no test covers.
 - The rule that a ninth waiting close makes the oldest one due at once has no
   directed test, and the random tests hold CLOSEs back before it applies.
-- The due-list field of LEVELS counts the lists waiting to be drained and not
-  those drained but not yet retired, and no test reads it during a drain.
 - The request-protocol model checks the block with two rules that the design
   replaced by an interface contract and a stated race (see model/README.rst),
   and the list-pipeline model has at most two operations in flight. Neither
