@@ -2233,6 +2233,11 @@ void test_framing_before_enable(Env& env);
 void test_abandoned_day_orders(Env& env);
 void test_level1_orders(Env& env);
 void test_session_burst(Env& env);
+// In tb_tests_fixes.cpp
+void test_stale_reuse(Env& env);
+void test_repop_reuse_early(Env& env);
+void test_fault_session_stream(Env& env);
+void test_levels_drain(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2308,6 +2313,10 @@ const std::vector<TestEntry>& test_registry() {
       {"abandoned_day_orders", test_abandoned_day_orders, false, 400000},
       {"level1_orders", test_level1_orders, false, 200000},
       {"session_burst", test_session_burst, false, 200000},
+      {"stale_reuse", test_stale_reuse, false, 1500000},
+      {"repop_reuse_early", test_repop_reuse_early, false, 1500000},
+      {"fault_session_stream", test_fault_session_stream, false, 1000000},
+      {"levels_drain", test_levels_drain, false, 600000},
   };
   return tests;
 }

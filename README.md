@@ -138,25 +138,18 @@ Each item is a line and its reason.
 - A TIME expiry more than 2^48 ns (about 78 hours) away from now_tick is
   rejected as PAST_HORIZON or ELAPSED, which is wrong only when cur is more
   than about three horizons away from now_tick.
-- The rebuild's clear pass waits for an empty list pipeline, so a book that
-  sent CLOSE and ROLL without pause in FAULT would hold it off.
-- An INSERT that reuses a handle just after a stale-reject for the handle's
-  old order is released could meet the held request in its liveness check and
-  be rejected with HANDLE_LIVE. This was found by reading the design and no
-  test covers it.
 - The rule that a ninth waiting close makes the oldest one due at once has no
   directed test, and the random tests hold CLOSEs back before it applies.
-- The due-list field of LEVELS counts the lists waiting to be drained and not
-  those drained but not yet retired, and no test reads it during a drain.
 - An AMEND that moves an order whose request is out to a tick due before the
   reply makes a second request, which waits for the first tag. When the book
-  accepts the first request and reuses the handle at once, the INSERT meets
-  the waiting request and is rejected with HANDLE_LIVE, so the new order is
-  never filed. The request-protocol model found this, and the top-level test
-  model_reuse_in_repop fails on it (listed as xfail in dv/tests/list.txt).
-  The same model shows that an INSERT taking effect before the emitter's
-  UNLINK of such an order would also be refused, which no test has produced
-  because the UNLINK has always come first.
+  accepts the first request and reuses the handle before the second request
+  is answered, the INSERT meets that request and is rejected with
+  HANDLE_LIVE, so the new order is never filed. The request-protocol model
+  found this, and the top-level tests model_reuse_in_repop and
+  repop_reuse_early fail on it (both listed as xfail in dv/tests/list.txt).
+  The model also shows that an INSERT taking effect before the emitter's
+  UNLINK of the refiled order would be refused, for example when a full skid
+  queue delays the UNLINK. No test has produced that case.
 - The protocol models leave out ticks and request order, and the list
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (model/README.rst says what each leaves out). The
