@@ -336,6 +336,73 @@ uint64_t Model::expected_pool() const {
   return uint64_t(params_.pool - params_.bound_lists() + closed_buckets()) - undrained_closes();
 }
 
+// A due list retires when the request of its last order is committed. A list
+// whose pending orders are all optional, or that may still be on its way to
+// the FIFO, counts only in the upper bound. So does an empty or cancelled-out
+// list while an unretired list may sit ahead of it in the FIFO.
+Counter Model::due_lists(uint64_t cycle, const Request* on_port) const {
+  auto on_port_now = [&](const Filing& f) {
+    return on_port && on_port->handle == f.handle && on_port->gen == f.gen && on_port->cls == f.cls;
+  };
+  Counter count;
+  uint64_t ceiling = cur_ceiling(cycle);
+  uint64_t first_place = kNever;
+
+  // Level 0 slots of processed ticks
+  std::map<uint64_t, bool> ticks;
+  for (const auto& entry : wheel_) {
+    uint64_t tick = entry.first.first;
+    if (tick > ceiling) break;
+    const Filing& f = filings_[entry.second];
+    if (on_port_now(f)) continue;
+    bool sure = tick <= cur_lo_ && !optional(f, cycle);
+    ticks[tick] = ticks[tick] || sure;
+  }
+  for (const auto& tick : ticks) {
+    if (tick.second) ++count.lo;
+    ++count.hi;
+    first_place = std::min(first_place, tick.first);
+  }
+
+  // Close lists
+  std::vector<const CloseList*> idle;
+  for (const CloseList& list : closes_) {
+    if (list.finished && !list.members.empty()) continue;
+    if (cycle < list.cycle + params_.latency_min || list.lo > ceiling) continue;
+    bool deferred = list.deferred && fault_;
+    bool due = cycle >= list.cycle + params_.latency_max && cur_lo_ >= list.hi && !deferred;
+    bool pending = false, sure = false, committed = false;
+    for (size_t k = list.pos; k < list.members.size(); ++k) {
+      const Filing& f = filings_[list.members[k]];
+      if (f.state != kCloseList) continue;
+      if (on_port_now(f)) {
+        committed = true;
+        continue;
+      }
+      pending = true;
+      sure = sure || !optional(f, cycle);
+    }
+    if (pending) {
+      if (due && sure) ++count.lo;
+      ++count.hi;
+      first_place = std::min(first_place, list.lo);
+    } else if (!committed) {
+      idle.push_back(&list);
+    }
+  }
+
+  // The overdue list after a rebuild goes ahead of every other
+  for (uint32_t id : snap_due_)
+    if (filings_[id].state == kOverdue) {
+      ++count.hi;
+      first_place = 0;
+      break;
+    }
+  for (const CloseList* list : idle)
+    if (list->hi >= first_place || cycle <= list->cycle + 2 * params_.latency_max) ++count.hi;
+  return count;
+}
+
 // Beats and events
 
 const EventRecord* Model::on_beat(uint64_t data, bool last, uint64_t cycle) {

@@ -168,6 +168,9 @@ class Model {
   void final_check(uint64_t cycle);
   CounterView counters() const;
   uint64_t expected_pool() const;
+  // Due lists not yet retired (LEVELS 15:8). on_port is the request whose
+  // TVALID is high, which is committed although the model has not matched it.
+  Counter due_lists(uint64_t cycle, const Request* on_port) const;
   unsigned buckets_open_mask() const;
   unsigned date() const { return date_; }
   bool enabled() const { return enabled_; }

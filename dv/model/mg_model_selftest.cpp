@@ -849,6 +849,45 @@ void kept_lists() {
   expect(final_passes(c) && c.model.expected_pool() == 25, "CLOSE list finished after the rebuild, pool back");
 }
 
+void due_lists() {
+  Bench b;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  b.send(Event::time_order(kInsert, 2, 1, expiry_at(t0 + 2)));
+  b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 3)));
+  b.send(Event::day_order(kInsert, 4, 1, 1));
+  b.send(Event::day_order(kInsert, 5, 1, 1));
+  auto exact = [&](uint64_t lists, const Request* on_port, const char* what) {
+    Counter c = b.model.due_lists(b.cycle, on_port);
+    if (c.lo != lists || c.hi != lists) std::printf("  due lists %s, expected %lu\n", c.text().c_str(), (unsigned long)lists);
+    expect(c.lo == lists && c.hi == lists, what);
+  };
+  b.run(100);
+  exact(0, nullptr, "no due list before the ticks");
+  b.jump((t0 + 3) * kNsPerTick);
+  b.model.note_cur_at_least(t0 + 3, b.cycle);
+  exact(2, nullptr, "two tick lists due");
+  b.send(Event::close(1));
+  b.run(100);
+  exact(3, nullptr, "late CLOSE adds its list");
+  b.request(1, 1, kTime, uint32_t(t0 + 2));
+  exact(3, nullptr, "list with one request left stays");
+  Request last{1, kTime, 0, 2, 1, uint32_t(t0 + 2)};
+  exact(2, &last, "last request on the port retires its list");
+  b.request(2, 1, kTime, uint32_t(t0 + 2));
+  b.request(3, 1, kTime, uint32_t(t0 + 3));
+  b.request(4, 1, kDay, 1);
+  exact(1, nullptr, "CLOSE list with its last order waiting");
+  b.request(5, 1, kDay, 1);
+  exact(0, nullptr, "every list retired");
+
+  // A CLOSE whose tick is ahead is not due yet
+  b.send(Event::day_order(kInsert, 6, 1, 2));
+  b.send(Event::close(2, close_ns(t0 + 50)));
+  b.run(100);
+  exact(0, nullptr, "waiting CLOSE is not a due list");
+}
+
 }  // namespace
 
 int main() {
@@ -858,7 +897,7 @@ int main() {
       {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur},
       {"rebuild", rebuild}, {"rebuild_close", rebuild_close}, {"close_ticks", close_ticks},
       {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
-      {"kept_lists", kept_lists}};
+      {"kept_lists", kept_lists}, {"due_lists", due_lists}};
   for (auto& test : tests) {
     int before = failures;
     try {
