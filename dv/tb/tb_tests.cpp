@@ -2224,6 +2224,14 @@ void test_scrub_long_list(Env& env);
 void test_scrub_stop(Env& env);
 void test_perf_first_request_pages(Env& env);
 
+// In tb_tests_release.cpp
+void test_handle_reuse_after_stale(Env& env);
+void test_ninth_close(Env& env);
+void test_levels_during_drain(Env& env);
+void test_rebuild_close_stream(Env& env);
+void test_rebuild_close_pause(Env& env);
+void test_random_release(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -2291,6 +2299,12 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_long_list", test_scrub_long_list, false, 5000000},
       {"scrub_stop", test_scrub_stop, false, 3500000},
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
+      {"handle_reuse_after_stale", test_handle_reuse_after_stale, false, 1300000},
+      {"ninth_close", test_ninth_close, false, 220000},
+      {"levels_during_drain", test_levels_during_drain, false, 230000},
+      {"rebuild_close_stream", test_rebuild_close_stream, false, 1350000},
+      {"rebuild_close_pause", test_rebuild_close_pause, false, 1350000},
+      {"random_release", test_random_release, false, 900000},
   };
   return tests;
 }

@@ -1,0 +1,925 @@
+// Handle reuse after a held stale-reject, waiting closes, LEVELS and rebuilds under session streams
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tb_tests.h"
+
+using mg::Event;
+using mg::kNsPerTick;
+
+namespace tb {
+
+namespace {
+
+std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* fmt, ...) {
+  char buffer[768];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  return buffer;
+}
+
+// helpers
+
+void start(Env& env, uint64_t ns_per_cycle, unsigned date = 0) {
+  env.set_time_rate(ns_per_cycle);
+  env.init();
+  if (date) env.write_date(date);
+  env.enable();
+}
+
+uint64_t expiry_in(Env& env, uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
+
+uint64_t safe_tick(Env& env) { return env.model.cur_hi(env.committed_cycle()) + 1; }
+
+void insert_time(Env& env, unsigned handle, uint64_t tick) {
+  env.send(env.book.insert_time(handle, expiry_in(env, tick), env.cycle()));
+}
+
+BookOrder far_time(Env& env, uint64_t tick) {
+  BookOrder order;
+  order.cls = mg::kTime;
+  order.expiry = expiry_in(env, tick);
+  return order;
+}
+
+void run_to_tick(Env& env, uint64_t tick, uint64_t limit = 4000000) {
+  env.wait_until([&] { return env.now_tick() >= tick; }, limit, format("time to reach tick %" PRIu64, tick));
+}
+
+void sync_cur(Env& env) {
+  uint32_t status;
+  int polls = 0;
+  do {
+    env.run(32);
+    status = env.read(MG_GTD_STATUS);
+    if (++polls > 20000) throw Fail("STATUS.CATCHING_UP does not clear");
+  } while (status & MG_GTD_STATUS_CATCHING_UP);
+  env.read_cur_tick();
+}
+
+// Time stands still from here, so cur is known exactly once it has caught up
+uint64_t freeze_time(Env& env) {
+  uint64_t rate = env.time_rate();
+  env.set_time_rate(0);
+  env.settle_time();
+  sync_cur(env);
+  return rate;
+}
+
+uint32_t reply_word(const mg::Request& q, bool accept) {
+  return q.tag | (accept ? MG_GTD_RSP_ACCEPT : 0u) | q.handle << 8 | q.gen << 24;
+}
+
+void expect_sequence(const std::vector<unsigned>& seen, const std::vector<unsigned>& expected, const std::string& what) {
+  if (seen == expected) return;
+  size_t at = 0;
+  while (at < seen.size() && at < expected.size() && seen[at] == expected[at]) ++at;
+  throw Fail(format("%s: request %zu of %zu is h=%d, expected h=%d", what.c_str(), at, expected.size(),
+                    at < seen.size() ? int(seen[at]) : -1, at < expected.size() ? int(expected[at]) : -1));
+}
+
+struct RequestLog {
+  std::vector<std::pair<uint64_t, mg::Request>> seen;
+  void attach(Env& env) {
+    env.on_request = [this](uint64_t cycle, const mg::Request& q, uint32_t) { seen.push_back({cycle, q}); };
+  }
+};
+
+// Requests and replies of one handle
+struct Watch {
+  unsigned handle = 0;
+  std::vector<std::pair<uint64_t, mg::Request>> requests;
+  std::vector<std::pair<uint64_t, uint32_t>> replies;
+
+  void attach(Env& env) {
+    env.on_request = [this](uint64_t cycle, const mg::Request& q, uint32_t) {
+      if (q.handle == handle) requests.push_back({cycle, q});
+    };
+    env.on_reply = [this](uint64_t cycle, uint32_t data) {
+      if (((data >> 8) & 0xFFFF) == handle) replies.push_back({cycle, data});
+    };
+  }
+  void follow(unsigned h) {
+    handle = h;
+    requests.clear();
+    replies.clear();
+  }
+};
+
+// Handle reuse after a held stale-reject
+
+struct ReuseCase {
+  unsigned opcode;
+  bool busy;
+  int gap;
+  unsigned later = 0;
+};
+
+// The reply comes offset cycles after the settling event's last beat, and
+// the INSERT an even number of cycles after that event. A negative gap puts
+// the INSERT right behind the settling event and the reply after both.
+unsigned reply_offset(const ReuseCase& c) {
+  if (c.gap < 0) return unsigned(2 - c.gap);
+  return unsigned(c.gap % 2 + (c.gap == 0 ? 2 : 0)) + 2 * c.later;
+}
+
+std::string case_name(const ReuseCase& c) {
+  return format("%s%s, stale-reject %u cycles after its last beat, INSERT %d cycles after the stale-reject",
+                c.opcode == mg::kAmend ? "AMEND and CANCEL" : mg::opcode_name(c.opcode),
+                c.busy ? " behind 15 AMENDs" : "", reply_offset(c), c.gap);
+}
+
+// The book holds the request of h, executes the settling event and answers
+// stale-reject while that event's operation is still to issue. Events go
+// back to back from an idle queue, so the k-th one has its last beat 2k
+// cycles after they are queued. Spacers amend far fillers, or without them
+// cancel the spare handle, which is never live. Only a test without other
+// traffic can ask for the placement to be exact.
+void reuse_case(Env& env, Watch& watch, unsigned h, const ReuseCase& c, const std::vector<unsigned>& fillers,
+                 unsigned spare, bool exact) {
+  std::string name = case_name(c);
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_until([&] { return !watch.requests.empty(); }, 40000, format("the request for h=%u", h));
+  mg::Request first = watch.requests[0].second;
+
+  auto spacer = [&](size_t k) {
+    if (fillers.empty()) return Event::remove(mg::kCancel, spare, 0);
+    return env.book.amend(fillers[k % fillers.size()], far_time(env, safe_tick(env) + 4000 + env.rng() % 2000));
+  };
+  std::vector<Event> events;
+  if (c.busy)
+    for (size_t k = 0; k < 15; ++k) events.push_back(spacer(k));
+  if (c.opcode == mg::kAmend) {
+    events.push_back(env.book.amend(h, far_time(env, safe_tick(env) + 3000)));
+    events.push_back(env.book.cancel(h, false, env.cycle()));
+  } else {
+    events.push_back(env.book.cancel(h, c.opcode == mg::kFill, env.cycle()));
+  }
+  size_t settle = events.size();
+  unsigned offset = reply_offset(c);
+  unsigned spacers = c.gap < 0 ? 0 : (unsigned(c.gap) + offset) / 2 - 1;
+  for (unsigned k = 0; k < spacers; ++k) events.push_back(spacer(15 + k));
+  Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 4), env.cycle());
+  events.push_back(reuse);
+
+  uint32_t stale_before = env.read(MG_GTD_CNT_STALE);
+  uint32_t rejected_before = env.read(MG_GTD_CNT_REJECTED);
+  env.wait_events_sent();
+  env.run(8);
+  uint64_t now = env.cycle();
+  uint64_t first_index = env.model.events_seen();
+  for (const Event& e : events) env.send(e);
+  uint64_t reply_at = now + 2 * settle + offset;
+  env.inject_reply(reply_word(first, false), reply_at - env.cycle());
+  env.wait_events_sent();
+  uint64_t reuse_index = first_index + events.size() - 1;
+  const mg::EventRecord record = env.model.record(reuse_index);
+  env.wait_until([&] { return !watch.replies.empty(); }, 2000, format("%s: the stale-reject for h=%u", name.c_str(), h));
+  uint64_t reply_cycle = watch.replies[0].first;
+  uint64_t insert_at = uint64_t(int64_t(reply_at) + c.gap);
+  if (exact && (reply_cycle != reply_at || record.cycle != insert_at))
+    throw Fail(format("%s: stale-reject at cycle %" PRIu64 " and INSERT at %" PRIu64 ", the test placed them at %" PRIu64
+                      " and %" PRIu64,
+                      name.c_str(), reply_cycle, record.cycle, reply_at, insert_at));
+  if (record.possible != mg::kEffect)
+    throw Fail(format("%s: the model does not file the INSERT of h=%u", name.c_str(), h));
+
+  // A HANDLE_LIVE for the INSERT shows up at the head of the error log
+  env.run(150);
+  if (env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F) {
+    uint32_t info = env.read(MG_GTD_ERRLOG_INFO);
+    uint32_t index = env.read(MG_GTD_ERRLOG_INDEX);
+    if (index == reuse_index)
+      throw Fail(format("%s: INSERT h=%u g=%u with its last beat at cycle %" PRIu64 ", %" PRId64
+                        " cycles after the stale-reject of g=%u (cycle %" PRIu64 "), was rejected with code %u %s",
+                        name.c_str(), h, reuse.gen(), record.cycle, int64_t(record.cycle) - int64_t(reply_cycle),
+                        first.gen, reply_cycle, MG_GTD_ERRLOG_CODE(info), mg::error_name(MG_GTD_ERRLOG_CODE(info))));
+  }
+  env.drain_errlog();
+  if (exact) {
+    uint32_t stale_after = env.read(MG_GTD_CNT_STALE);
+    uint32_t rejected_after = env.read(MG_GTD_CNT_REJECTED);
+    uint32_t expect_stale = fillers.empty() ? spacers + (c.busy ? 15 : 0) : 0;
+    if (stale_after - stale_before != expect_stale || rejected_after != rejected_before)
+      throw Fail(format("%s: %u stale and %u rejected events, expected %u and 0", name.c_str(), stale_after - stale_before,
+                        rejected_after - rejected_before, expect_stale));
+  }
+
+  // The new order expires at its own tick and nothing else of h is requested
+  uint64_t tick = mg::tick_of_expiry(reuse.expiry());
+  run_to_tick(env, tick + 1);
+  env.wait_until([&] { return watch.requests.size() >= 2; }, 20000,
+                 format("%s: the request for the reused h=%u g=%u", name.c_str(), h, reuse.gen()));
+  env.run(100);
+  const mg::Request& second = watch.requests[1].second;
+  if (watch.requests.size() != 2 || second.gen != reuse.gen() || second.key != uint32_t(tick))
+    throw Fail(format("%s: %zu requests for h=%u, the second g=%u key=%u, expected g=%u key=%" PRIu64, name.c_str(),
+                      watch.requests.size(), h, second.gen, second.key, reuse.gen(), tick));
+}
+
+}  // namespace
+
+void test_handle_reuse_after_stale(Env& env) {
+  start(env, 20000);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 2, false};
+  Watch watch;
+  watch.attach(env);
+  std::vector<unsigned> fillers;
+  for (unsigned h = 100; h < 116; ++h) {
+    insert_time(env, h, safe_tick(env) + 5000 + env.rng() % 2000);
+    fillers.push_back(h);
+  }
+  env.wait_events_sent();
+
+  unsigned handle = 1000, cases = 0;
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend})
+    for (bool busy : {false, true})
+      for (unsigned later = 0; later < 3; ++later)
+        for (int gap = later ? 0 : -6; gap <= 16; ++gap) {
+          reuse_case(env, watch, handle++, {opcode, busy, gap, later}, fillers, 0, true);
+          ++cases;
+        }
+  env.on_request = nullptr;
+  env.on_reply = nullptr;
+  env.info(format("%u reuse cases", cases));
+  env.final_checks();
+}
+
+// More waiting closes than buckets
+
+void test_ninth_close(Env& env) {
+  const unsigned date = 40;
+  start(env, 5000, date);
+  env.book.timing = {2, 20, true};
+  RequestLog log;
+  log.attach(env);
+  auto insert_day = [&](unsigned first) {
+    std::vector<std::vector<unsigned>> day(8);
+    for (unsigned b = 0; b < 8; ++b)
+      for (unsigned k = 0; k < 3; ++k) {
+        unsigned h = first + 3 * b + k;
+        env.send(env.book.insert_day(h, b, env.cycle()));
+        day[b].push_back(h);
+      }
+    return day;
+  };
+  auto first_day = insert_day(0);
+  env.wait_events_sent();
+  uint64_t rate = freeze_time(env);
+  uint64_t cur = env.model.cur_lo();
+
+  // Close ticks out of stream order, so later closes also chain behind earlier ones
+  auto close_ticks = [&](uint64_t base, unsigned count) {
+    std::vector<uint64_t> ticks;
+    for (unsigned b = 0; b < count; ++b) ticks.push_back(base + 20 * b);
+    std::shuffle(ticks.begin(), ticks.end(), env.rng);
+    return ticks;
+  };
+  auto first_ticks = close_ticks(cur + 100, 8);
+  auto second_ticks = close_ticks(cur + 300, 8);
+  auto third_ticks = close_ticks(cur + 500, 4);
+  unsigned handle = 1000;
+  for (const auto* ticks : {&first_ticks, &second_ticks, &third_ticks})
+    for (uint64_t t : *ticks) {
+      insert_time(env, handle++, t);
+      insert_time(env, handle++, t + 1);
+    }
+  auto close_at = [&](uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; };
+
+  // Eight closes wait
+  for (unsigned b = 0; b < 8; ++b) env.send(Event::close(b, close_at(first_ticks[b])));
+  env.wait_events_sent();
+  env.run(200);
+  if (env.model.waiting_closes() != 8) throw Fail("the model does not hold eight waiting closes");
+  if (!log.seen.empty()) throw Fail(format("h=%u requested while every close waits", log.seen[0].second.handle));
+
+  // Each close of the second set makes the oldest waiting one due, back to back
+  env.send(Event::roll(date + 1, 0));
+  auto second_day = insert_day(100);
+  env.wait_events_sent();
+  env.run(100);
+  for (unsigned b = 0; b < 8; ++b) env.send(Event::close(b, close_at(second_ticks[b])));
+  env.wait_events_sent();
+  std::vector<unsigned> expected;
+  for (const auto& list : first_day) expected.insert(expected.end(), list.begin(), list.end());
+  env.wait_until([&] { return log.seen.size() >= expected.size(); }, 20000, "the orders of the eight forced closes");
+  env.run(500);
+  std::vector<unsigned> seen;
+  for (const auto& entry : log.seen) seen.push_back(entry.second.handle);
+  expect_sequence(seen, expected, "closes made due by the second set");
+  env.info(format("first set drained %" PRIu64 " cycles after the last CLOSE",
+                  log.seen.back().first - env.model.last_event_cycle()));
+
+  // With time running, four more closes each make one of the second set due
+  env.send(Event::roll(date + 2, 0));
+  insert_day(200);
+  env.wait_events_sent();
+  env.run(200);
+  env.set_time_rate(rate);
+  for (unsigned b = 0; b < 4; ++b) {
+    env.run(400);
+    sync_cur(env);
+    size_t before = log.seen.size();
+    env.send(Event::close(b, close_at(third_ticks[b])));
+    env.wait_events_sent();
+    env.wait_until([&] {
+      size_t day = 0;
+      for (size_t i = before; i < log.seen.size(); ++i) day += log.seen[i].second.cls == mg::kDay;
+      return day >= 3;
+    }, 20000, format("the orders of bucket %u, made due by CLOSE %u of the third set", b, b));
+    std::vector<unsigned> day;
+    for (size_t i = before; i < log.seen.size(); ++i)
+      if (log.seen[i].second.cls == mg::kDay) day.push_back(log.seen[i].second.handle);
+    expect_sequence(day, second_day[b], format("CLOSE %u of the second set, made due by the third", b));
+    if (env.now_tick() >= second_ticks[b])
+      throw Fail(format("the forced close of bucket %u was only drained at its own close tick", b));
+  }
+
+  // The rest drain at their close ticks
+  uint64_t last = std::max(*std::max_element(second_ticks.begin(), second_ticks.end()),
+                           *std::max_element(third_ticks.begin(), third_ticks.end()));
+  env.wait_events_sent();
+  uint64_t at = env.jump_time((last + 3) * kNsPerTick + 1);
+  env.run(at - env.cycle() + 100);
+  env.final_checks();
+  env.info(format("%zu requests, DATE %u", log.seen.size(), env.model.date()));
+}
+
+// LEVELS due-list field at every step of a slow drain
+
+void test_levels_during_drain(Env& env) {
+  uint64_t base = ((1000000 + env.rng() % 4000000) & ~uint64_t(255)) + 20;
+  env.jump_time(base * kNsPerTick + 1);
+  start(env, 0);
+  sync_cur(env);
+  base = env.model.cur_lo();
+
+  // Lists: ticks base+1 to base+4, two CLOSEs, and later ticks base+5, base+6 and CLOSE 3
+  std::vector<unsigned> handles;
+  auto time_orders = [&](unsigned first, unsigned count, uint64_t tick) {
+    for (unsigned h = first; h < first + count; ++h) {
+      insert_time(env, h, tick);
+      handles.push_back(h);
+    }
+  };
+  auto day_orders = [&](unsigned first, unsigned count, unsigned bucket) {
+    for (unsigned h = first; h < first + count; ++h) {
+      env.send(env.book.insert_day(h, bucket, env.cycle()));
+      handles.push_back(h);
+    }
+  };
+  time_orders(0, 30, base + 1);
+  time_orders(30, 2, base + 2);
+  time_orders(32, 1, base + 3);
+  time_orders(33, 3, base + 4);
+  time_orders(60, 1, base + 5);
+  time_orders(61, 2, base + 6);
+  day_orders(40, 2, 1);
+  day_orders(50, 4, 2);
+  day_orders(70, 1, 3);
+  for (unsigned h : handles) env.book.hold(h);
+  env.wait_events_sent();
+  env.set_grant(Grant::kOff);
+
+  // The test answers every request itself
+  std::deque<mg::Request> outstanding;
+  size_t requested = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
+    outstanding.push_back(q);
+    ++requested;
+  };
+  unsigned steps = 0;
+  uint32_t highest = 0;
+  std::vector<unsigned> misses;
+  std::string first_miss;
+  auto check = [&](const std::string& what) {
+    uint32_t levels = env.read(MG_GTD_LEVELS);
+    uint64_t at = env.cycle() - 1;
+    bool held = env.request_waiting();
+    mg::Request port = mg::Request::decode(env.waiting_data());
+    mg::Counter expect = env.model.due_lists(at, held ? &port : nullptr);
+    if (expect.lo != expect.hi)
+      throw Fail(format("%s: the drain did not settle, the model gives %s due lists", what.c_str(), expect.text().c_str()));
+    uint32_t due = MG_GTD_LEVELS_DUE(levels), window = MG_GTD_LEVELS_WINDOW(levels);
+    std::string port_text = held ? format("h=%u g=%u on the port", port.handle, port.gen) : "no request on the port";
+    // A wrong count changes nothing else, so the drain goes on and every step is reported
+    if (!expect.contains(due)) {
+      std::string text = format("step %u, %s: LEVELS due lists %u, model expects %s (%zu requests sent, %zu outstanding, %s)",
+                                steps, what.c_str(), due, expect.text().c_str(), requested, outstanding.size(),
+                                port_text.c_str());
+      if (misses.empty()) first_miss = text;
+      misses.push_back(steps);
+      env.info(text);
+    }
+    if (window != outstanding.size())
+      throw Fail(format("step %u, %s: LEVELS window %u with %zu requests outstanding", steps, what.c_str(), window,
+                        outstanding.size()));
+    highest = std::max(highest, due);
+    ++steps;
+  };
+  check("before the ticks");
+
+  env.jump_time((base + 4) * kNsPerTick + 1);
+  env.settle_time();
+  sync_cur(env);
+  env.send(Event::close(1));
+  env.send(Event::close(2));
+  env.wait_events_sent();
+  env.run(200);
+  check("ticks base+1 to base+4 and two CLOSEs due");
+
+  auto grant_one = [&]() {
+    size_t before = requested;
+    env.set_grant(Grant::kAlways);
+    env.step();
+    env.set_grant(Grant::kOff);
+    env.step();
+    if (requested != before + 1) throw Fail(format("step %u: no handshake in a one-cycle grant", steps));
+    env.run(60);
+    check(format("after handshake %zu", requested));
+  };
+  auto answer_one = [&]() {
+    mg::Request q = outstanding.front();
+    outstanding.pop_front();
+    env.book.remove(q.handle, env.cycle());
+    env.inject_reply(reply_word(q, true), 1);
+    env.run(60);
+    check(format("after the accept for h=%u", q.handle));
+  };
+  bool added = false;
+  while (requested < handles.size() || !outstanding.empty()) {
+    if (!added && requested >= 20) {
+      env.jump_time((base + 6) * kNsPerTick + 1);
+      env.settle_time();
+      sync_cur(env);
+      env.send(Event::close(3));
+      env.wait_events_sent();
+      env.run(200);
+      check("ticks base+5, base+6 and CLOSE 3 due in mid-drain");
+      added = true;
+      continue;
+    }
+    // The book mostly answers only once the window is full
+    if (env.request_waiting() && (outstanding.empty() || env.rng() % 6)) {
+      grant_one();
+    } else if (!outstanding.empty()) {
+      answer_one();
+    } else {
+      throw Fail(format("step %u: no request on the port and none outstanding, %zu of %zu requested", steps, requested,
+                        handles.size()));
+    }
+  }
+  env.on_request = nullptr;
+  env.set_grant(Grant::kAlways);
+  env.info(format("%u LEVELS reads, highest due-list count %u", steps, highest));
+  env.final_checks();
+  if (!misses.empty())
+    throw Fail(format("%zu of %u LEVELS reads differ from the model, the first at %s", misses.size(), steps,
+                      first_miss.c_str()));
+}
+
+namespace {
+
+// Rebuild helpers
+
+// Two flipped bits are detected by SECDED but cannot be corrected
+void corrupt(Env& env, Ram ram, unsigned addr) {
+  env.poke(ram, addr, env.peek(ram, addr) ^ 0x5);
+  env.faults_injected = true;
+}
+
+uint64_t wait_fault(Env& env, uint64_t limit = 4000) {
+  uint64_t end = env.cycle() + limit;
+  while (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) {
+    if (env.cycle() >= end) throw Fail(format("STATUS.FAULT not set within %" PRIu64 " cycles of a double-bit error", limit));
+    env.run(8);
+  }
+  uint64_t seen = env.cycle();
+  env.model.enter_fault(seen);
+  uint64_t cur = env.read_cur_tick();
+  uint32_t cause = env.read(MG_GTD_FAULT_INFO);
+  if ((cause & 0xFF) != 1) throw Fail(format("FAULT_INFO = 0x%x, expected cause 1", cause));
+  env.info(format("FAULT seen at cycle %" PRIu64 ", cur %" PRIu64, seen, cur));
+  return seen;
+}
+
+uint64_t strike_order(Env& env, unsigned victim, const Event& event) {
+  corrupt(env, Ram::kInfo, victim);
+  env.send(event);
+  env.wait_events_sent();
+  return wait_fault(env);
+}
+
+uint64_t request_rebuild(Env& env) {
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
+  uint64_t at = env.cycle() - 1;
+  env.model.rebuild_request(at);
+  return at;
+}
+
+// Polls STATUS every 8 cycles so that the snapshot can start right away.
+// idle runs between polls, for a book that keeps sending.
+uint64_t wait_rebuild_ready(Env& env, uint64_t limit, const std::function<void()>& idle = nullptr) {
+  uint64_t end = env.cycle() + limit;
+  uint32_t status;
+  while (!((status = env.read(MG_GTD_STATUS)) & MG_GTD_STATUS_REBUILD_READY)) {
+    if (!(status & MG_GTD_STATUS_FAULT)) throw Fail(format("STATUS = 0x%x during clearing, FAULT is low", status));
+    if (env.cycle() >= end) throw Fail(format("STATUS.REBUILD_READY not set within %" PRIu64 " cycles of REBUILD_REQ", limit));
+    if (idle) idle();
+    env.run(8);
+  }
+  uint64_t ready = env.cycle();
+  if (status & (MG_GTD_STATUS_CLEARING | MG_GTD_STATUS_SNAPSHOT))
+    throw Fail(format("STATUS = 0x%x with REBUILD_READY, expected neither CLEARING nor SNAPSHOT", status));
+  env.model.rebuild_ready(ready);
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if (!(irq & MG_GTD_IRQ_REBUILD_READY)) throw Fail(format("IRQ_STATUS = 0x%x without REBUILD_READY", irq));
+  return ready;
+}
+
+void send_snapshot(Env& env) {
+  env.wait_until([&] { return !env.outstanding() && !env.book.replies_pending() && !env.request_waiting(); }, 20000,
+                 "the book to answer every request before the snapshot");
+  env.send(Event::raw(mg::kSnapBegin));
+  for (const auto& order : env.book.snapshot()) env.send(env.book.snapshot_record(order.first, order.second));
+  env.send(Event::raw(mg::kSnapEnd));
+}
+
+uint64_t wait_recovered(Env& env, uint64_t limit = 400000) {
+  env.wait_events_sent(limit);
+  uint64_t end = env.cycle() + 2000;
+  uint32_t status;
+  while ((status = env.read(MG_GTD_STATUS)) & (MG_GTD_STATUS_FAULT | MG_GTD_STATUS_SNAPSHOT)) {
+    if (env.cycle() >= end) throw Fail(format("STATUS = 0x%x long after SNAP_END", status));
+    env.run(8);
+  }
+  return env.cycle();
+}
+
+// CLOSE and ROLL events from the book, each queued once the one ahead has
+// been taken, so that the next one is chosen from the model's state. With an
+// event gap of 2 they run back to back.
+struct SessionStream {
+  bool on = false;
+  uint64_t sent = 0;
+  std::function<bool(Event&)> next;
+
+  void begin(Env& env) {
+    on = true;
+    Event e;
+    if (next(e)) {
+      env.send(e);
+      ++sent;
+    } else {
+      on = false;
+    }
+  }
+  void taken(Env& env, const mg::EventRecord& record) {
+    unsigned op = record.event.opcode();
+    if (!on || record.event.framing || (op != mg::kClose && op != mg::kRoll)) return;
+    Event e;
+    if (!next(e)) {
+      on = false;
+      return;
+    }
+    env.send(e);
+    ++sent;
+  }
+};
+
+// The stream runs from the fault until REBUILD_READY, or until the cap
+void close_stream_rebuild(Env& env, unsigned gap) {
+  const unsigned date = 30;
+  const uint64_t cap = 100000;
+  start(env, 5000, date);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 4, false};
+
+  // 700 DAY orders in buckets 1 to 7, 100 GTD orders far ahead, TIME orders
+  // of which one in 16 is due during the rebuild
+  uint64_t strike = safe_tick(env) + 800;
+  std::vector<unsigned> day;
+  for (unsigned h = 0; h < 65536; ++h) {
+    if (h < 700) {
+      env.send(env.book.insert_day(h, 1 + h / 100, env.cycle()));
+      day.push_back(h);
+    } else if (h < 800) {
+      env.send(env.book.insert_gtd(h, date + 30, env.cycle()));
+    } else {
+      insert_time(env, h, h % 16 ? strike + 4000 + env.rng() % 60000 : strike + 20 + (h / 16) % 640);
+    }
+    if (env.events_queued() > 64) env.run(64);
+  }
+  env.wait_events_sent(400000);
+  run_to_tick(env, strike);
+
+  // From REBUILD_REQ on, buckets 1 to 7 close once and keep their lists.
+  // Then bucket 0 rolls and closes again every 3,000 cycles until the pool
+  // runs out, so that session events take effect all through the clearing.
+  // In between, the book sends CLOSE and ROLL that are rejected.
+  SessionStream stream;
+  unsigned phase = 0;
+  uint64_t next_pair = 0, pairs = 0;
+  bool rejected_close = true;
+  stream.next = [&](Event& e) {
+    unsigned tomorrow = (env.model.date() + 1) & 0xFFFF;
+    if (phase < 7) {
+      e = Event::close(1 + phase++);
+    } else if (phase == 7) {
+      e = Event::roll(tomorrow, 1);
+      ++phase;
+    } else if (env.model.bucket_open(0)) {
+      e = Event::close(0);
+      next_pair = env.cycle() + 3000;
+    } else if (env.cycle() >= next_pair && env.model.expected_pool() > 0) {
+      e = Event::roll(tomorrow, 0);
+      ++pairs;
+    } else {
+      rejected_close = !rejected_close;
+      e = rejected_close ? Event::close(0) : Event::roll((tomorrow + 1) & 0xFFFF, 0);
+    }
+    return true;
+  };
+  uint64_t end_tick = 0, deferred = 0, last = 0;
+  std::vector<unsigned> day_seen;
+  env.on_event = [&](uint64_t cycle, const mg::EventRecord& r) {
+    stream.taken(env, r);
+    if (!r.event.framing && r.event.opcode() == mg::kSnapEnd) end_tick = env.model.timeline().max_tick_by(cycle);
+  };
+  env.on_request = [&](uint64_t cycle, const mg::Request& q, uint32_t) {
+    if (!end_tick) return;
+    if (q.cls == mg::kDay) day_seen.push_back(q.handle);
+    if (q.cls == mg::kDay || (q.cls == mg::kTime && q.key <= end_tick)) {
+      ++deferred;
+      last = cycle;
+    }
+  };
+
+  const unsigned victim = 801;
+  strike_order(env, victim, env.book.amend(victim, far_time(env, strike + 70000)));
+  env.drain_errlog();
+  env.set_event_gap(gap, gap);
+  stream.begin(env);
+  uint64_t requested = request_rebuild(env);
+  uint64_t ready = wait_rebuild_ready(env, cap + 150000, [&] {
+    if (env.cycle() >= requested + cap) stream.on = false;
+  });
+  stream.on = false;
+  uint64_t stopped = env.cycle();
+  env.wait_events_sent();
+  env.run(100);
+  env.set_event_gap(2, 2);
+  env.info(format("%" PRIu64 " CLOSE and ROLL events at one every %u cycles, %" PRIu64 " rolls of bucket 0, REBUILD_READY %" PRIu64
+                  " cycles after REBUILD_REQ, DATE %u, pool %" PRIu64,
+                  stream.sent, gap, pairs, ready - requested, env.model.date(), env.model.expected_pool()));
+  if (stopped >= requested + cap)
+    env.info(format("the stream was stopped at the cap of %" PRIu64 " cycles before REBUILD_READY", cap));
+  env.drain_errlog();
+
+  auto orders = env.book.snapshot();
+  send_snapshot(env);
+  wait_recovered(env);
+  uint64_t expected = day.size();
+  for (const auto& entry : orders)
+    expected += entry.second.cls == mg::kTime && mg::tick_of_expiry(entry.second.expiry) <= end_tick;
+  env.wait_until([&] { return deferred >= expected; }, 300000, format("%" PRIu64 " deferred requests", expected));
+  env.metric(gap == 2 ? "rebuild_close_stream_cycles" : "rebuild_close_pause_cycles", double(last - requested), 300000);
+  env.info(format("%zu snapshot records, %" PRIu64 " deferred requests, %" PRIu64 " overdue", orders.size(), expected,
+                  env.model.overdue_sent()));
+  expect_sequence(day_seen, day, "DAY orders of the closes kept across the rebuild");
+  env.on_event = nullptr;
+  env.on_request = nullptr;
+  env.final_checks();
+}
+
+}  // namespace
+
+void test_rebuild_close_stream(Env& env) { close_stream_rebuild(env, 2); }
+
+void test_rebuild_close_pause(Env& env) { close_stream_rebuild(env, 8); }
+
+namespace {
+
+// Random traffic with the cases above in between
+
+TrafficMix release_mix() {
+  TrafficMix mix;
+  mix.insert = 40;
+  mix.cancel = 15;
+  mix.fill = 10;
+  mix.amend = 20;
+  mix.close = 3;
+  mix.roll = 5;
+  mix.stale = 3;
+  mix.bad = 1;
+  mix.time = 45;
+  mix.day = 35;
+  mix.gtd = 20;
+  mix.close_ahead = 30;
+  mix.ahead_min = 2;
+  mix.ahead_max = 300;
+  mix.resting_target = 600;
+  return mix;
+}
+
+void wait_answered(Env& env) {
+  env.wait_until([&] { return env.outstanding() == 0 && env.book.replies_pending() == 0; }, 40000,
+                 "the book to answer every request");
+}
+
+// Closes far ahead until more than eight wait. Time stands still, so the
+// number of waiting closes is exact.
+unsigned ninth_burst(Env& env, unsigned& forced) {
+  uint64_t rate = freeze_time(env);
+  env.run(2000);
+  wait_answered(env);
+  uint64_t cur = env.model.cur_lo();
+  uint64_t waiting = env.model.waiting_closes();
+  unsigned count = unsigned(9 - std::min<uint64_t>(waiting, 8) + env.rng() % 3), sent = 0;
+  for (unsigned k = 0; k < count; ++k) {
+    std::vector<unsigned> open, closed;
+    for (unsigned b = 0; b < 8; ++b) (env.model.bucket_open(b) ? open : closed).push_back(b);
+    if (open.empty()) {
+      env.send(Event::roll((env.model.date() + 1) & 0xFFFF, closed[env.rng() % closed.size()]));
+      env.wait_events_sent();
+      if (env.model.record(env.model.events_seen() - 1).possible != mg::kEffect) break;
+      open.assign({0, 1, 2, 3, 4, 5, 6, 7});
+    }
+    unsigned bucket = open[env.rng() % open.size()];
+    for (unsigned n = env.rng() % 3; n > 0; --n) {
+      int h = env.book.take_handle(env.cycle(), env.mix.handle_count);
+      if (h >= 0) env.send(env.book.insert_day(unsigned(h), bucket, env.cycle()));
+    }
+    uint64_t tick = cur + 150 + env.rng() % 300;
+    forced += env.model.waiting_closes() >= 8;
+    env.send(Event::close(bucket, (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick));
+    env.wait_events_sent();
+    ++sent;
+  }
+  env.info(format("burst of %u closes with %" PRIu64 " waiting before it", sent, waiting));
+  env.set_time_rate(rate);
+  return sent;
+}
+
+// LEVELS with time standing still and the grant low, then after single grants
+unsigned levels_steps(Env& env) {
+  uint64_t rate = freeze_time(env);
+  env.set_grant(Grant::kOff);
+  wait_answered(env);
+  env.run(200);
+  unsigned reads = 0;
+  for (unsigned step = 0; step < 8; ++step) {
+    wait_answered(env);
+    env.run(60);
+    uint32_t levels = env.read(MG_GTD_LEVELS);
+    uint64_t at = env.cycle() - 1;
+    bool held = env.request_waiting();
+    mg::Request port = mg::Request::decode(env.waiting_data());
+    mg::Counter expect = env.model.due_lists(at, held ? &port : nullptr);
+    uint32_t due = MG_GTD_LEVELS_DUE(levels);
+    if (!expect.contains(due))
+      throw Fail(format("LEVELS due lists %u with time standing still, model expects %s (%s)", due, expect.text().c_str(),
+                        held ? format("h=%u g=%u on the port", port.handle, port.gen).c_str() : "no request on the port"));
+    ++reads;
+    if (!held) break;
+    env.set_grant(Grant::kAlways);
+    env.step();
+    env.set_grant(Grant::kOff);
+    env.step();
+  }
+  env.set_grant(Grant::kRandom, 0.5);
+  env.set_time_rate(rate);
+  return reads;
+}
+
+// A fault under a far order and a rebuild, with CLOSE and ROLL back to back
+// while the pool keeps a list for the overdue records
+void stream_rebuild(Env& env) {
+  uint64_t rate = env.time_rate();
+  env.quiesce();
+  env.set_time_rate(rate);
+  int victim = -1;
+  uint64_t now = env.now_tick();
+  for (const auto& entry : env.book.snapshot())
+    if (entry.second.cls == mg::kTime && mg::tick_of_expiry(entry.second.expiry) > now + 2000 &&
+        env.model.handle_live(entry.first) && !env.model.handle_uncertain(entry.first)) {
+      victim = int(entry.first);
+      break;
+    }
+  if (victim < 0) {
+    victim = env.book.take_handle(env.cycle(), env.mix.handle_count);
+    if (victim < 0) throw Fail("no handle free for the rebuild victim");
+    insert_time(env, unsigned(victim), safe_tick(env) + 5000);
+    env.wait_events_sent();
+    env.run(200);
+  }
+
+  SessionStream stream;
+  stream.next = [&](Event& e) {
+    std::vector<unsigned> open, closed;
+    for (unsigned b = 0; b < 8; ++b) (env.model.bucket_open(b) ? open : closed).push_back(b);
+    if (stream.sent >= 16) return false;
+    if (!open.empty() && (closed.empty() || env.rng() % 2)) {
+      e = Event::close(open[env.rng() % open.size()]);
+      return true;
+    }
+    if (env.model.expected_pool() < closed.size() + 2) return false;
+    e = Event::roll((env.model.date() + 1) & 0xFFFF, closed[env.rng() % closed.size()]);
+    return true;
+  };
+  env.on_event = [&](uint64_t, const mg::EventRecord& r) { stream.taken(env, r); };
+  strike_order(env, unsigned(victim), env.book.cancel(unsigned(victim), false, env.cycle()));
+  env.drain_errlog();
+  env.set_event_gap(2, 2);
+  stream.begin(env);
+  request_rebuild(env);
+  wait_rebuild_ready(env, 150000);
+  stream.on = false;
+  env.wait_events_sent();
+  env.run(100);
+  env.on_event = nullptr;
+  env.drain_errlog();
+  send_snapshot(env);
+  wait_recovered(env);
+  env.set_event_gap(2, 6);
+  env.set_grant(Grant::kRandom, 0.5);
+  env.info(format("rebuild with %" PRIu64 " CLOSE and ROLL events, DATE %u", stream.sent, env.model.date()));
+}
+
+}  // namespace
+
+void test_random_release(Env& env) {
+  start(env, 4000 + env.rng() % 4000, 30);
+  env.mix = release_mix();
+  env.book.timing = {1, 60, true};
+  env.set_grant(Grant::kRandom, 0.5);
+  env.set_event_gap(2, 6);
+  int spare = env.book.take_handle(env.cycle(), env.mix.handle_count);
+  if (spare < 0) throw Fail("no spare handle");
+  Watch watch;
+  unsigned reuses = 0, closes = 0, forced = 0, reads = 0;
+  for (unsigned segment = 0; segment < 16; ++segment) {
+    env.traffic(true);
+    for (uint64_t done = 0, length = 5000 + env.rng() % 5000; done < length; done += 500) {
+      env.run(500);
+      env.drain_errlog();
+    }
+    env.traffic(false);
+    env.wait_events_sent();
+    switch (segment % 4) {
+      case 0: {
+        wait_answered(env);
+        int h = env.book.take_handle(env.cycle(), env.mix.handle_count);
+        if (h < 0) break;
+        const unsigned opcodes[] = {mg::kCancel, mg::kFill, mg::kAmend};
+        ReuseCase c{opcodes[env.rng() % 3], false, int(env.rng() % 23) - 6, unsigned(env.rng() % 3)};
+        watch.attach(env);
+        reuse_case(env, watch, unsigned(h), c, {}, unsigned(spare), false);
+        env.on_request = nullptr;
+        env.on_reply = nullptr;
+        ++reuses;
+        break;
+      }
+      case 1:
+        closes += ninth_burst(env, forced);
+        break;
+      case 2:
+        reads += levels_steps(env);
+        break;
+      default:
+        if (segment == 7) stream_rebuild(env);
+        else reads += levels_steps(env);
+        break;
+    }
+    env.drain_errlog();
+  }
+
+  // Let every waiting CLOSE reach its close tick
+  env.set_grant(Grant::kAlways);
+  uint64_t last = env.model.last_close_tick();
+  if (last >= env.now_tick()) {
+    env.wait_events_sent();
+    uint64_t at = env.jump_time((last + 1) * kNsPerTick + 1);
+    env.run(at - env.cycle() + 100);
+  }
+  env.final_checks();
+  env.info(format("%u reuse cases, %u closes in bursts of which %u found eight waiting, %u LEVELS reads, %" PRIu64
+                  " requests, %" PRIu64 " events",
+                  reuses, closes, forced, reads, env.requests_sent, env.model.events_seen()));
+  if (!forced) throw Fail("no CLOSE of the bursts found eight closes waiting");
+}
+
+}  // namespace tb
