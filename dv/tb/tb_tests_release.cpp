@@ -774,14 +774,16 @@ unsigned ninth_burst(Env& env, unsigned& forced) {
   return sent;
 }
 
-// LEVELS with time standing still and the grant low, then after single grants
-unsigned levels_steps(Env& env) {
-  uint64_t rate = freeze_time(env);
+// Due lists pile up behind a withheld grant. LEVELS is then read with time
+// standing still, and again after each single grant.
+unsigned levels_steps(Env& env, std::vector<std::string>& misses) {
   env.set_grant(Grant::kOff);
+  env.run(1500);
+  uint64_t rate = freeze_time(env);
   wait_answered(env);
   env.run(200);
   unsigned reads = 0;
-  for (unsigned step = 0; step < 8; ++step) {
+  for (unsigned step = 0; step < 16; ++step) {
     wait_answered(env);
     env.run(60);
     uint32_t levels = env.read(MG_GTD_LEVELS);
@@ -790,9 +792,13 @@ unsigned levels_steps(Env& env) {
     mg::Request port = mg::Request::decode(env.waiting_data());
     mg::Counter expect = env.model.due_lists(at, held ? &port : nullptr);
     uint32_t due = MG_GTD_LEVELS_DUE(levels);
-    if (!expect.contains(due))
-      throw Fail(format("LEVELS due lists %u with time standing still, model expects %s (%s)", due, expect.text().c_str(),
-                        held ? format("h=%u g=%u on the port", port.handle, port.gen).c_str() : "no request on the port"));
+    // A wrong count changes nothing else, so the test goes on and reports it at the end
+    if (!expect.contains(due)) {
+      std::string port_text = held ? format("h=%u g=%u on the port", port.handle, port.gen) : "no request on the port";
+      misses.push_back(format("cycle %" PRIu64 ": LEVELS due lists %u, model expects %s (%s)", at, due,
+                              expect.text().c_str(), port_text.c_str()));
+      env.info(misses.back());
+    }
     ++reads;
     if (!held) break;
     env.set_grant(Grant::kAlways);
@@ -871,6 +877,7 @@ void test_random_release(Env& env) {
   if (spare < 0) throw Fail("no spare handle");
   Watch watch;
   unsigned reuses = 0, closes = 0, forced = 0, reads = 0;
+  std::vector<std::string> misses;
   for (unsigned segment = 0; segment < 16; ++segment) {
     env.traffic(true);
     for (uint64_t done = 0, length = 5000 + env.rng() % 5000; done < length; done += 500) {
@@ -897,11 +904,11 @@ void test_random_release(Env& env) {
         closes += ninth_burst(env, forced);
         break;
       case 2:
-        reads += levels_steps(env);
+        reads += levels_steps(env, misses);
         break;
       default:
         if (segment == 7) stream_rebuild(env);
-        else reads += levels_steps(env);
+        else reads += levels_steps(env, misses);
         break;
     }
     env.drain_errlog();
@@ -920,6 +927,9 @@ void test_random_release(Env& env) {
                   " requests, %" PRIu64 " events",
                   reuses, closes, forced, reads, env.requests_sent, env.model.events_seen()));
   if (!forced) throw Fail("no CLOSE of the bursts found eight closes waiting");
+  if (!misses.empty())
+    throw Fail(format("%zu of %u LEVELS reads differ from the model, the first at %s", misses.size(), reads,
+                      misses[0].c_str()));
 }
 
 }  // namespace tb
