@@ -323,7 +323,8 @@ void test_ninth_close(Env& env) {
   env.info(format("first set drained %" PRIu64 " cycles after the last CLOSE",
                   log.seen.back().first - env.model.last_event_cycle()));
 
-  // With time running, four more closes each make one of the second set due
+  // With time running, four more closes each make one of the second set due,
+  // ahead of a TIME order a few ticks on
   env.send(Event::roll(date + 2, 0));
   insert_day(200);
   env.wait_events_sent();
@@ -333,6 +334,7 @@ void test_ninth_close(Env& env) {
     env.run(400);
     sync_cur(env);
     size_t before = log.seen.size();
+    insert_time(env, handle++, safe_tick(env) + 3);
     env.send(Event::close(b, close_at(third_ticks[b])));
     env.wait_events_sent();
     env.wait_until([&] {
