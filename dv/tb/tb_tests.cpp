@@ -2238,6 +2238,13 @@ void test_stale_reuse(Env& env);
 void test_repop_reuse_early(Env& env);
 void test_fault_session_stream(Env& env);
 void test_levels_drain(Env& env);
+// In tb_tests_release.cpp
+void test_handle_reuse_after_stale(Env& env);
+void test_ninth_close(Env& env);
+void test_levels_during_drain(Env& env);
+void test_rebuild_close_stream(Env& env);
+void test_rebuild_close_pause(Env& env);
+void test_random_release(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2317,6 +2324,12 @@ const std::vector<TestEntry>& test_registry() {
       {"repop_reuse_early", test_repop_reuse_early, false, 1500000},
       {"fault_session_stream", test_fault_session_stream, false, 1000000},
       {"levels_drain", test_levels_drain, false, 600000},
+      {"handle_reuse_after_stale", test_handle_reuse_after_stale, false, 1300000},
+      {"ninth_close", test_ninth_close, false, 220000},
+      {"levels_during_drain", test_levels_during_drain, false, 230000},
+      {"rebuild_close_stream", test_rebuild_close_stream, false, 1350000},
+      {"rebuild_close_pause", test_rebuild_close_pause, false, 1350000},
+      {"random_release", test_random_release, false, 900000},
   };
   return tests;
 }
