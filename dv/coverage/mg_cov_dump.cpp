@@ -1,9 +1,13 @@
 // Coverage dump for every model of a coverage build
 
+#include <cctype>
 #include <cstdio>
 #include <cstdlib>
+#include <fstream>
+#include <iterator>
 #include <new>
 #include <string>
+#include <vector>
 
 #include <unistd.h>
 
@@ -24,12 +28,34 @@ int used = 0;
 int dumps = 0;
 bool hooked = false;
 
+// File names carry the program and its test and seed, so that the report can
+// tell what each run added.
+std::string run_name() {
+  std::ifstream file("/proc/self/cmdline", std::ios::binary);
+  std::string text((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());
+  std::vector<std::string> args;
+  for (size_t at = 0; at < text.size();) {
+    size_t end = text.find('\0', at);
+    if (end == std::string::npos) end = text.size();
+    args.push_back(text.substr(at, end - at));
+    at = end + 1;
+  }
+  std::string name = args.empty() ? "run" : args[0].substr(args[0].rfind('/') + 1);
+  for (size_t i = 1; i + 1 < args.size(); i++) {
+    if (args[i] == "--test" || args[i] == "--seed") name += "-" + args[i + 1];
+  }
+  for (char& c : name) {
+    if (!std::isalnum(static_cast<unsigned char>(c)) && c != '-' && c != '_') c = '_';
+  }
+  return name;
+}
+
 // Write the counts of a whole context, then forget its points. A second model
 // of the same context (the twin of the dual test) is written with the first.
 void write_context(VerilatedContext* context) {
   const char* dir = std::getenv("MG_COV_DIR");
-  std::string name = std::string(dir ? dir : ".") + "/cov-" + std::to_string(getpid()) + "-" +
-                     std::to_string(dumps++) + ".dat";
+  std::string name = std::string(dir ? dir : ".") + "/cov-" + run_name() + "-" + std::to_string(getpid()) +
+                     "-" + std::to_string(dumps++) + ".dat";
   context->coveragep()->write(name);
   context->coveragep()->clear();
   for (int i = 0; i < used; i++) {

@@ -131,6 +131,48 @@ def run_tool(command, cwd=None):
         return subprocess.CompletedProcess(command, 1, "", str(error))
 
 
+def point_key(fields, root, modules):
+    """Key of an RTL line or branch point or a plan cover point, else None."""
+    kind = fields.get("t", "")
+    name = repo_path(fields.get("f", ""), root)
+    if name is None:
+        return None
+    if kind == "user" and name == COVER_FILE:
+        return ("cover", fields.get("o", "?"))
+    if kind not in ("line", "branch") or not name.startswith("rtl/") or name.startswith(MODEL_DIR):
+        return None
+    module = re.sub(r"__pi\d+$", "", fields.get("page", "/").split("/", 1)[1])
+    if module not in modules:
+        return None
+    return (module, name, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
+
+
+def run_name(path):
+    """Bench folder and program, test and seed, from a dump file name."""
+    base = os.path.basename(path)
+    match = re.match(r"cov-(.+)-\d+-\d+\.dat$", base)
+    folder = os.path.basename(os.path.dirname(path))
+    return f"{folder}/{match.group(1) if match else base}"
+
+
+def write_runs(files, root, modules, path):
+    """Points each run hits and the points that no other run hits."""
+    hits = collections.defaultdict(set)
+    for file in files:
+        run = run_name(file)
+        for fields, count in read_points(file):
+            if count:
+                key = point_key(fields, root, modules)
+                if key is not None:
+                    hits[run].add(key)
+    owners = collections.Counter(key for keys in hits.values() for key in keys)
+    with open(path, "w", encoding="utf-8") as out:
+        out.write(f"{'run':<48} {'hit':>6} {'only':>6}\n")
+        rows = [(run, len(keys), sum(1 for key in keys if owners[key] == 1)) for run, keys in hits.items()]
+        for run, hit, only in sorted(rows, key=lambda row: (-row[2], row[0])):
+            out.write(f"{run:<48} {hit:>6} {only:>6}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", required=True)
@@ -178,20 +220,15 @@ def main():
     code = collections.Counter()
     meta = {}
     covers = collections.Counter()
+    cover_lines = {}
     for fields, count in points:
-        kind = fields.get("t", "")
-        name = repo_path(fields.get("f", ""), root)
-        if name is None:
+        key = point_key(fields, root, modules)
+        if key is None:
             continue
-        if kind == "user" and name == COVER_FILE:
-            covers[fields.get("o", "?")] += count
+        if key[0] == "cover":
+            covers[key[1]] += count
+            cover_lines[key[1]] = int(fields.get("l", 0))
             continue
-        if kind not in ("line", "branch") or not name.startswith("rtl/") or name.startswith(MODEL_DIR):
-            continue
-        module = re.sub(r"__pi\d+$", "", fields.get("page", "/").split("/", 1)[1])
-        if module not in modules:
-            continue
-        key = (module, name, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
         code[key] += count
         meta[key] = fields.get("S", fields.get("l", ""))
 
@@ -202,6 +239,15 @@ def main():
             if rule.file == name and line in rule.lines:
                 rule.used += 1
                 excluded.add(key)
+                break
+
+    # Cover points that no stimulus can reach are excluded the same way
+    cover_reasons = {}
+    for point, line in cover_lines.items():
+        for rule in rules:
+            if rule.file == COVER_FILE and line in rule.lines:
+                rule.used += 1
+                cover_reasons[point] = rule.reason
                 break
     for rule in rules:
         if not rule.used:
@@ -255,7 +301,7 @@ def main():
         print(f"{module:<24} {lh:>6}/{lt:<5} {percent(lh, lt):5.1f}% {bh:>6}/{bt:<5} {percent(bh, bt):5.1f}%")
     lh, lt, bh, bt = totals
     print(f"{'total':<24} {lh:>6}/{lt:<5} {percent(lh, lt):5.1f}% {bh:>6}/{bt:<5} {percent(bh, bt):5.1f}%")
-    print(f"excluded points: {len(excluded)} by {len(rules)} rules")
+    print(f"excluded: {len(excluded)} line and branch points and {len(cover_reasons)} cover points by {len(rules)} rules")
 
     with open(os.path.join(args.build, "missed.txt"), "w", encoding="utf-8") as out:
         for module, name, line, kind, comment in sorted(missed):
@@ -277,13 +323,25 @@ def main():
     # Cover points of the plan
     if not covers:
         failures.append(f"no cover points from {COVER_FILE}")
-    hit = sum(1 for count in covers.values() if count)
+    hit = sum(1 for name, count in covers.items() if count and name not in cover_reasons)
+    counted = len(covers) - len(cover_reasons)
     for name in sorted(covers):
-        state = "hit" if covers[name] else "MISSED"
-        print(f"cover {name:<28} {state:<7} {covers[name]}")
-    print(f"cover points: {hit} of {len(covers)} hit")
-    if hit != len(covers):
-        failures.append(f"{len(covers) - hit} cover points missed")
+        if name in cover_reasons:
+            print(f"cover {name:<28} {'excluded':<8} {covers[name]:<8} {cover_reasons[name]}")
+            if covers[name]:
+                failures.append(f"excluded cover point {name} was hit")
+        else:
+            print(f"cover {name:<28} {'hit' if covers[name] else 'MISSED':<8} {covers[name]}")
+    print(f"cover points: {hit} of {counted} hit, {len(cover_reasons)} excluded")
+    if hit != counted:
+        failures.append(f"{counted - hit} cover points missed")
+
+    runs = os.path.join(args.build, "runs.txt")
+    try:
+        write_runs(files, root, modules, runs)
+        print(f"points hit by each run in {runs}")
+    except (OSError, ValueError) as error:
+        failures.append(f"per-run figures: {error}")
 
     for failure in failures:
         print(f"FAIL coverage: {failure}")
