@@ -2224,6 +2224,14 @@ void test_scrub_long_list(Env& env);
 void test_scrub_stop(Env& env);
 void test_perf_first_request_pages(Env& env);
 
+// In tb_tests_cover.cpp
+void test_cover_page_steps(Env& env);
+void test_cover_window_full(Env& env);
+void test_cover_reply_with_cancel(Env& env);
+void test_cover_fault_emitter(Env& env);
+void test_cover_snap_abandons(Env& env);
+void test_cover_fault_snapshot(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -2291,6 +2299,12 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_long_list", test_scrub_long_list, false, 5000000},
       {"scrub_stop", test_scrub_stop, false, 3500000},
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
+      {"cover_page_steps", test_cover_page_steps, false, 600000},
+      {"cover_window_full", test_cover_window_full, false, 600000},
+      {"cover_reply_with_cancel", test_cover_reply_with_cancel, false, 600000},
+      {"cover_fault_emitter", test_cover_fault_emitter, false, 800000},
+      {"cover_snap_abandons", test_cover_snap_abandons, false, 800000},
+      {"cover_fault_snapshot", test_cover_fault_snapshot, false, 1000000},
   };
   return tests;
 }
