@@ -101,9 +101,10 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
-# Coverage of the RTL over the unit benches and the top-level tests, with the
-# cover points of doc/verification_plan.rst (outside CI)
+# Coverage of the RTL over the unit benches and the top-level tests of its own
+# list, with the cover points of doc/verification_plan.rst
 COV_BUILD := $(BUILD)/coverage
+COV_TESTS ?= dv/coverage/tests.txt
 
 # Planted test bugs, each in its own copy of the RTL (outside CI)
 MUTANT_BUILD := $(BUILD)/mutants
@@ -114,7 +115,7 @@ MUTANT_TIMEOUT ?= 1800
 .PHONY: coverage mutants
 
 coverage:
-	JOBS=$(JOBS) VERILATOR=$(VERILATOR) dv/coverage/run.sh $(COV_BUILD)
+	JOBS=$(JOBS) VERILATOR=$(VERILATOR) MG_COV_TESTS=$(abspath $(COV_TESTS)) dv/coverage/run.sh $(COV_BUILD)
 
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(MUTANT_BUILD) $(MUTANT_TABLE)

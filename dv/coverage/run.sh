@@ -7,14 +7,20 @@ cov=$(mkdir -p "$1" && cd "$1" && pwd)
 stage="${2:-all}"
 shift $(($# < 2 ? $# : 2))
 jobs="${JOBS:-2}"
+tests="${MG_COV_TESTS:-$root/dv/coverage/tests.txt}"
 status=0
+
+# The unit benches build and run beside the testbench build, each lane with
+# half the jobs. The tests then take every job, and the unit lane's last runs
+# overlap them a little.
+unit_jobs=$(((jobs + 1) / 2))
+tb_jobs=$((jobs - unit_jobs > 0 ? jobs - unit_jobs : 1))
 
 MG_VERILATOR=$(command -v "${VERILATOR:-verilator}") || {
   echo "FAIL coverage: no Verilator on the PATH"
   exit 1
 }
 export MG_VERILATOR
-export MG_COV_JOBS="$jobs"
 wrapper="$root/dv/coverage/bin/verilator"
 
 # The tick bench calls verilator by name, so the wrapper goes first on the PATH.
@@ -29,35 +35,46 @@ run_units() {
     data="$cov/data/unit-$unit"
     rm -rf "$data" && mkdir -p "$data" "$cov/unit/$unit"
     echo "coverage: unit $unit"
-    if MG_COV_DIR="$data" "${MAKE:-make}" -C "$root/dv/unit/$unit" BUILD="$cov/unit/$unit" \
-      VERILATOR="$wrapper" JOBS="$jobs" run >"$cov/unit-$unit.log" 2>&1; then
+    if MG_COV_DIR="$data" MG_COV_JOBS="$unit_jobs" "${MAKE:-make}" -C "$root/dv/unit/$unit" \
+      BUILD="$cov/unit/$unit" VERILATOR="$wrapper" JOBS="$unit_jobs" run >"$cov/unit-$unit.log" 2>&1; then
       echo "PASS unit $unit"
     else
       echo "FAIL unit $unit (log $cov/unit-$unit.log)"
       status=1
     fi
   done
+  return $status
 }
 
 run_tests() {
   data="$cov/data/tests"
   rm -rf "$data" && mkdir -p "$data"
   echo "coverage: top-level testbench"
-  if ! "${MAKE:-make}" -C "$root" BUILD="$cov" VERILATOR="$wrapper" JOBS="$jobs" tb >"$cov/tb-build.log" 2>&1; then
+  # make does not see the coverage files, so a change there forces a new build.
+  if [ -e "$cov/tb/Vmg_sweeper" ] && [ -n "$(find "$root/dv/coverage" -newer "$cov/tb/Vmg_sweeper")" ]; then
+    rm -f "$cov/tb/Vmg_sweeper"
+  fi
+  if ! MG_COV_JOBS="$tb_jobs" "${MAKE:-make}" -C "$root" BUILD="$cov" VERILATOR="$wrapper" JOBS="$tb_jobs" tb \
+    >"$cov/tb-build.log" 2>&1; then
     tail -n 30 "$cov/tb-build.log"
     echo "FAIL coverage: testbench build"
     status=1
     return
   fi
-  MG_COV_DIR="$data" JOBS="$jobs" "$root/dv/run_tests.sh" "$cov/tb/Vmg_sweeper" \
-    "$root/dv/tests/list.txt" "$cov/tests" || status=1
+  echo "coverage: tests of $tests"
+  MG_COV_DIR="$data" JOBS="$jobs" "$root/dv/run_tests.sh" "$cov/tb/Vmg_sweeper" "$tests" "$cov/tests" || status=1
 }
 
 case "$stage" in
-  units) run_units "$@" ;;
-  tests) run_tests ;;
+  units) unit_jobs=$jobs; run_units "$@" || status=1 ;;
+  tests) tb_jobs=$jobs; run_tests ;;
   report) ;;
-  all) run_units; run_tests ;;
+  all)
+    run_units &
+    units=$!
+    run_tests
+    wait "$units" || status=1
+    ;;
   *) echo "usage: run.sh BUILD_DIR [all | tests | report | units [NAME...]]"; exit 2 ;;
 esac
 
