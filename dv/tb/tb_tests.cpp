@@ -2231,6 +2231,7 @@ void test_cover_reply_with_cancel(Env& env);
 void test_cover_fault_emitter(Env& env);
 void test_cover_snap_abandons(Env& env);
 void test_cover_fault_snapshot(Env& env);
+void test_cover_horizon_step(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2305,6 +2306,7 @@ const std::vector<TestEntry>& test_registry() {
       {"cover_fault_emitter", test_cover_fault_emitter, false, 800000},
       {"cover_snap_abandons", test_cover_snap_abandons, false, 800000},
       {"cover_fault_snapshot", test_cover_fault_snapshot, false, 1000000},
+      {"cover_horizon_step", test_cover_horizon_step, false, 600000},
   };
   return tests;
 }

@@ -352,4 +352,31 @@ void test_cover_fault_snapshot(Env& env) {
   env.final_checks();
 }
 
+// A forward step of the whole horizon, followed only into its catch-up. The
+// full catch-up is the horizon_empty test, which takes far longer than the
+// coverage run can give it, so we start over from reset.
+void test_cover_horizon_step(Env& env) {
+  start_at(env, 5000000, 0);
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  uint64_t target = cur + env.model.params().horizon() + 5;
+  uint64_t at = env.jump_time(target * kNsPerTick + 1);
+  env.run(at - env.cycle() + 70);
+  uint64_t lo = env.read(MG_GTD_NOW_TICK_LO), hi = env.read(MG_GTD_NOW_TICK_HI);
+  if (((hi & 0xFFF) << 32 | lo) != target)
+    throw Fail(format("NOW_TICK %" PRIu64 " 70 cycles after a step to %" PRIu64, (hi & 0xFFF) << 32 | lo, target));
+  env.run(2000);
+  if (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_CATCHING_UP)) throw Fail("CATCHING_UP clear after a step of the horizon");
+
+  env.reset_dut();
+  env.wait_ready();
+  env.enable();
+  env.set_time_rate(5000);
+  uint64_t tick = safe_tick(env) + 4;
+  for (unsigned h = 0; h < 8; ++h) insert_time(env, h, tick + h);
+  run_to_tick(env, tick + 12);
+  env.run(200);
+  env.final_checks();
+}
+
 }  // namespace tb
