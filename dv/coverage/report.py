@@ -141,7 +141,10 @@ def point_key(fields, root, modules):
         return ("cover", fields.get("o", "?"))
     if kind not in ("line", "branch") or not name.startswith("rtl/") or name.startswith(MODEL_DIR):
         return None
-    module = re.sub(r"__pi\d+$", "", fields.get("page", "/").split("/", 1)[1])
+    # Verilator names a module built with other parameters after them
+    # (mg_audit__N4_L2..., mg_errlog__W56, mg_fe_results__pi14), and no RTL
+    # module name holds a double underscore.
+    module = fields.get("page", "/").split("/", 1)[1].split("__", 1)[0]
     if module not in modules:
         return None
     return (module, name, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
