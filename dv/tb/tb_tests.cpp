@@ -2232,6 +2232,7 @@ void test_cover_fault_emitter(Env& env);
 void test_cover_snap_abandons(Env& env);
 void test_cover_fault_snapshot(Env& env);
 void test_cover_horizon_step(Env& env);
+void test_cover_cascade_l3(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2307,6 +2308,7 @@ const std::vector<TestEntry>& test_registry() {
       {"cover_snap_abandons", test_cover_snap_abandons, false, 800000},
       {"cover_fault_snapshot", test_cover_fault_snapshot, false, 1000000},
       {"cover_horizon_step", test_cover_horizon_step, false, 600000},
+      {"cover_cascade_l3", test_cover_cascade_l3, false, 600000},
   };
   return tests;
 }

@@ -379,4 +379,20 @@ void test_cover_horizon_step(Env& env) {
   env.final_checks();
 }
 
+// Orders more than a hyperpage ahead of cur sit on a level 3 list, which the
+// tick engine checks out when cur reaches their hyperpage
+void test_cover_cascade_l3(Env& env) {
+  const uint64_t hyper = 1ull << 20;
+  start_at(env, 3 * hyper + 50, 0);
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  for (unsigned h = 0; h < 40; ++h) insert_time(env, h, cur + hyper + 2000 + env.rng() % 3000);
+  env.wait_events_sent();
+  env.run(200);
+  env.jump_time((cur + hyper + 6000) * kNsPerTick + 1);
+  env.settle_time();
+  sync_cur(env);
+  env.final_checks();
+}
+
 }  // namespace tb
