@@ -121,14 +121,35 @@ cannot be trusted.
 Exclusions are kept in one file, ``dv/coverage/exclusions``, one rule a line
 with its reason. A rule names a file and a source text that occurs on exactly
 one line of it, or a range from that line to a later one, so the rules follow
-the RTL as it changes. A rule that matches no point fails the report. We
-exclude only what no stimulus can reach by design, never a point that is
-merely hard to reach.
+the RTL as it changes. A cover point is excluded the same way, by the label
+of its cover property in the checker, and the report lists it as excluded
+with the reason. A rule that matches no point fails the report, and so does
+an excluded cover point that is hit. We exclude only what no stimulus can
+reach by design, never a point that is merely hard to reach.
 
 The coverage build goes through ``dv/coverage/bin/verilator``, which adds the
 coverage options and a small module that writes the counts of every model
 just before the model is freed, because the benches create and delete their
-models without writing coverage themselves.
+models without writing coverage themselves. The dump files are named after
+the program, test and seed, and the report writes ``build/coverage/runs.txt``
+with the points each run hits and the points that no other run hits. The
+configuration file ``dv/coverage/coverage.vlt`` turns line and branch
+counters off in the checkers, the bench tops and the macro models, which
+are not measured anyway. Their cover properties keep their counters.
+
+The coverage run does not take ``dv/tests/list.txt``. It runs its own list,
+``dv/coverage/tests.txt``, with each top-level test once and with one seed,
+because the coverage run measures what the stimulus reaches and the further
+seeds of ``make test`` are there to find wrong behaviour. The horizon tests and the full-size
+performance and rebuild tests are left out, because each alone would take most
+of the run, and the list names them. Runs of six of them, cut short after at
+most two and a half CPU minutes each, reached no point that the rest of the
+list misses, apart from c_cascade_l3 in horizon_sparse. perf_event_rate was
+not tried. Two short tests take their place: cover_horizon_step takes the step
+of the horizon without the catch-up, and cover_cascade_l3 checks out a level 3
+slot. ``make test`` keeps the full list. The unit benches build and run beside
+the testbench build, each with half of ``JOBS``, and the tests then run
+``JOBS`` at a time.
 
 Cover points
 ------------
@@ -276,6 +297,13 @@ c_scrub_mismatch            the scrubber finds a mismatch
 c_reset_busy                rst_n asserted with traffic or operations in flight
 ==========================  ==========================================================
 
+From FAULT until SNAP_BEGIN the list engine grants only the CLEARs of the
+audit unit, which write and never read, and CLOSE and ROLL, which use no
+stored word. No operation can then meet an uncorrectable word, so
+c_fault_in_clear, c_fault_in_settle and c_fault_in_ready cannot be hit and
+are excluded. They stay in the checker, so that the report fails if the
+design ever lets such an operation through.
+
 The design review adds cases that these points cover: an INSERT at a tail
 followed at once by a CANCEL (c_link_then_unlink), a drain overtaken by a
 cancel (c_head_mismatch, c_race_kill_cancel), the cascade into a page whose
@@ -309,32 +337,35 @@ random source, so it can be repeated.
 Status
 ------
 
-The coverage run was made on the tree before the scrubber, the close ticks
-and CLOSE and ROLL in FAULT were built, with the seven unit benches and the 48
-lines of ``dv/tests/list.txt``, all passing. It measured 1,816 of 1,825 lines
-(99.5 %) and 523 of 532 branches (98.3 %), with 117 points excluded by seven
-rules. The missed points are the else arms of the audit sequencer's waits in
-the clear pass and the flush, three overdue-list cases of the snapshot
-placement, the overdue-list release in mg_session, a cascade result
-arriving while it checks its source, a link wait in the front end, the reset
-arm of one block in mg_tick_convert and the parameter-constant arm of the
-audit pass length, which only the formal size takes.
+The last coverage run was made on the current RTL with ``make coverage`` at
+``JOBS=2`` on a shared machine whose load stayed near 30. It was stopped after
+97 minutes, with five of the seven unit benches (convert, emitter, list, regs,
+session) and 20 of the tests of ``dv/coverage/tests.txt`` done, all passing
+apart from horizon_empty, which was stopped on purpose and has since left the
+list. The report was then run on that data together with single runs of the
+cover tests, smoke, registers and errors from coverage builds of the same RTL.
+It counts 2,357 of 2,372 lines (99.4 %) and 707 of 716 branches (98.7 %), with
+153 points excluded. Only the branches of mg_fe_ingress are below 90 %
+(84.6 %). Their missed arms are framing cases (a second beat without TLAST,
+the discard state), which the framing test is meant to drive. It had not run.
+Of the 115 cover points that count, 101 were hit and 3 are excluded. Thirteen
+of the 14 missed points are, by their names, the subjects of tests that had
+not run (framing, protocol, disable, roll_pool, close_in_fault, roll_in_fault,
+rebuild_events and the rebuilds after a tick engine fault). The fourteenth,
+c_cascade_l3, was reached only by horizon_sparse, which the list leaves out,
+so cover_cascade_l3 was added afterwards. A full run of the current tree is
+still to be made.
 
-Of the 118 cover points, 92 were hit. The 26 missed fall into three groups:
+Each test pays about 30 CPU seconds for the 65,536-cycle initialization,
+because the simulation copies the node RAMs every cycle for the sampled values
+of the list integrity checker's assertions. In the coverage build that copy
+takes about four fifths of the simulation time (measured on smoke), and the
+``make test`` build binds the same checker. The coverage list costs about 90
+CPU minutes, the longest tests (close_replicas, dual, scrub_traffic) 4 to 6
+minutes each, and the testbench build about 3.5. At ``JOBS=8`` on an idle
+machine we therefore expect about 13 minutes, above the 10-minute aim, until
+that copy goes away.
 
-- behaviour not yet in the RTL or the tests: c_close_waits, c_close_late and
-  c_close_push (close ticks), the eight c_close_in and c_roll_in points (CLOSE
-  and ROLL in FAULT), and c_scrub_list, c_scrub_mismatch, c_fault_scrub_cause
-  and c_fault_from_au (the scrubber),
-- stimulus that no test produces yet: c_fault_from_em, c_fault_in_snapshot,
-  c_race_accept_same_cycle, c_race_stale_same_cycle, c_step_in_page,
-  c_step_back_in_page, c_window_full and c_snap_abandons,
-- c_fault_in_clear, c_fault_in_settle and c_fault_in_ready, which may be
-  unreachable, because only clears and register-only operations issue in
-  those states and neither reads a stored word. They stay in the plan until
-  the audit design settles it.
-
-``make coverage`` therefore fails on the cover points, not on the figures. The
-mutant table has no rows yet. The harness was tried on three trial mutants
+The mutant table has no rows yet. The harness was tried on three trial mutants
 that are not in the table: one was killed by ``registers``, one survived
 ``mix_basic`` and one did not build and was reported as not judged.
