@@ -2245,6 +2245,15 @@ void test_levels_during_drain(Env& env);
 void test_rebuild_close_stream(Env& env);
 void test_rebuild_close_pause(Env& env);
 void test_random_release(Env& env);
+// In tb_tests_cover.cpp
+void test_cover_page_steps(Env& env);
+void test_cover_window_full(Env& env);
+void test_cover_reply_with_cancel(Env& env);
+void test_cover_fault_emitter(Env& env);
+void test_cover_snap_abandons(Env& env);
+void test_cover_fault_snapshot(Env& env);
+void test_cover_horizon_step(Env& env);
+void test_cover_cascade_l3(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2330,6 +2339,14 @@ const std::vector<TestEntry>& test_registry() {
       {"rebuild_close_stream", test_rebuild_close_stream, false, 1350000},
       {"rebuild_close_pause", test_rebuild_close_pause, false, 1350000},
       {"random_release", test_random_release, false, 900000},
+      {"cover_page_steps", test_cover_page_steps, false, 600000},
+      {"cover_window_full", test_cover_window_full, false, 600000},
+      {"cover_reply_with_cancel", test_cover_reply_with_cancel, false, 600000},
+      {"cover_fault_emitter", test_cover_fault_emitter, false, 800000},
+      {"cover_snap_abandons", test_cover_snap_abandons, false, 800000},
+      {"cover_fault_snapshot", test_cover_fault_snapshot, false, 1000000},
+      {"cover_horizon_step", test_cover_horizon_step, false, 600000},
+      {"cover_cascade_l3", test_cover_cascade_l3, false, 600000},
   };
   return tests;
 }
