@@ -26,6 +26,7 @@ rtl/mg_secded_dec.v
 rtl/mg_tick_engine.v
 rtl/mg_time_track.v
 rtl/mg_increment.v
+rtl/mg_registered_increment.v
 rtl/mg_cascade.v
 rtl/mg_close_queue.v
 rtl/mg_session.v

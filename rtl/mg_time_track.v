@@ -99,7 +99,7 @@ module mg_time_track (
   reg [TIME_W-1:0] mag_s1;
   reg [PARTS*(PART_W+1)-1:0] edge_plain_s1;
   reg [PARTS*(PART_W+1)-1:0] edge_carry_s1;
-  reg [TICK_W-1:0] tick_up_s1;
+  wire [TICK_W-1:0] tick_up_s1;
 
   reg valid_s2;
   reg down_s2;
@@ -236,14 +236,14 @@ module mg_time_track (
     end
   end
 
-  // Next tick
-  wire [TICK_W-1:0] now_tick_plus;
-
-  mg_increment #(
+  // Next tick, which is registered in parts like the edge
+  mg_registered_increment #(
       .WIDTH(TICK_W)
   ) u_tick_increment (
+      .clk  (clk),
+      .rst_n(rst_n),
       .value(now_tick),
-      .sum  (now_tick_plus)
+      .sum  (tick_up_s1)
   );
 
   // Pass pipeline
@@ -254,7 +254,6 @@ module mg_time_track (
       mag_s1 <= {TIME_W{1'b0}};
       edge_plain_s1 <= {PARTS * (PART_W + 1) {1'b0}};
       edge_carry_s1 <= {PARTS * (PART_W + 1) {1'b0}};
-      tick_up_s1 <= {TICK_W{1'b0}};
       valid_s2 <= 1'b0;
       down_s2 <= 1'b0;
       high_gt_s2 <= {STEPS{1'b0}};
@@ -270,7 +269,6 @@ module mg_time_track (
       mag_s1 <= diff_mag;
       edge_plain_s1 <= edge_part_plain;
       edge_carry_s1 <= edge_part_carry;
-      tick_up_s1 <= now_tick_plus;
 
       valid_s2 <= general_s1;
       down_s2 <= down_s1;

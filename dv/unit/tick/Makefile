@@ -2,7 +2,8 @@
 BUILD ?= ../../../build/unit/tick
 RTL = ../../../rtl
 INC = $(RTL)/include
-ENGINE = $(RTL)/mg_tick_engine.v $(RTL)/mg_time_track.v $(RTL)/mg_increment.v $(RTL)/mg_cascade.v $(RTL)/mg_close_queue.v \
+ENGINE = $(RTL)/mg_tick_engine.v $(RTL)/mg_time_track.v $(RTL)/mg_registered_increment.v $(RTL)/mg_cascade.v \
+  $(RTL)/mg_close_queue.v \
   ../../checkers/mg_tick_checker.sv
 JOBS ?= 2
 VFLAGS = --cc --exe --build -j $(JOBS) -O2 -Wall -I$(INC) -CFLAGS "-O2 -std=c++17"
@@ -13,7 +14,7 @@ SMALL_DEFS = -CFLAGS "-DL0B=2 -DL1B=2 -DL2B=2 -DL3B=2 -DNODE_BITS=4 -DSESS_B=1 -
 
 all: run
 
-$(BUILD)/time/Vmg_time_track: $(RTL)/mg_time_track.v $(RTL)/mg_increment.v tb_time_track.cpp
+$(BUILD)/time/Vmg_time_track: $(RTL)/mg_time_track.v $(RTL)/mg_registered_increment.v tb_time_track.cpp
 	verilator $(VFLAGS) --top-module mg_time_track -Mdir $(BUILD)/time $^
 
 $(BUILD)/engine/Vmg_tick_engine: $(ENGINE) tb_tick_engine.cpp
