@@ -195,13 +195,13 @@ module mg_tick_engine (
   reg te_live;
   reg [TICK_W-1:0] te_cur_q;
   reg [TICK_W-1:0] te_cur_next;
-  reg [PAGE_W-1:0] te_page_plus;
+  wire [PAGE_W-1:0] te_page_plus;
   reg [PAGE_W-1:0] te_f0_q;
   reg [SUPER_W-1:0] te_f1_q;
   reg [HYPER_W-1:0] te_f2_q;
-  reg [PAGE_W-1:0] te_f0_plus;
-  reg [SUPER_W-1:0] te_f1_plus;
-  reg [HYPER_W-1:0] te_f2_plus;
+  wire [PAGE_W-1:0] te_f0_plus;
+  wire [SUPER_W-1:0] te_f1_plus;
+  wire [HYPER_W-1:0] te_f2_plus;
 
   // Launch flags
   reg te_lt_q;
@@ -529,15 +529,26 @@ module mg_tick_engine (
     end
   end
 
-  // Position
+  // Position, two cycles behind now_tick before the first enable
+  reg  [TICK_W-1:0] te_now_q;
   wire [TICK_W-1:0] te_now_plus;
 
-  mg_increment #(
+  mg_registered_increment #(
       .WIDTH(TICK_W)
   ) u_now_increment (
+      .clk  (clk),
+      .rst_n(rst_n),
       .value(te_now_tick),
       .sum  (te_now_plus)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_now_q <= {TICK_W{1'b0}};
+    end else begin
+      te_now_q <= te_now_tick;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,11 +558,11 @@ module mg_tick_engine (
       te_f1_q <= {SUPER_W{1'b0}};
       te_f2_q <= {HYPER_W{1'b0}};
     end else if (!te_started) begin
-      te_cur_q <= te_now_tick;
+      te_cur_q <= te_now_q;
       te_cur_next <= te_now_plus;
-      te_f0_q <= te_now_tick[TICK_W-1:PAGE_SHIFT];
-      te_f1_q <= te_now_tick[TICK_W-1:SUPER_SHIFT];
-      te_f2_q <= te_now_tick[TICK_W-1:HYPER_SHIFT];
+      te_f0_q <= te_now_q[TICK_W-1:PAGE_SHIFT];
+      te_f1_q <= te_now_q[TICK_W-1:SUPER_SHIFT];
+      te_f2_q <= te_now_q[TICK_W-1:HYPER_SHIFT];
     end else begin
       if (te_grant_tick) begin
         te_cur_q <= te_tick_target;
@@ -569,21 +580,10 @@ module mg_tick_engine (
     end
   end
 
-  // Increments one cycle behind their registers, which change at most once
-  // in any few cycles
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      te_page_plus <= {PAGE_W{1'b0}};
-      te_f0_plus   <= {PAGE_W{1'b0}};
-      te_f1_plus   <= {SUPER_W{1'b0}};
-      te_f2_plus   <= {HYPER_W{1'b0}};
-    end else begin
-      te_page_plus <= te_next_page + 1'b1;
-      te_f0_plus   <= te_f0_q + 1'b1;
-      te_f1_plus   <= te_f1_q + 1'b1;
-      te_f2_plus   <= te_f2_q + 1'b1;
-    end
-  end
+  assign te_cur = te_cur_q;
+  assign te_f0  = te_f0_q;
+  assign te_f1  = te_f1_q;
+  assign te_f2  = te_f2_q;
 
   // Launch flags
   always @(posedge clk or negedge rst_n) begin
@@ -825,11 +825,45 @@ module mg_tick_engine (
     end
   end
 
-  assign te_cur = te_cur_q;
-  assign te_f0 = te_f0_q;
-  assign te_f1 = te_f1_q;
-  assign te_f2 = te_f2_q;
-  // cur follows now_tick one cycle late before the first enable
+  // Increments one cycle behind their registers, which change at most once
+  // in any few cycles
+  mg_registered_increment #(
+      .WIDTH(PAGE_W)
+  ) u_page_increment (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .value(te_next_page),
+      .sum  (te_page_plus)
+  );
+
+  mg_registered_increment #(
+      .WIDTH(PAGE_W)
+  ) u_f0_increment (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .value(te_f0_q),
+      .sum  (te_f0_plus)
+  );
+
+  mg_registered_increment #(
+      .WIDTH(SUPER_W)
+  ) u_f1_increment (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .value(te_f1_q),
+      .sum  (te_f1_plus)
+  );
+
+  mg_registered_increment #(
+      .WIDTH(HYPER_W)
+  ) u_f2_increment (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .value(te_f2_q),
+      .sum  (te_f2_plus)
+  );
+
+  // cur follows now_tick late before the first enable
   assign te_catching_up = te_lt_q & te_started;
 
   // A TICK offered in the cycle after a CLOSE issued may pass the new close
