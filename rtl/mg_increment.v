@@ -1,7 +1,7 @@
 // Wide +1 with a log-depth prefix AND of the low bits.
-// Yosys shares the terms of a plain per-bit reduce and chains them, which
-// does not fit a 45-bit tick and a select in one cycle, so we build the
-// prefix in explicit levels that it keeps as they are.
+// Yosys shares the terms of a plain per-bit reduce and chains them, so we
+// build the prefix in explicit levels. ABC can still map a wide prefix into
+// a chain of ORs, and a full tick uses mg_registered_increment instead.
 module mg_increment (
     value,
     sum
