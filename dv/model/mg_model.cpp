@@ -182,6 +182,8 @@ void Model::reset(uint64_t cycle) {
   overdue_pos_ = 0;
   overdue_phase_ = false;
   overdue_sent_ = 0;
+  overdue_list_ = false;
+  overdue_held_until_ = 0;
   cur_lo_ = 0;
   last_time_tick_ = 0;
   last_event_cycle_ = cycle;
@@ -256,16 +258,63 @@ void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
 
 // The FAULT was seen at this cycle. An event still in flight may be the one
 // that hit the error, so its outcome is left open and the test judges it.
-void Model::enter_fault(uint64_t cycle) {
+// Events ahead of a known hit took effect before it.
+void Model::enter_fault(uint64_t cycle, int64_t hit) {
   if (!fault_) fault_cycle_ = cycle;
   fault_ = true;
   // CLOSE and ROLL are granted in every audit state, so they keep their effect
   for (auto& r : records_)
     if ((r.possible & kEffect) && r.cycle + params_.latency_max >= cycle && !r.event.framing &&
-        r.event.opcode() >= kInsert && r.event.opcode() <= kAmend) {
+        r.event.opcode() >= kInsert && r.event.opcode() <= kAmend && int64_t(r.index) > hit) {
       r.possible = kEffect | kStale | kRejected;
       r.code = kErrRecovering;
     }
+  if (hit < 0) return;
+
+  // The hit event is logged when its operation issues, which the caller
+  // keeps ahead of every later rejected event
+  EventRecord& r = records_.at(size_t(hit));
+  unsigned op = r.event.opcode();
+  if (r.event.framing || op < kInsert || op > kAmend || r.possible == kRejected)
+    throw StimulusError("ev#" + std::to_string(hit) + " " + r.event.text() + " cannot have met the error");
+  undo_effect(r);
+  r.possible = kRejected;
+  r.code = kErrRecovering;
+  count_log_entry();
+}
+
+void Model::undo_effect(EventRecord& r) {
+  if (r.filing < 0) return;
+  Filing& f = filings_[r.filing];
+  if (f.state == kWheel || f.state == kBucket || f.state == kDateList) {
+    unplace(f);
+    f.state = kRemoved;
+  } else if (f.state == kSkipped) {
+    f.state = kRemoved;
+  }
+  if (live_[f.handle] == int64_t(f.id)) live_[f.handle] = -1;
+}
+
+void Model::count_log_entry() {
+  if (log_occupancy_ < uint64_t(params_.errlog_depth))
+    ++log_occupancy_;
+  else
+    ++errlog_lost_;
+}
+
+uint64_t Model::time_key(uint64_t tick, uint64_t cur) const {
+  if (tick >= cur) return tick;
+  return cur - (cur - tick) % params_.horizon();
+}
+
+// cur lies somewhere in cur_lo..cur_hi when the request leaves
+bool Model::time_key_ok(uint64_t tick, uint32_t key, uint64_t cycle) const {
+  uint64_t horizon = params_.horizon();
+  uint64_t first = time_key(tick, cur_lo_), last = time_key(tick, cur_hi(cycle));
+  if ((last - first) / horizon > 4) return (key & (horizon - 1)) == (tick & (horizon - 1));
+  for (uint64_t t = first; t <= last; t += horizon)
+    if (uint32_t(t) == key) return true;
+  return false;
 }
 
 void Model::rebuild_request(uint64_t cycle) {
@@ -333,7 +382,8 @@ uint64_t Model::undrained_closes() const {
 }
 
 uint64_t Model::expected_pool() const {
-  return uint64_t(params_.pool - params_.bound_lists() + closed_buckets()) - undrained_closes();
+  uint64_t held = undrained_closes() + (snapshot_ && overdue_list_ ? 1 : 0);
+  return uint64_t(params_.pool - params_.bound_lists() + closed_buckets()) - held;
 }
 
 // A due list retires when the request of its last order is committed. A list
@@ -452,16 +502,13 @@ void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
   if (check.code && !check.ambiguous) {
     record.possible = kRejected;
     record.code = check.code;
-    if (log_occupancy_ < uint64_t(params_.errlog_depth))
-      ++log_occupancy_;
-    else
-      ++errlog_lost_;
+    count_log_entry();
     records_.push_back(record);
     return;
   }
   record.possible = kEffect;
   if (check.ambiguous) {
-    if (event.opcode() != kInsert)
+    if (event.opcode() != kInsert && event.opcode() != kSnapOrder)
       throw StimulusError("ambiguous outcome for " + event.text());
     record.possible = kEffect | kRejected;
     record.code = check.code;
@@ -487,7 +534,10 @@ Model::Check Model::check_time(uint64_t tick, uint64_t cycle) {
   return check;
 }
 
-Model::Check Model::check_roll_pool(uint64_t cycle) {
+// Free pool lists, a range because a drained list returns with a delay. In
+// FAULT nothing drains, so a list that still owes two requests stays out.
+// One more may be on the port, committed before the fault.
+void Model::free_lists(uint64_t cycle, int64_t& lo, int64_t& hi) const {
   int closed = closed_buckets();
   int64_t sure = 0, maybe = 0;
   uint64_t budget = params_.latency_max;
@@ -514,13 +564,27 @@ Model::Check Model::check_roll_pool(uint64_t cycle) {
       if (f.state == kCloseList && !optional(f, cycle)) ++remaining;
     }
     queued += remaining;
-    if (remaining == 0 || queued <= budget)
+    if (remaining > 1 && fault_)
+      ++sure;
+    else if (remaining == 0 || queued <= budget)
       ++maybe;
     else
       ++sure;
   }
-  int64_t free_hi = params_.pool - params_.bound_lists() + closed - sure;
-  int64_t free_lo = free_hi - maybe;
+
+  // The overdue list is out from SNAP_BEGIN until it has been sent
+  if (overdue_list_ && snapshot_)
+    ++sure;
+  else if (overdue_list_ && cycle <= overdue_held_until_)
+    ++maybe;
+  hi = params_.pool - params_.bound_lists() + closed - sure;
+  lo = hi - maybe;
+}
+
+Model::Check Model::check_roll_pool(uint64_t cycle) {
+  int closed = closed_buckets();
+  int64_t free_lo = 0, free_hi = 0;
+  free_lists(cycle, free_lo, free_hi);
   Check check;
   if (free_lo >= closed) return check;
   if (free_hi < closed) {
@@ -572,6 +636,25 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
     if (!ahead && !rolled) return reject(kErrDateRange);
   }
   if (op == kSnapOrder && event.cls() == kDay && !past) return reject(kErrDateRange);
+  if (op == kSnapOrder && event.cls() == kTime) {
+    uint64_t tick = tick_of_expiry(event.expiry());
+    uint64_t lo = cur_lo_, hi = cur_ceiling(cycle + params_.latency_max);
+    if (tick > lo && tick - lo >= params_.horizon()) {
+      if (tick - hi < params_.horizon()) throw StimulusError("snapshot record at the horizon edge: " + event.text());
+      return reject(kErrPastHorizon);
+    }
+  }
+  // Without an overdue list a record that needs it is turned away
+  if (op == kSnapOrder && !overdue_list_) {
+    int need = snap_overdue_need(event);
+    if (need == 1) return reject(kErrSnapMisplaced);
+    if (need == 2) {
+      if (live_[event.handle()] >= 0) throw StimulusError("undecided snapshot record on a live handle");
+      check.code = kErrSnapMisplaced;
+      check.ambiguous = true;
+      return check;
+    }
+  }
   if (op == kClose) {
     uint64_t tick = event.close_tick();
     uint64_t lo = cur_lo_, hi = cur_ceiling(cycle + params_.latency_max);
@@ -741,7 +824,7 @@ void Model::apply(EventRecord& record) {
       do_roll(e.date(), e.session());
       break;
     case kSnapBegin:
-      snap_begin();
+      snap_begin(record.cycle);
       break;
     case kSnapOrder:
       snap_order(record);
@@ -753,6 +836,7 @@ void Model::apply(EventRecord& record) {
       fault_cur_known_ = false;
       overdue_phase_ = true;
       overdue_pos_ = 0;
+      overdue_held_until_ = overdue_list_ ? kNever : 0;
       break;
     default:
       break;
@@ -761,7 +845,15 @@ void Model::apply(EventRecord& record) {
 
 // Clearing wiped every node, so each order the block held is forgotten here.
 // Its old filing is kept by handle to find where a snapshot record belongs.
-void Model::snap_begin() {
+void Model::snap_begin(uint64_t cycle) {
+  // The overdue list comes from the pool, if it has one left
+  int64_t free_lo = 0, free_hi = 0;
+  overdue_list_ = false;
+  free_lists(cycle, free_lo, free_hi);
+  if (free_lo <= 0 && free_hi > 0)
+    throw StimulusError(format("SNAP_BEGIN with %ld..%ld free pool lists", (long)free_lo, (long)free_hi));
+  overdue_list_ = free_hi > 0;
+  overdue_held_until_ = 0;
   rebuild_ready_ = false;
   snapshot_ = true;
   snap_due_.clear();
@@ -798,24 +890,15 @@ void Model::snap_order(EventRecord& record) {
   Filing& f = filings_[id];
   record.filing = id;
   live_[handle] = id;
-  int64_t old_id = wiped_[handle];
-  const Filing* old = old_id >= 0 ? &filings_[old_id] : nullptr;
-  if (old && (old->gen != f.gen || old->cls != f.cls || (f.cls == kTime && old->tick != f.tick))) old = nullptr;
+  f.maybe = record.possible != kEffect;
+  const Filing* old = wiped_filing(e);
 
   if (f.cls != kTime) {
     snap_session_record(f);
     return;
   }
 
-  bool due = false;
-  if (fault_cur_known_) {
-    due = f.tick <= fault_cur_;
-  } else {
-    if (f.tick > cur_lo_ && f.tick <= cur_hi(fault_cycle_))
-      throw StimulusError("snapshot record near cur while CUR_TICK in FAULT is unknown: " + e.text());
-    due = f.tick <= cur_lo_;
-  }
-  if (!due) {
+  if (!snap_due(e)) {
     place(f);
     return;
   }
@@ -835,6 +918,40 @@ void Model::snap_order(EventRecord& record) {
   } else {
     place(f);
   }
+}
+
+// The order the block held for this record before the clearing
+const Model::Filing* Model::wiped_filing(const Event& e) const {
+  int64_t id = wiped_[e.handle()];
+  if (id < 0) return nullptr;
+  const Filing& old = filings_[id];
+  uint64_t tick = e.cls() == kTime ? tick_of_expiry(e.expiry()) : 0;
+  if (old.gen != e.gen() || old.cls != e.cls() || (old.cls == kTime && old.tick != tick)) return nullptr;
+  return &old;
+}
+
+bool Model::snap_due(const Event& e) const {
+  uint64_t tick = tick_of_expiry(e.expiry());
+  if (fault_cur_known_) return tick <= fault_cur_;
+  if (tick > cur_lo_ && tick <= cur_hi(fault_cycle_))
+    throw StimulusError("snapshot record near cur while CUR_TICK in FAULT is unknown: " + e.text());
+  return tick <= cur_lo_;
+}
+
+// 0 when the record has a place of its own, 1 when it surely goes onto the
+// overdue list, 2 when a due TIME record may find the list of its tick
+// still waiting
+int Model::snap_overdue_need(const Event& e) const {
+  if (e.cls() == kTime) {
+    if (!snap_due(e)) return 0;
+    const Filing* old = wiped_filing(e);
+    return old && std::make_pair(old->tick, old->seq) < last_time_sent_ ? 1 : 2;
+  }
+  unsigned ahead = (e.date() - date_) & 0xFFFF;
+  if (e.cls() == kGtd && ahead != 0 && ahead < 0x8000) return 0;
+  bool open_bucket = false;
+  int target = snap_target(e.session(), e.date(), open_bucket);
+  return open_bucket || target >= 0 ? 0 : 1;
 }
 
 bool Model::list_waiting(const CloseList& list) const { return !list.finished || list.members.empty(); }
@@ -888,14 +1005,15 @@ void Model::snap_session_record(Filing& f) {
   f.state = kCloseList;
 }
 
-uint32_t Model::match_overdue(const Request& q, const std::string& who) {
+uint32_t Model::match_overdue(const Request& q, const std::string& who, uint64_t cycle) {
   if (!overdue_phase_) mismatch(who + " has the overdue bit set, but no snapshot record can be overdue now");
+  if (!overdue_list_) mismatch(who + " has the overdue bit set, but the pool had no list left at SNAP_BEGIN");
   for (size_t i = overdue_pos_; i < snap_due_.size(); ++i) {
     Filing& f = filings_[snap_due_[i]];
     // A DAY or GTD record whose list still waits was filed back into it
     bool live = f.state == kOverdue || (f.cls == kTime && f.state == kWheel);
     bool same = f.handle == q.handle && f.gen == q.gen && f.cls == q.cls &&
-                (f.cls == kTime  ? uint32_t(f.tick) == q.key
+                (f.cls == kTime  ? time_key_ok(f.tick, q.key, cycle)
                  : f.cls == kDay ? (q.key & 7) == f.session
                                  : (q.key & 0xFFFF) == f.date);
     if (!(live && same)) {
@@ -915,8 +1033,9 @@ uint32_t Model::match_overdue(const Request& q, const std::string& who) {
 
 // The fault loses the rest of exactly one list, so the overdue records must
 // all come ahead of every record that went back on the list of its tick.
-void Model::end_overdue_phase(const std::string& who) {
+void Model::end_overdue_phase(const std::string& who, uint64_t cycle) {
   overdue_phase_ = false;
+  if (overdue_held_until_ == kNever) overdue_held_until_ = cycle + params_.latency_max;
   std::pair<uint64_t, uint64_t> last_time{0, 0};
   bool any_time = false;
   for (size_t i = 0; i < snap_due_.size(); ++i) {
@@ -1126,20 +1245,20 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     mismatch(who + format(" rose at cycle %lu in FAULT (seen at cycle %lu)", (unsigned long)rise_cycle,
                           (unsigned long)fault_cycle_));
   if (q.overdue) {
-    uint32_t id = match_overdue(q, who);
+    uint32_t id = match_overdue(q, who, cycle);
     Filing& f = filings_[id];
     f.state = kSent;
     f.sent_cycle = cycle;
     return id;
   }
-  if (overdue_phase_ && !fault_) end_overdue_phase(who);
+  if (overdue_phase_ && !fault_) end_overdue_phase(who, cycle);
 
   int64_t match = -1;
   for (uint32_t id : open_filings_[q.handle]) {
     const Filing& f = filings_[id];
     if (f.gen != q.gen || f.cls != q.cls) continue;
     if (f.state != kWheel && f.state != kCloseList) continue;
-    bool key_ok = f.cls == kTime  ? uint32_t(f.tick) == q.key
+    bool key_ok = f.cls == kTime  ? time_key_ok(f.tick, q.key, cycle)
                   : f.cls == kDay ? (q.key & 7) == f.session
                                   : (q.key & 0xFFFF) == f.date;
     if (!key_ok) continue;
@@ -1299,21 +1418,17 @@ void Model::on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t 
                              cls, session, gen, date, handle));
   }
   r.logged = true;
-  if (r.possible != kRejected && r.filing >= 0) {
-    Filing& f = filings_[r.filing];
-    if (f.state == kWheel || f.state == kBucket || f.state == kDateList) {
-      unplace(f);
-      f.state = kRemoved;
-    } else if (f.state == kSkipped) {
-      f.state = kRemoved;
-    }
-    if (live_[f.handle] == int64_t(f.id)) live_[f.handle] = -1;
+  // An undecided event was not counted when it was taken, and its entry
+  // holds a place until it is popped
+  if (r.possible != kRejected) {
+    undo_effect(r);
+    log_occupancy_ = std::min(log_occupancy_ + 1, uint64_t(params_.errlog_depth));
   }
   r.possible = kRejected;
 }
 
 void Model::final_check(uint64_t cycle) {
-  if (overdue_phase_) end_overdue_phase("the end of the test");
+  if (overdue_phase_) end_overdue_phase("the end of the test", cycle);
   for (; close_head_ < closes_.size(); ++close_head_) {
     CloseList& list = closes_[close_head_];
     if (!list.finished) finish_close(list, cycle, "end of test");

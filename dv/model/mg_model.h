@@ -146,7 +146,9 @@ class Model {
   void write_date(unsigned date);
   void clear_counters();
   void note_cur_at_least(uint64_t tick, uint64_t cycle);
-  void enter_fault(uint64_t cycle);
+  // hit is the event whose operation met the uncorrectable word, when the
+  // test knows it. That event is rejected with RECOVERING and logged.
+  void enter_fault(uint64_t cycle, int64_t hit = -1);
   bool fault() const { return fault_; }
   void rebuild_request(uint64_t cycle);
   void rebuild_ready(uint64_t cycle);
@@ -155,6 +157,9 @@ class Model {
   bool overdue_pending() const { return overdue_phase_; }
   uint64_t snapshot_due() const { return snap_due_.size(); }
   uint64_t overdue_sent() const { return overdue_sent_; }
+  bool overdue_list() const { return overdue_list_; }
+  // TIME key of a request for tick, sent with cur at cur
+  uint64_t time_key(uint64_t tick, uint64_t cur) const;
 
   const EventRecord* on_beat(uint64_t data, bool last, uint64_t cycle);
   bool beat_pending() const { return parse_ != kExpectBeat0; }
@@ -250,6 +255,11 @@ class Model {
   Check check_rules(const Event& event, uint64_t cycle);
   Check check_time(uint64_t tick, uint64_t cycle);
   Check check_roll_pool(uint64_t cycle);
+  void free_lists(uint64_t cycle, int64_t& lo, int64_t& hi) const;
+  int snap_overdue_need(const Event& event) const;
+  bool time_key_ok(uint64_t tick, uint32_t key, uint64_t cycle) const;
+  void count_log_entry();
+  void undo_effect(EventRecord& record);
   void apply(EventRecord& record);
   uint32_t new_filing(const Event& event, unsigned cls, uint64_t event_index);
   void place(Filing& filing);
@@ -272,11 +282,13 @@ class Model {
   void resolve_race(uint64_t event_index, uint64_t reply_cycle);
   void settle_repop(Filing& next, uint64_t cycle);
   void record_drop(const Filing& filing);
-  void snap_begin();
+  void snap_begin(uint64_t cycle);
   void snap_order(EventRecord& record);
   void snap_session_record(Filing& filing);
-  uint32_t match_overdue(const Request& request, const std::string& who);
-  void end_overdue_phase(const std::string& who);
+  uint32_t match_overdue(const Request& request, const std::string& who, uint64_t cycle);
+  const Filing* wiped_filing(const Event& event) const;
+  bool snap_due(const Event& event) const;
+  void end_overdue_phase(const std::string& who, uint64_t cycle);
   std::string skipped_note(unsigned handle, unsigned gen) const;
   [[noreturn]] void mismatch(const std::string& text) const;
 
@@ -306,6 +318,8 @@ class Model {
   size_t overdue_pos_ = 0;
   bool overdue_phase_ = false;
   uint64_t overdue_sent_ = 0;
+  bool overdue_list_ = false;
+  uint64_t overdue_held_until_ = 0;
 
   uint64_t cur_lo_ = 0;
   uint64_t last_time_tick_ = 0;

@@ -888,6 +888,73 @@ void due_lists() {
   exact(0, nullptr, "waiting CLOSE is not a due list");
 }
 
+
+// With the pool empty at SNAP_BEGIN a record that needs the overdue list is turned away
+void pool_empty_snapshot() {
+  Bench b;
+  b.send(Event::day_order(kInsert, 1, 1, 1));
+  b.run(100);
+  b.model.enter_fault(b.cycle);
+  b.model.note_cur_at_least(b.model.cur_lo(), b.cycle);
+  for (unsigned round = 0; round < 3; ++round) {
+    for (unsigned k = 0; k < 8; ++k) b.send(Event::close(k));
+    b.send(Event::roll(round + 1, 4));
+  }
+  expect(b.model.expected_pool() == 0, "three rounds of closes in FAULT empty the pool");
+  b.model.rebuild_request(b.cycle);
+  b.run(1000);
+  b.model.rebuild_ready(b.cycle);
+  b.send(Event::raw(kSnapBegin));
+  expect(!b.model.overdue_list(), "no overdue list from an empty pool");
+  expect_code(b, Event::order(kSnapOrder, 1, 1, kDay, 0, 1, 0), kErrSnapMisplaced, "DAY record of a lost list");
+  expect_code(b, Event::order(kSnapOrder, 2, 1, kDay, 0, 5, 3), 0, "today's DAY record in its open bucket");
+  expect_code(b, Event::order(kSnapOrder, 3, 1, kDay, 0, 6, 2), 0, "yesterday's DAY record in the previous list");
+  expect_code(b, Event::order(kSnapOrder, 4, 1, kGtd, 0, 4, 1), kErrSnapMisplaced, "GTD record of a lost list");
+  expect_code(b, Event::order(kSnapOrder, 5, 1, kGtd, 0, 0, 9), 0, "GTD record ahead");
+  b.send(Event::raw(kSnapEnd));
+  b.run(100);
+  b.request(3, 1, kDay, 6);
+  expect(throws_mismatch([&] { b.request(1, 1, kDay, 1, true); }), "no overdue request without an overdue list");
+
+  Bench c;
+  c.run(100);
+  c.model.enter_fault(c.cycle);
+  c.model.note_cur_at_least(c.model.cur_lo(), c.cycle);
+  c.model.rebuild_request(c.cycle);
+  c.run(1000);
+  c.model.rebuild_ready(c.cycle);
+  c.send(Event::raw(kSnapBegin));
+  expect(c.model.overdue_list() && c.model.expected_pool() == 23, "the overdue list is taken from the pool");
+}
+
+// The event that met the error holds a log entry
+void fault_log() {
+  Bench b;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 500)));
+  for (int k = 0; k < 15; ++k) b.send(Event::raw(0));
+  b.send(Event::remove(kCancel, 1, 1));
+  uint64_t hit = b.model.events_seen() - 1;
+  b.run(30);
+  b.model.enter_fault(b.cycle, int64_t(hit));
+  expect(b.model.record(hit).possible == kRejected && b.model.record(hit).code == kErrRecovering,
+         "the hit event is rejected with RECOVERING");
+  expect(b.model.log_occupancy() == 16 && b.model.errlog_lost() == 0, "the hit event fills the last log place");
+  expect_code(b, Event::remove(kFill, 1, 1), kErrRecovering, "FILL in FAULT");
+  b.send(Event::raw(0));
+  expect(b.model.errlog_lost() == 2, "entries behind the hit event are lost");
+}
+
+void time_keys() {
+  Model m;
+  const uint64_t h = 1ull << 26, cur = 3 * h + 1000;
+  expect(m.time_key(cur - 1, cur) == cur - 1, "key of a tick just behind cur");
+  expect(m.time_key(cur - h + 1, cur) == cur - h + 1, "key of a tick H-1 behind cur");
+  expect(m.time_key(cur - h, cur) == cur, "key of a tick H behind cur");
+  expect(m.time_key(cur - h - 5, cur) == cur - 5, "key of a tick H+5 behind cur");
+  expect(m.time_key(cur + 7, cur) == cur + 7, "key of a tick ahead");
+}
+
 }  // namespace
 
 int main() {
@@ -897,7 +964,8 @@ int main() {
       {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur},
       {"rebuild", rebuild}, {"rebuild_close", rebuild_close}, {"close_ticks", close_ticks},
       {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
-      {"kept_lists", kept_lists}, {"due_lists", due_lists}};
+      {"kept_lists", kept_lists}, {"due_lists", due_lists}, {"pool_empty_snapshot", pool_empty_snapshot},
+      {"fault_log", fault_log}, {"time_keys", time_keys}};
   for (auto& test : tests) {
     int before = failures;
     try {
