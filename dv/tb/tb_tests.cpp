@@ -2231,6 +2231,10 @@ void test_levels_during_drain(Env& env);
 void test_rebuild_close_stream(Env& env);
 void test_rebuild_close_pause(Env& env);
 void test_random_release(Env& env);
+void test_snap_misplaced(Env& env);
+void test_errlog_after_fault(Env& env);
+void test_rebuild_overdue_key(Env& env);
+void test_amend_then_stale_cancel(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2305,6 +2309,10 @@ const std::vector<TestEntry>& test_registry() {
       {"rebuild_close_stream", test_rebuild_close_stream, false, 1350000},
       {"rebuild_close_pause", test_rebuild_close_pause, false, 1350000},
       {"random_release", test_random_release, false, 900000},
+      {"snap_misplaced", test_snap_misplaced, false, 1200000},
+      {"errlog_after_fault", test_errlog_after_fault, false, 400000},
+      {"rebuild_overdue_key", test_rebuild_overdue_key, false, 420000},
+      {"amend_then_stale_cancel", test_amend_then_stale_cancel, false, 900000},
   };
   return tests;
 }

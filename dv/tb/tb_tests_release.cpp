@@ -503,17 +503,22 @@ void corrupt(Env& env, Ram ram, unsigned addr) {
   env.faults_injected = true;
 }
 
-uint64_t wait_fault(Env& env, uint64_t limit = 4000) {
+// hit names the event that takes the error, which the model then rejects
+// with RECOVERING. FAULT_INFO must give the front end as the source.
+uint64_t wait_fault(Env& env, uint64_t limit = 4000, int64_t hit = -1) {
   uint64_t end = env.cycle() + limit;
   while (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) {
     if (env.cycle() >= end) throw Fail(format("STATUS.FAULT not set within %" PRIu64 " cycles of a double-bit error", limit));
     env.run(8);
   }
   uint64_t seen = env.cycle();
-  env.model.enter_fault(seen);
-  uint64_t cur = env.read_cur_tick();
   uint32_t cause = env.read(MG_GTD_FAULT_INFO);
   if ((cause & 0xFF) != 1) throw Fail(format("FAULT_INFO = 0x%x, expected cause 1", cause));
+  if (hit >= 0 && ((cause >> 8) & 3) != 0)
+    throw Fail(format("FAULT_INFO = 0x%x after a double-bit error under ev#%" PRId64 ", expected source 0 (front end)",
+                      cause, hit));
+  env.model.enter_fault(seen, hit);
+  uint64_t cur = env.read_cur_tick();
   env.info(format("FAULT seen at cycle %" PRIu64 ", cur %" PRIu64, seen, cur));
   return seen;
 }
@@ -523,6 +528,17 @@ uint64_t strike_order(Env& env, unsigned victim, const Event& event) {
   env.send(event);
   env.wait_events_sent();
   return wait_fault(env);
+}
+
+// The same with the model told which event met the error. Nothing else may
+// be sent until the FAULT is seen, so that its log entry is the newest.
+uint64_t strike_known(Env& env, unsigned victim, const Event& event) {
+  env.wait_events_sent();
+  env.run(100);
+  corrupt(env, Ram::kInfo, victim);
+  env.send(event);
+  env.wait_events_sent();
+  return wait_fault(env, 4000, int64_t(env.model.events_seen() - 1));
 }
 
 uint64_t request_rebuild(Env& env) {
@@ -932,6 +948,432 @@ void test_random_release(Env& env) {
   if (!misses.empty())
     throw Fail(format("%zu of %u LEVELS reads differ from the model, the first at %s", misses.size(), reads,
                       misses[0].c_str()));
+}
+
+namespace {
+
+// Snapshot records, the error log and the request keys across a rebuild
+
+// A DAY order the book took while the block was in FAULT. The block rejects
+// the INSERT with RECOVERING, and the book dates it as it rests.
+void book_day_in_fault(Env& env, unsigned handle, unsigned bucket) {
+  env.send(env.book.insert_day(handle, bucket, env.cycle()));
+  BookOrder order = *env.book.find(handle);
+  order.date = env.model.date();
+  env.book.add(handle, order);
+}
+
+void expect_logged(Env& env, uint64_t index, unsigned code, const char* what) {
+  const mg::EventRecord& r = env.model.record(index);
+  if (r.possible != mg::kRejected || r.code != code || !r.logged)
+    throw Fail(format("%s: ev#%" PRIu64 " %s is not logged as %s", what, index, r.event.text().c_str(),
+                      mg::error_name(code)));
+}
+
+std::vector<unsigned> handles_from(const RequestLog& log, size_t first) {
+  std::vector<unsigned> handles;
+  for (size_t i = first; i < log.seen.size(); ++i) handles.push_back(log.seen[i].second.handle);
+  return handles;
+}
+
+void wait_requests(Env& env, const RequestLog& log, size_t count, const std::string& what) {
+  env.wait_until([&] { return log.seen.size() >= count && env.outstanding() == 0; }, 40000, what);
+  env.run(400);
+}
+
+}  // namespace
+
+// The pool runs dry in FAULT, so SNAP_BEGIN finds no list for the overdue
+// records. Three rounds of eight CLOSEs and a ROLL keep 24 lists out.
+void test_snap_misplaced(Env& env) {
+  const unsigned first = 50;
+  start(env, 5000, first);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+
+  // Before the fault
+  std::vector<unsigned> day_old, gtd_lost, gtd_kept, gtd_today, gtd_ahead, timed;
+  for (unsigned h = 0; h < 4; ++h) {
+    env.send(env.book.insert_day(h, 1, env.cycle()));
+    day_old.push_back(h);
+  }
+  for (unsigned h = 4; h < 7; ++h) {
+    env.send(env.book.insert_day(h, 2, env.cycle()));
+    day_old.push_back(h);
+  }
+  auto gtd = [&](std::vector<unsigned>& group, unsigned from, unsigned count, unsigned date) {
+    for (unsigned h = from; h < from + count; ++h) {
+      env.send(env.book.insert_gtd(h, date, env.cycle()));
+      group.push_back(h);
+    }
+  };
+  gtd(gtd_lost, 10, 3, first + 1);
+  gtd(gtd_kept, 20, 3, first + 2);
+  gtd(gtd_today, 30, 2, first + 3);
+  gtd(gtd_ahead, 40, 2, first + 4);
+  uint64_t base = safe_tick(env);
+  std::vector<std::pair<uint64_t, unsigned>> ticks;
+  for (unsigned h = 60; h < 72; ++h) {
+    uint64_t tick = base + (h < 66 ? 200 + env.rng() % 200 : 1300 + env.rng() % 200);
+    insert_time(env, h, tick);
+    ticks.push_back({tick, h});
+  }
+  std::stable_sort(ticks.begin(), ticks.end(),
+                   [](const auto& a, const auto& b) { return a.first < b.first; });
+  for (const auto& t : ticks) timed.push_back(t.second);
+  const unsigned victim = 90;
+  insert_time(env, victim, base + 5000);
+  env.wait_events_sent();
+  env.run(200);
+  env.drain_errlog();
+
+  strike_known(env, victim, env.book.cancel(victim, false, env.cycle()));
+  request_rebuild(env);
+
+  // In FAULT, three rounds empty the pool. The book also rests DAY orders
+  // taken in FAULT, dated first + 2 and first + 3.
+  const unsigned rolled[3] = {3, 4, 0};
+  std::vector<unsigned> day_previous, day_open, day_closed;
+  for (unsigned round = 0; round < 3; ++round) {
+    if (round == 2)
+      for (unsigned h = 100; h < 102; ++h) {
+        book_day_in_fault(env, h, 6);
+        day_previous.push_back(h);
+      }
+    for (unsigned b = 0; b < 8; ++b) env.send(Event::close(b));
+    env.send(Event::roll(first + round + 1, rolled[round]));
+    env.wait_events_sent();
+    env.run(100);
+    env.drain_errlog();
+  }
+  for (unsigned h = 110; h < 113; ++h) {
+    book_day_in_fault(env, h, 5);
+    day_open.push_back(h);
+  }
+  for (unsigned h = 120; h < 122; ++h) {
+    book_day_in_fault(env, h, 7);
+    day_closed.push_back(h);
+  }
+  env.send(Event::close(7));
+  env.wait_events_sent();
+  env.run(100);
+  env.drain_errlog();
+  if (env.model.date() != first + 3) throw Fail(format("DATE %u after three ROLLs in FAULT", env.model.date()));
+  if (env.model.expected_pool() != 0) throw Fail(format("the model leaves %" PRIu64 " pool lists", env.model.expected_pool()));
+  uint32_t pool = env.read(MG_GTD_POOL);
+  if (pool != 0) throw Fail(format("POOL = %u before SNAP_BEGIN, model expects 0", pool));
+
+  wait_rebuild_ready(env, 150000);
+  uint64_t begin_index = env.model.events_seen();
+  auto orders = env.book.snapshot();
+  send_snapshot(env);
+  wait_recovered(env);
+  env.run(200);
+  env.drain_errlog();
+  if (env.model.overdue_list()) throw Fail("the model took an overdue list from an empty pool");
+
+  // Records of lists the fault lost are turned away, the rest are filed
+  std::vector<unsigned> misplaced = day_old;
+  misplaced.insert(misplaced.end(), gtd_lost.begin(), gtd_lost.end());
+  unsigned rejected = 0;
+  for (size_t i = 0; i < orders.size(); ++i) {
+    uint64_t index = begin_index + 1 + i;
+    unsigned h = orders[i].first;
+    bool lost = std::find(misplaced.begin(), misplaced.end(), h) != misplaced.end();
+    if (lost) {
+      expect_logged(env, index, mg::kErrSnapMisplaced, "record of a lost list with the pool empty");
+      env.book.remove(h, env.cycle());
+      ++rejected;
+    } else if (env.model.record(index).possible != mg::kEffect) {
+      throw Fail(format("ev#%" PRIu64 " %s was not filed", index, env.model.record(index).event.text().c_str()));
+    }
+  }
+
+  // The kept lists go first in CLOSE order, then the deferred ticks
+  std::vector<unsigned> expected = gtd_kept;
+  expected.insert(expected.end(), day_previous.begin(), day_previous.end());
+  expected.insert(expected.end(), day_closed.begin(), day_closed.end());
+  size_t near = 0;
+  for (const auto& t : ticks) near += t.first < base + 1000;
+  expected.insert(expected.end(), timed.begin(), timed.begin() + near);
+  run_to_tick(env, base + 600);
+  wait_requests(env, log, expected.size(), "the kept lists and the deferred ticks");
+  expect_sequence(handles_from(log, 0), expected, "requests after the rebuild");
+  for (const auto& entry : log.seen)
+    if (entry.second.overdue) throw Fail(format("h=%u sent as overdue without an overdue list", entry.second.handle));
+
+  // The rest expire at their own ticks and closes
+  size_t mark = log.seen.size();
+  run_to_tick(env, base + 1600);
+  env.send(Event::close(0));
+  env.send(Event::close(5));
+  env.send(Event::roll(first + 4, 0));
+  env.send(Event::close(0));
+  env.wait_events_sent();
+  expected.assign(timed.begin() + near, timed.end());
+  expected.insert(expected.end(), gtd_today.begin(), gtd_today.end());
+  expected.insert(expected.end(), day_open.begin(), day_open.end());
+  expected.insert(expected.end(), gtd_ahead.begin(), gtd_ahead.end());
+  wait_requests(env, log, mark + expected.size(), "the records filed for later");
+  expect_sequence(handles_from(log, mark), expected, "records filed for later");
+  env.final_checks();
+  env.info(format("%zu snapshot records, %u rejected as SNAP_MISPLACED, %zu requests", orders.size(), rejected,
+                  log.seen.size()));
+}
+
+// The log fills across a FAULT and is read only afterwards
+void test_errlog_after_fault(Env& env) {
+  start(env, 5000, 20);
+  env.write(MG_GTD_IRQ_ENABLE, MG_GTD_IRQ_ERRLOG_LOST);
+  uint64_t far = safe_tick(env) + 1000;
+  for (unsigned h = 100; h < 120; ++h) insert_time(env, h, far + h);
+  env.send(Event::close(2));
+  env.wait_events_sent();
+  env.run(200);
+  env.drain_errlog();
+  uint64_t from = env.model.events_seen();
+
+  // Twelve entries before the fault
+  for (unsigned k = 0; k < 4; ++k) env.send(Event::raw(0x0Fu | uint64_t(k) << 8));
+  for (unsigned k = 0; k < 3; ++k) env.send(Event::roll(30 + k, 2));
+  for (unsigned k = 0; k < 3; ++k) env.send(Event::gtd_order(mg::kInsert, 200 + k, 1, 60 + k));
+  env.send(Event::order(mg::kInsert, 210, 1, 3, 0, 0, 0));
+  env.send(Event::close(2));
+  strike_known(env, 105, env.book.cancel(105, false, env.cycle()));
+
+  // Ten more in FAULT, of which three fit
+  env.send(env.book.insert_time(300, expiry_in(env, far + 50), env.cycle()));
+  env.send(env.book.cancel(101, false, env.cycle()));
+  env.send(env.book.cancel(102, true, env.cycle()));
+  env.send(env.book.amend(103, far_time(env, far + 60)));
+  env.send(env.book.insert_day(301, 4, env.cycle()));
+  env.send(Event::close(2));
+  env.send(Event::roll(40, 2));
+  env.send(Event::raw(mg::kSnapBegin));
+  env.send(Event::raw(mg::kSnapEnd));
+  env.send(Event::raw(0x0Eu));
+  env.wait_events_sent();
+  env.run(200);
+
+  std::vector<uint64_t> rejected;
+  for (uint64_t i = from; i < env.model.events_seen(); ++i)
+    if (env.model.record(i).possible == mg::kRejected) rejected.push_back(i);
+  const size_t depth = 16;
+  if (rejected.size() != 23) throw Fail(format("the model rejects %zu events, the test sent 23", rejected.size()));
+  uint32_t level = env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F;
+  uint32_t lost = env.read(MG_GTD_CNT_ERRLOG_LOST);
+  if (level != depth || lost != env.model.errlog_lost())
+    throw Fail(format("ERRLOG_LEVEL %u and CNT_ERRLOG_LOST %u, model expects %zu and %" PRIu64, level, lost, depth,
+                      env.model.errlog_lost()));
+  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+  if (!(irq & MG_GTD_IRQ_ERRLOG_LOST)) throw Fail(format("IRQ_STATUS = 0x%x without ERRLOG_LOST", irq));
+
+  // The log holds the oldest sixteen, the hit event among them
+  for (size_t k = 0; k < depth; ++k) {
+    uint32_t info = env.read(MG_GTD_ERRLOG_INFO);
+    uint32_t order = env.read(MG_GTD_ERRLOG_ORDER);
+    uint32_t index = env.read(MG_GTD_ERRLOG_INDEX);
+    if (!(info & MG_GTD_ERRLOG_VALID)) throw Fail(format("ERRLOG_INFO 0x%x not valid at entry %zu", info, k));
+    if (index != rejected[k])
+      throw Fail(format("error log entry %zu is ev#%u code %u %s, expected ev#%" PRIu64 " %s", k, index,
+                        MG_GTD_ERRLOG_CODE(info), mg::error_name(MG_GTD_ERRLOG_CODE(info)), rejected[k],
+                        env.model.record(rejected[k]).event.text().c_str()));
+    env.model.on_log_entry(index, MG_GTD_ERRLOG_CODE(info), info, order);
+    env.write(MG_GTD_ERRLOG_POP, 1);
+  }
+  if (env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F) throw Fail("error log not empty after sixteen pops");
+
+  request_rebuild(env);
+  wait_rebuild_ready(env, 150000);
+  env.drain_errlog();
+  send_snapshot(env);
+  wait_recovered(env);
+  uint64_t at = env.jump_time((far + 130) * kNsPerTick + 1);
+  env.run(at - env.cycle() + 2000);
+  env.final_checks();
+  env.info(format("%zu rejected events, CNT_ERRLOG_LOST %u", rejected.size(), lost));
+}
+
+// Overdue records whose tick lies up to two horizons behind cur
+void test_rebuild_overdue_key(Env& env) {
+  const uint64_t horizon = env.model.params().horizon();
+  uint64_t base = 3 * horizon + 1000000 + env.rng() % 1000000;
+  env.jump_time(base * kNsPerTick + 1);
+  start(env, 0);
+  sync_cur(env);
+  uint64_t cur = env.model.cur_lo();
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+
+  std::vector<std::pair<unsigned, uint64_t>> orders;
+  for (unsigned h = 0; h < 12; ++h) {
+    uint64_t tick = cur + 20 + env.rng() % 40;
+    insert_time(env, h, tick);
+    orders.push_back({h, tick});
+  }
+  const unsigned victim = 50;
+  insert_time(env, victim, cur + 5000);
+  env.wait_events_sent();
+  env.run(200);
+
+  // Orders the block never held, as after a lost list
+  const uint64_t behind[] = {1, horizon - 1, horizon, horizon + 5, 2 * horizon + 3};
+  std::vector<unsigned> overdue;
+  for (unsigned k = 0; k < 5; ++k) {
+    unsigned h = 60 + k;
+    BookOrder order;
+    order.gen = env.book.next_gen(h);
+    order.cls = mg::kTime;
+    order.expiry = expiry_in(env, cur - behind[k]);
+    env.book.add(h, order);
+    orders.push_back({h, cur - behind[k]});
+    overdue.push_back(h);
+  }
+
+  strike_known(env, victim, env.book.cancel(victim, false, env.cycle()));
+  request_rebuild(env);
+  wait_rebuild_ready(env, 150000);
+  send_snapshot(env);
+  wait_recovered(env);
+  wait_requests(env, log, overdue.size(), "the overdue records");
+  env.set_time_rate(20000);
+  run_to_tick(env, cur + 70);
+  wait_requests(env, log, orders.size(), "every record");
+
+  std::vector<unsigned> leading = handles_from(log, 0);
+  leading.resize(std::min(leading.size(), overdue.size()));
+  expect_sequence(leading, overdue, "first requests after the rebuild");
+  std::string misses;
+  for (const auto& entry : log.seen) {
+    const mg::Request& q = entry.second;
+    auto it = std::find_if(orders.begin(), orders.end(), [&](const auto& o) { return o.first == q.handle; });
+    if (it == orders.end()) throw Fail(format("request for h=%u, which no record holds", q.handle));
+    bool late = std::find(overdue.begin(), overdue.end(), q.handle) != overdue.end();
+    uint32_t key = uint32_t(env.model.time_key(it->second, cur));
+    if (q.key != key || q.overdue != unsigned(late))
+      misses += format(" h=%u T=%" PRIu64 " key %u od %u, expected key %u od %d;", q.handle, it->second, q.key,
+                       q.overdue, key, int(late));
+  }
+  if (!misses.empty()) throw Fail("request keys after the rebuild with cur " + std::to_string(cur) + ":" + misses);
+  env.final_checks();
+  env.info(format("cur %" PRIu64 " at the fault, %zu requests", cur, log.seen.size()));
+}
+
+namespace {
+
+struct FollowCase {
+  unsigned opcode;
+  bool busy;
+  bool day;
+  unsigned offset;
+  unsigned later;
+};
+
+// The book amends h while it holds its request and answers stale-reject
+// offset cycles after the AMEND's last beat. Then comes an event for h,
+// 2 * later + 2 - offset % 2 cycles after the reply.
+void follow_case(Env& env, Watch& watch, unsigned h, const FollowCase& c, const std::vector<unsigned>& fillers) {
+  std::string name = format("AMEND to %s%s, stale-reject %u cycles after it, then %s", c.day ? "DAY" : "TIME",
+                            c.busy ? " behind 15 AMENDs" : "", c.offset, mg::opcode_name(c.opcode));
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_until([&] { return !watch.requests.empty(); }, 40000, format("the request for h=%u", h));
+  mg::Request first = watch.requests[0].second;
+
+  auto spacer = [&](size_t k) {
+    return env.book.amend(fillers[k % fillers.size()], far_time(env, safe_tick(env) + 4000 + env.rng() % 2000));
+  };
+  std::vector<Event> events;
+  if (c.busy)
+    for (size_t k = 0; k < 15; ++k) events.push_back(spacer(k));
+  BookOrder moved;
+  uint64_t moved_tick = safe_tick(env) + 60;
+  if (c.day) {
+    moved.cls = mg::kDay;
+    moved.session = 2;
+  } else {
+    moved = far_time(env, moved_tick);
+  }
+  events.push_back(env.book.amend(h, moved));
+  size_t settle = events.size();
+  unsigned spacers = c.offset / 2 + c.later;
+  for (unsigned k = 0; k < spacers; ++k) events.push_back(spacer(15 + k));
+  uint64_t follow_tick = safe_tick(env) + 80;
+  Event follow = c.opcode == mg::kAmend ? env.book.amend(h, far_time(env, follow_tick))
+                                        : env.book.cancel(h, c.opcode == mg::kFill, env.cycle());
+  events.push_back(follow);
+
+  env.wait_events_sent();
+  env.run(8);
+  uint64_t now = env.cycle();
+  uint64_t first_index = env.model.events_seen();
+  for (const Event& e : events) env.send(e);
+  uint64_t reply_at = now + 2 * settle + c.offset;
+  env.inject_reply(reply_word(first, false), reply_at - env.cycle());
+  env.wait_events_sent();
+  env.wait_until([&] { return !watch.replies.empty(); }, 2000, format("%s: the stale-reject for h=%u", name.c_str(), h));
+  uint64_t follow_index = first_index + events.size() - 1;
+  const mg::EventRecord record = env.model.record(follow_index);
+  uint64_t follow_at = now + 2 * events.size();
+  if (watch.replies[0].first != reply_at || record.cycle != follow_at || record.cycle <= reply_at)
+    throw Fail(format("%s: stale-reject at cycle %" PRIu64 " and %s at %" PRIu64 ", the test placed them at %" PRIu64
+                      " and %" PRIu64,
+                      name.c_str(), watch.replies[0].first, mg::opcode_name(c.opcode), record.cycle, reply_at,
+                      follow_at));
+
+  // The order the AMEND filed again is live, so the event takes effect
+  if (record.possible != mg::kEffect)
+    throw Fail(format("%s: the model does not apply %s", name.c_str(), record.event.text().c_str()));
+  env.run(150);
+  env.drain_errlog();
+  if (!c.day || c.opcode == mg::kAmend) run_to_tick(env, (c.opcode == mg::kAmend ? follow_tick : moved_tick) + 2);
+  size_t expect = c.opcode == mg::kAmend ? 2 : 1;
+  env.wait_until([&] { return watch.requests.size() >= expect; }, 20000,
+                 format("%s: the request for h=%u at its new tick", name.c_str(), h));
+  env.run(100);
+  if (watch.requests.size() != expect)
+    throw Fail(format("%s: %zu requests for h=%u, expected %zu", name.c_str(), watch.requests.size(), h, expect));
+  if (expect == 2 && (watch.requests[1].second.key != uint32_t(follow_tick) || watch.requests[1].second.gen != first.gen))
+    throw Fail(format("%s: second request g=%u key=%u, expected g=%u key=%" PRIu64, name.c_str(),
+                      watch.requests[1].second.gen, watch.requests[1].second.key, first.gen, follow_tick));
+}
+
+}  // namespace
+
+void test_amend_then_stale_cancel(Env& env) {
+  start(env, 20000);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 2, false};
+  Watch watch;
+  watch.attach(env);
+  std::vector<unsigned> fillers;
+  for (unsigned h = 100; h < 116; ++h) {
+    insert_time(env, h, safe_tick(env) + 5000 + env.rng() % 2000);
+    fillers.push_back(h);
+  }
+  env.wait_events_sent();
+
+  unsigned handle = 1000, cases = 0;
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend})
+    for (bool busy : {false, true})
+      for (unsigned offset : {0u, 1u, 2u, 3u, 5u, 8u})
+        for (unsigned later = 0; later < 2; ++later) {
+          follow_case(env, watch, handle++, {opcode, busy, cases % 2 == 1, offset, later}, fillers);
+          ++cases;
+        }
+
+  // DAY orders the events removed must not come out at the CLOSE
+  env.on_request = nullptr;
+  env.on_reply = nullptr;
+  env.send(Event::close(2));
+  env.wait_events_sent();
+  env.run(2000);
+  env.final_checks();
+  env.info(format("%u cases", cases));
 }
 
 }  // namespace tb
