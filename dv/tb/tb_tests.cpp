@@ -2254,6 +2254,10 @@ void test_cover_snap_abandons(Env& env);
 void test_cover_fault_snapshot(Env& env);
 void test_cover_horizon_step(Env& env);
 void test_cover_cascade_l3(Env& env);
+void test_snap_misplaced(Env& env);
+void test_errlog_after_fault(Env& env);
+void test_rebuild_overdue_key(Env& env);
+void test_amend_then_stale_cancel(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2347,6 +2351,10 @@ const std::vector<TestEntry>& test_registry() {
       {"cover_fault_snapshot", test_cover_fault_snapshot, false, 1000000},
       {"cover_horizon_step", test_cover_horizon_step, false, 600000},
       {"cover_cascade_l3", test_cover_cascade_l3, false, 600000},
+      {"snap_misplaced", test_snap_misplaced, false, 1200000},
+      {"errlog_after_fault", test_errlog_after_fault, false, 400000},
+      {"rebuild_overdue_key", test_rebuild_overdue_key, false, 420000},
+      {"amend_then_stale_cancel", test_amend_then_stale_cancel, false, 900000},
   };
   return tests;
 }
