@@ -29,11 +29,19 @@ ORFS_SYNTH = $(ORFS) WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=$(SYNTH_VARIANT) MG_NOD
 
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_VARIANT = $(if $(strip $(PNR_NODE_AW)),aw$(strip $(PNR_NODE_AW)),full)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/mg_sweeper/$(PNR_VARIANT)
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/mg_sweeper/$(PNR_VARIANT)
+PNR_LOGS = $(PNR_DIR)/logs/asap7/mg_sweeper/$(PNR_VARIANT)
+
+# pnr-report writes its logs here, so it can read another tree's run
+PNR_REPORT_DIR = $(abspath $(BUILD))/pnr-report/$(PNR_VARIANT)
+
+ORFS_PNR = $(ORFS) WORK_HOME=$(PNR_DIR) FLOW_VARIANT=$(PNR_VARIANT) MG_NODE_AW=$(PNR_NODE_AW)
 
 SYNTH_LIBS = $$($(ORFS_SYNTH) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 SYNTH_DONT_USE = $$($(ORFS_SYNTH) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')
 
-.PHONY: synth synth-netlist synth-sta synth-buffered pnr
+.PHONY: synth synth-netlist synth-sta synth-buffered pnr pnr-report
 
 synth: synth-sta synth-buffered
 
@@ -60,5 +68,26 @@ synth-buffered: synth-netlist
 # complete flow to GDS, not part of CI
 pnr:
 	@mkdir -p $(PNR_DIR)
-	cd $(PNR_DIR) && TMPDIR=/tmp TERM=$${TERM:-xterm} $(ORFS) WORK_HOME=$(PNR_DIR) \
-	  FLOW_VARIANT=$(PNR_VARIANT) MG_NODE_AW=$(PNR_NODE_AW) finish
+	cd $(PNR_DIR) && TMPDIR=/tmp TERM=$${TERM:-xterm} $(ORFS_PNR) finish
+	$(MAKE) --no-print-directory pnr-report
+
+# Routing, router DRC and timing at each corner of the finished layout. Each
+# corner gets an openroad run of its own, because one run with both corners
+# drops the arcs that the BC libraries do not share with the WC ones.
+pnr-report:
+	@mkdir -p $(PNR_REPORT_DIR)
+	@status=0; \
+	corners=$$($(ORFS_PNR) print-CORNERS | sed -n 's/^CORNERS: //p'); \
+	[ -n "$$corners" ] || { echo "pnr: FAIL no CORNERS in $(ORFS_CONFIG)"; exit 1; }; \
+	for step in route $$corners; do \
+	  log=$(PNR_REPORT_DIR)/$$step.log; \
+	  if [ $$step = route ]; then corner= libs=; else \
+	    corner=$$step; \
+	    libs=$$($(ORFS_PNR) print-$${step}_LIB_FILES | sed -n "s/^$${step}_LIB_FILES: //p"); \
+	  fi; \
+	  MG_RESULTS=$(PNR_RESULTS) MG_REPORTS=$(PNR_REPORTS) MG_LOGS=$(PNR_LOGS) \
+	    MG_SDC=$(SYN_HOME)/constraints.sdc MG_CORNER=$$corner MG_LIB_FILES="$$libs" \
+	    $(OPENROAD) -no_splash -exit $(SYN_HOME)/pnr_report.tcl >$$log 2>&1 || status=1; \
+	  grep '^pnr:' $$log || { tail -n 20 $$log; status=1; }; \
+	done; \
+	exit $$status
