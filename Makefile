@@ -68,15 +68,15 @@ $(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SR
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
-# The testbench build, every unit bench and the model self-test start at once,
-# the testbench first because the top-level tests wait for it. Each Verilator
-# build compiles with JOBS of its own. Every failure is reported before the
-# run fails.
+# JOBS of the testbench build, the unit benches and the model self-test run
+# side by side, the testbench first because the top-level tests wait for it.
+# Each Verilator build also compiles with JOBS of its own. Every failure is
+# reported before the run fails.
 TEST_BUILDS := $(TB_BIN) $(addprefix unit-,$(UNITS)) model-selftest
 
 test:
 	@status=0; \
-	$(MAKE) -k -j $(words $(TEST_BUILDS)) -O $(TEST_BUILDS) || status=1; \
+	$(MAKE) -k -j $(JOBS) -O $(TEST_BUILDS) || status=1; \
 	if [ -x $(TB_BIN) ]; then JOBS=$(JOBS) dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests || status=1; else status=1; fi; \
 	exit $$status
 
