@@ -123,6 +123,61 @@ coverage:
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(MUTANT_BUILD) $(MUTANT_TABLE)
 
+# Netlist checks at the layout size (outside CI). They synthesize their own
+# netlist unless NETLIST names one made at NETLIST_NODE_AW.
+NETLIST_NODE_AW ?= 10
+NETLIST_SYNTH = $(abspath $(BUILD))/synth/results/asap7/mg_sweeper/aw$(NETLIST_NODE_AW)/1_2_yosys.v
+NETLIST ?= $(NETLIST_SYNTH)
+NETLIST_BUILD := $(BUILD)/netlist
+NETLIST_TESTS ?= smoke:1 close_vs_tick:36
+IVERILOG ?= iverilog
+VVP ?= vvp
+STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+STDCELL_V = $(sort $(wildcard $(STDCELL_DIR)/*RVT*.v)) $(STDCELL_DIR)/empty.v
+NETLIST_TB_BIN := $(NETLIST_BUILD)/tb/Vmg_sweeper
+
+.PHONY: netlist-check netlist-reset netlist-test
+
+netlist-check: netlist-reset netlist-test
+
+$(NETLIST_SYNTH):
+	$(MAKE) --no-print-directory synth-netlist SYNTH_NODE_AW=$(NETLIST_NODE_AW)
+
+# From unknown state in Icarus. The cell models' specify blocks are skipped,
+# because Icarus cannot take their edge paths.
+netlist-reset: $(NETLIST)
+	@mkdir -p $(NETLIST_BUILD)
+	$(IVERILOG) -g2012 -gno-specify $(INCLUDE) -s tb_reset -P tb_reset.NODE_AW=$(NETLIST_NODE_AW) \
+	  -o $(NETLIST_BUILD)/reset.vvp dv/netlist/tb_reset.v $(NETLIST) $(STDCELL_V) $(shell cat $(MACRO_F)) \
+	  >$(NETLIST_BUILD)/reset_build.log 2>&1 || (tail -n 20 $(NETLIST_BUILD)/reset_build.log; exit 1)
+	$(VVP) -n $(NETLIST_BUILD)/reset.vvp >$(NETLIST_BUILD)/reset.log 2>&1; \
+	  status=$$?; grep '^PASS\|^FAIL' $(NETLIST_BUILD)/reset.log || tail -n 20 $(NETLIST_BUILD)/reset.log; \
+	  [ $$status -eq 0 ] && grep -q '^PASS reset' $(NETLIST_BUILD)/reset.log && ! grep -q '^FAIL' $(NETLIST_BUILD)/reset.log
+
+# The top-level testbench on the netlist, with the stand-ins of
+# dv/netlist/standin.v in place of the RTL hierarchy it reaches into
+$(NETLIST_TB_BIN): $(NETLIST) dv/netlist/standin.v $(TB_SRC) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
+	@mkdir -p $(NETLIST_BUILD)/tb
+	$(VERILATOR) --cc --exe --build --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 \
+	  $(INCLUDE) +define+NETLIST_NODE_AW=$(NETLIST_NODE_AW) --top-module mg_sweeper \
+	  --Mdir $(NETLIST_BUILD)/tb -o Vmg_sweeper \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  $(NETLIST) $(STDCELL_V) $(shell cat $(MACRO_F)) dv/netlist/standin.v $(TB_SRC) \
+	  >$(NETLIST_BUILD)/tb/build.log 2>&1 || (tail -n 40 $(NETLIST_BUILD)/tb/build.log; exit 1)
+
+netlist-test: $(NETLIST_TB_BIN)
+	@status=0; \
+	for entry in $(NETLIST_TESTS); do \
+	  name=$${entry%%:*}; seed=$${entry##*:}; log=$(NETLIST_BUILD)/$$name-$$seed.log; \
+	  start=$$(date +%s); \
+	  $(NETLIST_TB_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 >$$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name " $$log; then grep '^PASS' $$log; \
+	  else status=1; echo "FAIL $$name $$seed: $$(grep -m1 '^FAIL\|Assertion failed' $$log || tail -n 1 $$log)"; fi; \
+	  echo "$$name $$seed took $$(( $$(date +%s) - start )) s"; \
+	done; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)
 
