@@ -17,7 +17,7 @@ proc need_file {path} {
 set failures 0
 
 proc result {label figure ok} {
-  puts [format "pnr: %-24s %-44s %s" $label $figure [expr {$ok ? "pass" : "FAIL"}]]
+  puts [format "pnr: %-20s %-56s %s" $label $figure [expr {$ok ? "pass" : "FAIL"}]]
   if {!$ok} {
     incr ::failures
   }
