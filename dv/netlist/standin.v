@@ -12,7 +12,7 @@ module mg_standin_array #(
     parameter WIDTH = 1,
     parameter DEPTH = 1
 );
-  reg [WIDTH-1:0] mem[0:DEPTH-1]  /* verilator public */;
+  reg [WIDTH-1:0] mem[0:DEPTH-1]  /* verilator public_flat_rw */;
 endmodule
 
 module mg_standin_node_store;
@@ -96,14 +96,14 @@ module mg_standin_list_checker #(
     parameter NODES = 1,
     parameter LISTS = 1
 );
-  reg known_next[0:NODES-1]  /* verilator public */;
-  reg known_prev[0:NODES-1]  /* verilator public */;
-  reg known_info[0:NODES-1]  /* verilator public */;
-  reg known_entry[0:LISTS-1]  /* verilator public */;
+  reg known_next[0:NODES-1]  /* verilator public_flat_rw */;
+  reg known_prev[0:NODES-1]  /* verilator public_flat_rw */;
+  reg known_info[0:NODES-1]  /* verilator public_flat_rw */;
+  reg known_entry[0:LISTS-1]  /* verilator public_flat_rw */;
 endmodule
 
 module mg_standin_integrity_checker;
-  reg planted  /* verilator public */;
+  reg planted  /* verilator public_flat_rw */;
 endmodule
 
 bind mg_sweeper mg_standin_node_store u_node_store ();
