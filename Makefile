@@ -155,11 +155,13 @@ netlist-reset: $(NETLIST)
 	  [ $$status -eq 0 ] && grep -q '^PASS reset' $(NETLIST_BUILD)/reset.log && ! grep -q '^FAIL' $(NETLIST_BUILD)/reset.log
 
 # The top-level testbench on the netlist, with the stand-ins of
-# dv/netlist/standin.v in place of the RTL hierarchy it reaches into
+# dv/netlist/standin.v in place of the RTL hierarchy it reaches into. The
+# netlist gives hundreds of C++ files, which Verilator would otherwise merge
+# into JOBS files too large to compile in reasonable time.
 $(NETLIST_TB_BIN): $(NETLIST) dv/netlist/standin.v $(TB_SRC) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
 	@mkdir -p $(NETLIST_BUILD)/tb
 	$(VERILATOR) --cc --exe --build --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 \
+	  -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
 	  $(INCLUDE) +define+NETLIST_NODE_AW=$(NETLIST_NODE_AW) --top-module mg_sweeper \
 	  --Mdir $(NETLIST_BUILD)/tb -o Vmg_sweeper \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
