@@ -126,7 +126,8 @@ proc check_timing_at {corner} {
   set_propagated_clock [all_clocks]
   read_spef [need_file [need MG_RESULTS]/6_final.spef]
 
-  # The SDC leaves recovery and removal off for the unbuffered netlist.
+  # OpenSTA leaves recovery and removal off unless told, and after CTS the
+  # reset net is buffered, so we time them.
   set ::sta_recovery_removal_checks_enabled 1
 
   set clocks [all_clocks]
