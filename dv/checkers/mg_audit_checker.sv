@@ -160,7 +160,12 @@ module mg_audit_checker (
   end
 
   wire init_rise = au_init_done && !init_done_last;
-  wire repeat_clear = NODES_LEAD ? node_seen[au_op_node] : list_seen[au_op_list];
+  // The seen flags are read into public variables. Verilator would otherwise
+  // fold the read into the property and keep a sampled copy of the whole
+  // array, which it refreshes every cycle.
+  wire node_seen_op /* verilator public_flat_rd */ = node_seen[au_op_node];
+  wire list_seen_op /* verilator public_flat_rd */ = list_seen[au_op_list];
+  wire repeat_clear = NODES_LEAD ? node_seen_op : list_seen_op;
   wire pass_complete = (int'(clear_count) == CLEAR_COUNT) && (int'(nodes_covered) == NODE_COUNT) &&
     (int'(lists_covered) == LIST_COUNT);
   wire fault_result = le_res_valid && (le_res_status == RES_FAULT);

@@ -172,9 +172,11 @@ module mg_emitter_checker (
   logic [HANDLE_W-1:0] rsp_handle;
   logic [GEN_W-1:0] rsp_gen;
   logic [TAG_W:0] open_count;
-  logic open_dup;
+  // The results the properties read over the tag records are public, so that
+  // the simulator samples them and not a copy of every array behind them.
+  logic open_dup /* verilator public_flat_rd */;
   logic [TAGS-1:0] held_closed;
-  logic held_early;
+  logic held_early /* verilator public_flat_rd */;
   logic held_ready;
   int unsigned ready_cycles;
 

@@ -122,11 +122,14 @@ module mg_expiry_checker (
   // requests of one session list in insertion order. Overdue requests after a
   // rebuild are outside both, and a snapshot starts the order again.
   wire req_time = req_class == CLASS_TIME && !req_overdue;
-  wire [LIST_W-1:0] req_list = list_of[req_node];
+  // Table entries the properties depend on are read into public variables, so
+  // that the simulator samples the entry and not a copy of the whole table,
+  // which it would refresh every cycle.
+  wire [LIST_W-1:0] req_list /* verilator public_flat_rd */ = list_of[req_node];
   wire req_pool = req_class != CLASS_TIME && !req_overdue && int'(req_list) >= LIST_POOL_BASE &&
     int'(req_list) < LIST_COUNT;
   wire [POOL_BITS-1:0] req_pool_index = POOL_BITS'(req_list - LIST_POOL_BASE);
-  wire [31:0] req_seq = seq_of[req_node];
+  wire [31:0] req_seq /* verilator public_flat_rd */ = seq_of[req_node];
 
   logic time_seen;
   logic [REQ_KEY_W-1:0] time_tick;
@@ -158,7 +161,8 @@ module mg_expiry_checker (
 
   wire time_in_order = !time_seen || req_key > time_tick ||
     (req_key == time_tick && req_seq > time_seq);
-  wire pool_in_order = !pool_seen[req_pool_index] || req_seq > pool_seq[req_pool_index];
+  wire [31:0] pool_last_seq /* verilator public_flat_rd */ = pool_seq[req_pool_index];
+  wire pool_in_order = !pool_seen[req_pool_index] || req_seq > pool_last_seq;
 
   ex_time_order :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
@@ -195,14 +199,19 @@ module mg_expiry_checker (
   wire req_info_single_unused;
   wire req_info_double;
 
+  wire [INFO_CODE_W-1:0] req_info_code /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_info_ram.mem[req_node];
+
   mg_secded_dec #(.DATA_W(INFO_W)) u_dec_req_info (
-      .code(mg_sweeper.u_node_store.u_info_ram.mem[req_node]),
+      .code(req_info_code),
       .data(req_info), .single_err(req_info_single_unused), .double_err(req_info_double));
 
   wire [STATE_W-1:0] req_state = req_info[INFO_STATE_LSB+:STATE_W];
   wire req_rests = (req_state == NODE_LINKED || req_state == NODE_POPPED) &&
     req_info[INFO_GEN_LSB+:GEN_W] == req_gen;
-  wire req_after_accept = accepted[req_node] && accepted_gen[req_node] == req_gen;
+  wire req_accepted /* verilator public_flat_rd */ = accepted[req_node];
+  wire [GEN_W-1:0] req_accepted_gen /* verilator public_flat_rd */ = accepted_gen[req_node];
+  wire req_after_accept = req_accepted && req_accepted_gen == req_gen;
   wire lists_live = au_init_done && !au_hold;
 
   ex_no_stale_generation :
@@ -225,8 +234,11 @@ module mg_expiry_checker (
   wire slot_single_unused;
   wire slot_double;
 
+  wire [ENTRY_CODE_W-1:0] slot_code /* verilator public_flat_rd */ =
+    mg_sweeper.u_slot_table.u_ram.mem[slot_list];
+
   mg_secded_dec #(.DATA_W(ENTRY_W)) u_dec_slot (
-      .code(mg_sweeper.u_slot_table.u_ram.mem[slot_list]),
+      .code(slot_code),
       .data(slot_ram_entry), .single_err(slot_single_unused), .double_err(slot_double));
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -195,11 +195,16 @@ module mg_frontend_checker (
     end
   end
 
+  // Read into a public variable, because Verilator would otherwise keep a
+  // sampled copy of the whole record array for the property.
+  int unsigned settle_framed /* verilator public_flat_rd */;
+  assign settle_framed = framed_at[settles%BEATS];
+
   settle_has_arrival :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_evt_settled |-> settles < arrivals);
   settle_after_effect :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    fe_evt_settled |-> framed_at[settles%BEATS] <= frontier);
+    fe_evt_settled |-> settle_framed <= frontier);
   settle_not_withheld :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) overdue_cycles < SETTLE_LAG);
   finish_in_window :

@@ -412,51 +412,50 @@ module mg_list_checker #(
   wire reads_entry_p5 = stage_valid[5] && (code_p5 inside {LOP_LINK, LOP_UNLINK, LOP_MOVE, LOP_TICK,
     LOP_CLOSE, LOP_PUSH, LOP_CHECKOUT, LOP_SCRUB});
   wire reads_source_p5 = stage_valid[5] && (code_p5 inside {LOP_POP, LOP_MOVE, LOP_CHECKIN});
-  wire info_sure_p5 = known_info[node_p5] && !dbe_fwd_p5[NS_INFO];
+
+  // Shadow words at P5
+  // Every shadow word a property depends on is read into its own public
+  // variable. Verilator would otherwise fold the read into the property and
+  // keep a sampled copy of the whole shadow array, which it refreshes every
+  // cycle.
+  wire known_next_p5 /* verilator public_flat_rd */ = known_next[node_p5];
+  wire known_prev_p5 /* verilator public_flat_rd */ = known_prev[node_p5];
+  wire known_info_p5 /* verilator public_flat_rd */ = known_info[node_p5];
+  wire known_entry_fwd_p5 /* verilator public_flat_rd */ = known_entry[entry_list_fwd_p5];
+  wire known_source_p5 /* verilator public_flat_rd */ = known_entry[list_p5];
+  wire [NODE_AW-1:0] next_now /* verilator public_flat_rd */ = now_next(node_p5);
+  wire [NODE_AW-1:0] prev_now /* verilator public_flat_rd */ = now_prev(node_p5);
+  wire [INFO_W-1:0] info_now /* verilator public_flat_rd */ = now_info(node_p5);
+  wire [ENTRY_W-1:0] entry_fwd_now /* verilator public_flat_rd */ = now_entry(entry_list_fwd_p5);
+  wire [ENTRY_W-1:0] source_now /* verilator public_flat_rd */ = now_entry(list_p5);
+  wire info_sure_p5 = known_info_p5 && !dbe_fwd_p5[NS_INFO];
 
   // Forwarding
   a_forward_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reads_node_p5 && known_next[node_p5] && !dbe_fwd_p5[NS_NEXT] |-> next_fwd_p5 == now_next(
-      node_p5
-  ));
+    reads_node_p5 && known_next_p5 && !dbe_fwd_p5[NS_NEXT] |-> next_fwd_p5 == next_now);
   a_forward_prev :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reads_node_p5 && known_prev[node_p5] && !dbe_fwd_p5[NS_PREV] |-> prev_fwd_p5 == now_prev(
-      node_p5
-  ));
+    reads_node_p5 && known_prev_p5 && !dbe_fwd_p5[NS_PREV] |-> prev_fwd_p5 == prev_now);
   a_forward_info :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reads_node_p5 && info_sure_p5 |-> info_fwd_p5 == now_info(
-      node_p5
-  ));
+    reads_node_p5 && info_sure_p5 |-> info_fwd_p5 == info_now);
   a_forward_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reads_entry_p5 && known_entry[entry_list_fwd_p5] && !entry_dbe_fwd_p5 |->
-      entry_fwd_p5 == now_entry(
-      entry_list_fwd_p5
-  ));
+    reads_entry_p5 && known_entry_fwd_p5 && !entry_dbe_fwd_p5 |-> entry_fwd_p5 == entry_fwd_now);
   a_forward_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reads_source_p5 && known_entry[list_p5] |-> source_fwd_p5 == now_entry(
-      list_p5
-  ));
+    reads_source_p5 && known_source_p5 |-> source_fwd_p5 == source_now);
   a_unlink_follows_node :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage_valid[5] && code_p5 == LOP_UNLINK && info_sure_p5 |->
-      entry_list_fwd_p5 == now_info(
-      node_p5
-  ) [INFO_LIST_LSB+:LIST_W]);
+      entry_list_fwd_p5 == info_now[INFO_LIST_LSB+:LIST_W]);
 
   // Expected-head rule. Only head, count, state and list take part.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRY_W-1:0] source_now = now_entry(list_p5);
-  wire [INFO_W-1:0] info_now = now_info(node_p5);
-  /* verilator lint_on UNUSEDSIGNAL */
   wire head_holds = source_now[ENTRY_HEAD_LSB+:NODE_AW] == node_p5 &&
     source_now[ENTRY_COUNT_LSB+:COUNT_W] != 0 &&
     info_now[INFO_STATE_LSB+:STATE_W] == NODE_LINKED && info_now[INFO_LIST_LSB+:LIST_W] == list_p5;
-  wire drain_p5 = stage_valid[5] && (code_p5 inside {LOP_POP, LOP_MOVE}) && known_entry[list_p5] && info_sure_p5;
+  wire drain_p5 = stage_valid[5] && (code_p5 inside {LOP_POP, LOP_MOVE}) && known_source_p5 && info_sure_p5;
 
   a_head_ok :
   assert property (@(posedge clk) disable iff (!rst_n) drain_p5 && le_res_status == RES_OK |-> head_holds);

@@ -95,35 +95,60 @@ module mg_list_integrity_checker (
 
   wire [LIST_W-1:0] owner = info_of_pick[INFO_LIST_LSB+:LIST_W];
 
+  // Stored code words
+  // Every RAM word a property depends on is read into its own public
+  // variable. Verilator would otherwise fold the read into the property and
+  // keep a sampled copy of the whole RAM, which it refreshes every cycle.
+  wire [PTR_CODE_W-1:0] next_code_of_pick /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_next_ram.mem[pick];
+  wire [PTR_CODE_W-1:0] prev_code_of_pick /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_prev_ram.mem[pick];
+  wire [INFO_CODE_W-1:0] info_code_of_pick /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_info_ram.mem[pick];
+  wire [INFO_CODE_W-1:0] info_code_of_prev /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_info_ram.mem[prev_of_pick];
+  wire [INFO_CODE_W-1:0] info_code_of_next /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_info_ram.mem[next_of_pick];
+  wire [PTR_CODE_W-1:0] next_code_of_prev /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_next_ram.mem[prev_of_pick];
+  wire [PTR_CODE_W-1:0] prev_code_of_next /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_prev_ram.mem[next_of_pick];
+  wire [INFO_CODE_W-1:0] info_code_old /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_info_ram.mem[le_ns_info_addr];
+  wire [ENTRY_CODE_W-1:0] entry_code_of_owner /* verilator public_flat_rd */ =
+    mg_sweeper.u_slot_table.u_ram.mem[owner];
+  wire [ENTRY_CODE_W-1:0] entry_code_of_list /* verilator public_flat_rd */ =
+    mg_sweeper.u_slot_table.u_ram.mem[pick_list];
+
   mg_secded_dec #(.DATA_W(NODE_AW)) u_dec_next (
-      .code(mg_sweeper.u_node_store.u_next_ram.mem[pick]),
+      .code(next_code_of_pick),
       .data(next_of_pick), .single_err(single_unused[0]), .double_err(double[0]));
   mg_secded_dec #(.DATA_W(NODE_AW)) u_dec_prev (
-      .code(mg_sweeper.u_node_store.u_prev_ram.mem[pick]),
+      .code(prev_code_of_pick),
       .data(prev_of_pick), .single_err(single_unused[1]), .double_err(double[1]));
   mg_secded_dec #(.DATA_W(INFO_W)) u_dec_info (
-      .code(mg_sweeper.u_node_store.u_info_ram.mem[pick]),
+      .code(info_code_of_pick),
       .data(info_of_pick), .single_err(single_unused[2]), .double_err(double[2]));
   mg_secded_dec #(.DATA_W(INFO_W)) u_dec_prev_info (
-      .code(mg_sweeper.u_node_store.u_info_ram.mem[prev_of_pick]),
+      .code(info_code_of_prev),
       .data(info_of_prev), .single_err(single_unused[3]), .double_err(double[3]));
   mg_secded_dec #(.DATA_W(INFO_W)) u_dec_next_info (
-      .code(mg_sweeper.u_node_store.u_info_ram.mem[next_of_pick]),
+      .code(info_code_of_next),
       .data(info_of_next), .single_err(single_unused[4]), .double_err(double[4]));
   mg_secded_dec #(.DATA_W(NODE_AW)) u_dec_prev_next (
-      .code(mg_sweeper.u_node_store.u_next_ram.mem[prev_of_pick]),
+      .code(next_code_of_prev),
       .data(next_of_prev), .single_err(single_unused[5]), .double_err(double[5]));
   mg_secded_dec #(.DATA_W(NODE_AW)) u_dec_next_prev (
-      .code(mg_sweeper.u_node_store.u_prev_ram.mem[next_of_pick]),
+      .code(prev_code_of_next),
       .data(prev_of_next), .single_err(single_unused[6]), .double_err(double[6]));
   mg_secded_dec #(.DATA_W(INFO_W)) u_dec_old (
-      .code(mg_sweeper.u_node_store.u_info_ram.mem[le_ns_info_addr]),
+      .code(info_code_old),
       .data(info_old), .single_err(single_unused[7]), .double_err(double[7]));
   mg_secded_dec #(.DATA_W(ENTRY_W)) u_dec_owner (
-      .code(mg_sweeper.u_slot_table.u_ram.mem[owner]),
+      .code(entry_code_of_owner),
       .data(ram_entry_of_owner), .single_err(single_unused[8]), .double_err(double[8]));
   mg_secded_dec #(.DATA_W(ENTRY_W)) u_dec_list (
-      .code(mg_sweeper.u_slot_table.u_ram.mem[pick_list]),
+      .code(entry_code_of_list),
       .data(ram_entry_of_list), .single_err(single_unused[9]), .double_err(double[9]));
 
   // A checked-out list lives in its register
@@ -148,11 +173,16 @@ module mg_list_integrity_checker (
   wire [NODE_AW-1:0] list_tail = list_entry[ENTRY_TAIL_LSB+:NODE_AW];
   wire [COUNT_W-1:0] list_count = list_entry[ENTRY_COUNT_LSB+:COUNT_W];
 
+  wire [INFO_CODE_W-1:0] info_code_of_head /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_info_ram.mem[list_head];
+  wire [INFO_CODE_W-1:0] info_code_of_tail /* verilator public_flat_rd */ =
+    mg_sweeper.u_node_store.u_info_ram.mem[list_tail];
+
   mg_secded_dec #(.DATA_W(INFO_W)) u_dec_head (
-      .code(mg_sweeper.u_node_store.u_info_ram.mem[list_head]),
+      .code(info_code_of_head),
       .data(info_of_head), .single_err(single_unused[10]), .double_err(double[10]));
   mg_secded_dec #(.DATA_W(INFO_W)) u_dec_tail (
-      .code(mg_sweeper.u_node_store.u_info_ram.mem[list_tail]),
+      .code(info_code_of_tail),
       .data(info_of_tail), .single_err(single_unused[11]), .double_err(double[11]));
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -203,6 +233,11 @@ module mg_list_integrity_checker (
       link_seq[le_res_node] <= seq;
   end
 
+  // Table entries the properties compare, kept as variables like the RAM words
+  wire [31:0] seq_of_pick /* verilator public_flat_rd */ = link_seq[pick];
+  wire [31:0] seq_of_next /* verilator public_flat_rd */ = link_seq[next_of_pick];
+  wire [COUNT_W-1:0] members_of_list /* verilator public_flat_rd */ = members[pick_list];
+
   wire live = au_init_done && !au_hold && !au_defer;
   wire pick_linked = live && linked_in(info_of_pick, owner) && int'(owner) < LIST_COUNT &&
     double[2] == 1'b0 && double[8] == 1'b0;
@@ -218,7 +253,7 @@ module mg_list_integrity_checker (
     linked_in(info_of_next, owner) && prev_of_next == pick);
   li_insertion_order :
   assert property (@(posedge clk) disable iff (!rst_n || planted)
-    pick_linked && pick != owner_tail && !double[0] |-> link_seq[next_of_pick] > link_seq[pick]);
+    pick_linked && pick != owner_tail && !double[0] |-> seq_of_next > seq_of_pick);
   li_member_listed :
   assert property (@(posedge clk) disable iff (!rst_n || planted) pick_linked |-> owner_count != 0);
   li_empty_entry :
@@ -230,7 +265,7 @@ module mg_list_integrity_checker (
     linked_in(info_of_head, pick_list) && linked_in(info_of_tail, pick_list));
   li_count :
   assert property (@(posedge clk) disable iff (!rst_n || planted)
-    list_live && counted && int'(pick_list) < LIST_COUNT |-> list_count == members[pick_list]);
+    list_live && counted && int'(pick_list) < LIST_COUNT |-> list_count == members_of_list);
 
 endmodule
 

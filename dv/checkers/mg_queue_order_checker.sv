@@ -44,6 +44,11 @@ module mg_skid_queue_order_checker #(
     end
   end
 
+  // Model entries and the design values read from its own arrays are kept in
+  // public variables, so that the simulator samples them for the properties
+  // and not a copy of every array behind them.
+  wire [WIDTH-1:0] model_head /* verilator public_flat_rd */ = model[0];
+
   skid_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) fe_pop |-> fe_head_valid);
   skid_no_overflow :
@@ -52,7 +57,7 @@ module mg_skid_queue_order_checker #(
   skid_head_valid :
   assert property (@(posedge clk) disable iff (!rst_n) fe_head_valid == (model_count != 0));
   skid_head_order :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_head_valid |-> fe_head_data == model[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) fe_head_valid |-> fe_head_data == model_head);
   skid_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     model_count == COUNT_W'(mem_count) + COUNT_W'(fe_head_valid));
@@ -94,7 +99,7 @@ module mg_due_queue_order_checker #(
   logic [LIST_W-1:0] model[DEPTH];
   logic [DUE_AW:0] model_held;
   logic [DUE_AW:0] model_taken;
-  logic [DUE_AW:0] model_l0;
+  logic [DUE_AW:0] model_l0 /* verilator public_flat_rd */;
 
   wire [DUE_AW:0] model_count = model_held - model_taken;
   wire [DUE_AW:0] model_kept = model_held - em_due_retire + em_due_front;
@@ -125,6 +130,12 @@ module mg_due_queue_order_checker #(
     end
   end
 
+  // Public for the same reason as in the skid queue checker
+  wire [LIST_W-1:0] model_oldest /* verilator public_flat_rd */ = model[0];
+  wire [LIST_W-1:0] model_next /* verilator public_flat_rd */ = model[model_taken[DUE_AW-1:0]];
+  wire [LIST_W-1:0] due_head /* verilator public_flat_rd */ = em_due_head;
+  wire [LIST_W-1:0] due_oldest /* verilator public_flat_rd */ = em_due_oldest_list;
+
   due_order_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     em_due_pop |-> model_count != 0 || le_due_push);
@@ -142,7 +153,7 @@ module mg_due_queue_order_checker #(
     int'(model_held) + int'(le_due_push) + int'(em_due_front) - int'(em_due_retire) <= DEPTH);
   due_order_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    em_due_head == (model_count != 0 ? model[model_taken[DUE_AW-1:0]] : le_due_list));
+    due_head == (model_count != 0 ? model_next : le_due_list));
   due_order_count :
   assert property (@(posedge clk) disable iff (!rst_n) em_due_count == model_count);
   due_order_held :
@@ -151,7 +162,7 @@ module mg_due_queue_order_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) em_due_taken == (model_taken != 0));
   due_order_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-    model_held != 0 |-> em_due_oldest_list == model[0]);
+    model_held != 0 |-> due_oldest == model_oldest);
   due_order_l0_count :
   assert property (@(posedge clk) disable iff (!rst_n) em_due_l0_count == model_l0);
   due_order_pointers :
@@ -197,7 +208,7 @@ module mg_prefetch_order_checker #(
   logic [WORD_W-1:0] model[DEPTH];
   logic [DEPTH-1:0] model_alive;
   logic [AW:0] model_count;
-  logic [DEPTH-1:0] model_kill;
+  logic [DEPTH-1:0] model_kill /* verilator public_flat_rd */;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -237,6 +248,12 @@ module mg_prefetch_order_checker #(
     end
   end
 
+  // Public for the same reason as in the skid queue checker
+  wire [WORD_W-1:0] model_head /* verilator public_flat_rd */ = model[0];
+  wire [WORD_W-1:0] head_word /* verilator public_flat_rd */ =
+    {em_pf_head_node, em_pf_head_gen, em_pf_head_class, em_pf_head_key};
+  wire killed /* verilator public_flat_rd */ = em_pf_killed;
+
   prefetch_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n) em_pf_take |-> em_pf_ready);
   prefetch_write_room :
@@ -252,9 +269,9 @@ module mg_prefetch_order_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) em_pf_remove == model_remove);
   prefetch_head_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    em_pf_ready |-> {em_pf_head_node, em_pf_head_gen, em_pf_head_class, em_pf_head_key} == model[0]);
+    em_pf_ready |-> head_word == model_head);
   prefetch_killed :
-  assert property (@(posedge clk) disable iff (!rst_n) em_pf_killed == (model_kill != 0));
+  assert property (@(posedge clk) disable iff (!rst_n) killed == (model_kill != 0));
   prefetch_pointers :
   assert property (@(posedge clk) disable iff (!rst_n) wr_ptr == AW'(rd_ptr + model_count));
 

@@ -158,8 +158,11 @@ module mg_session_checker (
     end
   end
 
-  logic every_list_once;
-  logic no_list_bound_twice;
+  // The results the properties read over the place counts and dates are
+  // public, so that the simulator samples them and not a copy of every array
+  // behind them.
+  logic every_list_once /* verilator public_flat_rd */;
+  logic no_list_bound_twice /* verilator public_flat_rd */;
   always_comb begin
     every_list_once = 1'b1;
     no_list_bound_twice = 1'b1;
@@ -185,7 +188,7 @@ module mg_session_checker (
   logic prev_returned_only;
   logic reopen_ok;
   logic prev_moved_ok;
-  logic ages_ok;
+  logic ages_ok /* verilator public_flat_rd */;
   logic quiet_history;
   logic [SESSIONS-1:0] closed_q;
   logic [SESSIONS*LIST_W-1:0] bucket_list_q;

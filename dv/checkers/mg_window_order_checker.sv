@@ -67,13 +67,16 @@ module mg_window_order_checker #(
   logic [EVT_W-1:0] held_target[WINDOW];
   logic [WIN_BITS:0] held_count;
 
+  // The results the properties read over the tag and held records are
+  // public, so that the simulator samples them and not a copy of every array
+  // behind them.
   wire [EVT_W-1:0] release_past = settle_count - held_target[0];
-  wire release_now = held_count != 0 && !release_past[EVT_W-1];
+  wire release_now /* verilator public_flat_rd */ = held_count != 0 && !release_past[EVT_W-1];
   wire [TAG_W-1:0] release_tag = held_tag[0];
 
   wire [TAG_W-1:0] rsp_tag = rsp_data[4:0];
   wire rsp_accept = rsp_data[5];
-  wire rsp_match = rsp_valid && open[rsp_tag] && !held[rsp_tag] &&
+  wire rsp_match /* verilator public_flat_rd */ = rsp_valid && open[rsp_tag] && !held[rsp_tag] &&
     open_handle[rsp_tag] == rsp_data[23:8] && open_gen[rsp_tag] == rsp_data[31:24];
   wire rsp_settled = held_count == 0 && evt_target == settle_count;
   wire rsp_close = rsp_match && (rsp_accept || rsp_settled);
@@ -132,8 +135,8 @@ module mg_window_order_checker #(
   end
 
   logic [TAG_W:0] open_count;
-  logic open_dup;
-  logic tags_tied;
+  logic open_dup /* verilator public_flat_rd */;
+  logic tags_tied /* verilator public_flat_rd */;
   logic tags_recent;
   logic [WINDOW-1:0] slot_taken;
 
