@@ -72,21 +72,38 @@ print(text.count("\n", 0, at + same) + 1)
 ' "$1"
 }
 
-# Equivalence of the planted copy (gate) with the tree (gold) by an eqy script
+# Equivalence of the planted copy (gate) with the tree (gold), by an eqy
+# script or by a SymbiYosys miter of the two proved in prove mode
 prove() {
   local id="$1" dir="$2" where="$3" script="$4"
   if [ ! -f "$root/$script" ]; then
     echo "ERROR $id $where: no proof script $script, not proved"
     return
   fi
-  if ! command -v eqy >/dev/null 2>&1; then
-    echo "ERROR $id $where: eqy not found, not proved"
+  local tool=eqy
+  case "$script" in *.sby) tool=sby ;; esac
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "ERROR $id $where: $tool not found, not proved"
     return
   fi
   ln -s "$root" "$dir/gold"
   ln -s . "$dir/gate"
+  local rc
+  if [ "$tool" = sby ]; then
+    # The miter reads gold/ and gate/ relative to the script, so it runs from a copy in the mutant folder.
+    cp "$root/$script" "$dir/proof.sby"
+    cp "$root/${script%.sby}_miter.v" "$dir/" 2>/dev/null
+    (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" sby -f proof.sby -d "$dir/sby" >"$dir/sby.log" 2>&1)
+    rc=$?
+    if [ "$rc" = 0 ] && [ -f "$dir/sby/PASS" ]; then
+      echo "PROVED $id $where: equivalent by $script"
+    else
+      echo "ERROR $id $where: $script ended with status $rc and no proof, not proved"
+    fi
+    return
+  fi
   (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "$root/$script" -d "$dir/eqy" >"$dir/eqy.log" 2>&1)
-  local rc=$?
+  rc=$?
   if [ "$rc" = 0 ] && [ -f "$dir/eqy/PASS" ]; then
     echo "PROVED $id $where: equivalent by $script"
   else
