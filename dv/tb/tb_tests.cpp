@@ -2233,6 +2233,8 @@ void test_framing_before_enable(Env& env);
 void test_abandoned_day_orders(Env& env);
 void test_level1_orders(Env& env);
 void test_session_burst(Env& env);
+void test_session_inserts(Env& env);
+void test_overdue_pair(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2308,6 +2310,8 @@ const std::vector<TestEntry>& test_registry() {
       {"abandoned_day_orders", test_abandoned_day_orders, false, 400000},
       {"level1_orders", test_level1_orders, false, 200000},
       {"session_burst", test_session_burst, false, 200000},
+      {"session_inserts", test_session_inserts, false, 400000},
+      {"overdue_pair", test_overdue_pair, false, 400000},
   };
   return tests;
 }

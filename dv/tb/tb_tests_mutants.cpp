@@ -314,4 +314,112 @@ void test_session_burst(Env& env) {
   env.final_checks();
 }
 
+// CLOSE and ROLL each followed at once by INSERTs at the full event rate,
+// first with the tick engine and the emitter idle, then with orders coming
+// due on every tick. The INSERTs after a ROLL go to the reopened bucket, so
+// their placement depends on the session state the ROLL has just changed.
+void test_session_inserts(Env& env) {
+  env.set_time_rate(5000);
+  env.init();
+  env.write_date(20);
+  env.enable();
+  env.set_event_gap(0, 0);
+  unsigned h = 200;
+  for (unsigned bucket = 0; bucket < 8; ++bucket) env.send(env.book.insert_day(h++, bucket, env.cycle()));
+  env.wait_events_sent();
+  env.run(500);
+
+  auto burst = [&](unsigned bucket, unsigned date) {
+    env.send(Event::close(bucket));
+    for (unsigned k = 0; k < 3; ++k) insert_time(env, h++, safe_tick(env) + 4000 + env.rng() % 1000);
+    env.send(Event::roll(date, bucket));
+    for (unsigned k = 0; k < 3; ++k) env.send(env.book.insert_day(h++, bucket, env.cycle()));
+    for (unsigned k = 0; k < 2; ++k) insert_time(env, h++, safe_tick(env) + 4000 + env.rng() % 1000);
+  };
+
+  // idle
+  for (unsigned bucket = 0; bucket < 4; ++bucket) {
+    burst(bucket, 21);
+    env.wait_events_sent();
+    env.run(300);
+  }
+
+  // busy, with orders due on every tick around the bursts
+  uint64_t next = safe_tick(env) + 4;
+  for (unsigned k = 0; k < 48; ++k) insert_time(env, h++, next + k / 2);
+  env.wait_events_sent();
+  run_to_tick(env, next + 2);
+  for (unsigned bucket = 4; bucket < 8; ++bucket) {
+    burst(bucket, 21);
+    env.run(60);
+  }
+  env.wait_events_sent();
+  env.run(3000);
+  env.final_checks();
+}
+
+// Two orders come back overdue after a rebuild while the lists of the ticks
+// deferred by it wait in the due FIFO. The request port is held off, so the
+// first overdue order waits at the output and the second in the prefetch
+// queue when the overdue list is checked in. The next list may only be
+// checked out once the queue is empty, because the queue keeps one overdue
+// flag for all its entries.
+void test_overdue_pair(Env& env) {
+  const uint64_t page = 1u << 8;
+  const uint64_t base = 12000 * page;
+  start_at(env, base + 100, 5000);
+
+  const unsigned victim = 1;
+  for (unsigned h = victim; h < victim + 8; ++h) insert_time(env, h, safe_tick(env) + 20000 + env.rng() % 1000);
+
+  // two orders whose requests the book leaves open
+  std::vector<mg::Request> held;
+  const unsigned first = 500, count = 2;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
+    if (q.handle >= first && q.handle < first + count) held.push_back(q);
+  };
+  for (unsigned i = 0; i < count; ++i) {
+    env.book.hold(first + i);
+    insert_time(env, first + i, base + 192);
+  }
+  env.wait_events_sent();
+  run_to_tick(env, base + 194);
+  env.wait_until([&] { return held.size() == count; }, 20000, "the requests of the held orders");
+  env.on_request = nullptr;
+
+  // orders whose ticks pass during the rebuild
+  uint64_t next = safe_tick(env) + 3;
+  for (unsigned i = 0; i < 40; ++i) insert_time(env, 700 + i, next + i / 4);
+  env.wait_events_sent();
+
+  env.poke(Ram::kInfo, victim, env.peek(Ram::kInfo, victim) ^ 0x5);
+  env.faults_injected = true;
+  env.send(env.book.cancel(victim, false, env.cycle()));
+  env.wait_events_sent();
+  wait_fault(env);
+  env.drain_errlog();
+  request_rebuild(env);
+  wait_rebuild_ready(env);
+
+  auto orders = env.book.snapshot();
+  env.send(Event::raw(mg::kSnapBegin));
+  env.wait_events_sent();
+  env.run(300);
+  for (const auto& q : held) {
+    env.inject_reply(reply_word(q, false));
+    env.run(8);
+  }
+  env.run(100);
+
+  // no grant until the overdue list and the due lists behind it are loaded
+  env.set_grant(Grant::kOff);
+  for (const auto& entry : orders) env.send(env.book.snapshot_record(entry.first, entry.second));
+  env.send(Event::raw(mg::kSnapEnd));
+  env.wait_events_sent();
+  env.run(2000);
+  env.set_grant(Grant::kAlways);
+  wait_recovered(env);
+  env.final_checks();
+}
+
 }  // namespace tb
