@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Writes the miter harness of a reset-value mutant from the exposed module
+# Writes the miter of a reset-value mutant from the module with every register exposed
 import argparse
 import json
 import re

@@ -92,7 +92,24 @@ prove() {
   if [ "$tool" = sby ]; then
     # The miter reads gold/ and gate/ relative to the script, so it runs from a copy in the mutant folder.
     cp "$root/$script" "$dir/proof.sby"
-    cp "$root/${script%.sby}_miter.v" "$dir/" 2>/dev/null
+    local base="${script%.sby}"
+    if [ -f "$root/$base.args" ]; then
+      # A reset-value miter is written afresh from the module as it is now,
+      # so it follows changes to the ports and registers.
+      local read top
+      read=$(grep -m1 '^read_slang -I gold/' "$root/$script")
+      top=$(sed -n 's/.* --top \([A-Za-z0-9_]*\).*/\1/p' <<<"$read")
+      eval "set -- $(cat "$root/$base.args")"
+      if ! (cd "$dir" && yosys -q -p "$read; hierarchy -top $top; write_json miter_ports.json; proc; flatten;
+          memory_map; opt_clean; expose -dff; write_json miter_state.json" >"$dir/miter.log" 2>&1 &&
+        python3 "$root/dv/mutants/miter.py" miter_ports.json miter_state.json "$top" "$@" \
+          "$dir/$(basename "$base")_miter.v" >>"$dir/miter.log" 2>&1); then
+        echo "ERROR $id $where: the miter of $script could not be written, not proved"
+        return
+      fi
+    else
+      cp "$root/${base}_miter.v" "$dir/"
+    fi
     (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" sby -f proof.sby -d "$dir/sby" >"$dir/sby.log" 2>&1)
     rc=$?
     if [ "$rc" = 0 ] && [ -f "$dir/sby/PASS" ]; then
