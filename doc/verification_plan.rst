@@ -299,12 +299,40 @@ the test, two mutants side by side by default.
 A mutant is killed when its test fails a check: a model mismatch, a failed
 assertion, a missed metric or the cycle watchdog of the test. A build error,
 a crash without a verdict and a wall-clock time-out are not kills, and the
-run reports them apart. ``make mutants`` fails unless every mutant is killed.
+run reports them apart.
 
-The 30 rows are drawn once the RTL has settled, 15 from control lines
-(conditions, case items, state, valid and handshake flags) and 15 from the
-rest, with ``dv/mutants/run.sh draw``. The draw uses ``shuf`` with a fixed
-random source, so it can be repeated.
+Every row carries a verdict. A "kill" row must be killed by its test. An
+"equivalent" row names a proof that the mutant changes nothing at the ports,
+either an eqy script or a SymbiYosys miter, and the proof must close. A
+"waived" row gives its reason and is not run. ``make mutants`` fails unless
+every "kill" row is killed, every equivalence is proved and at most two rows
+are left unkilled in all.
+
+A reset-value mutant is proved with a miter of the module and its mutated
+copy, both held in reset in the first cycle and then driven with the same
+inputs. Every register is exposed, so the proof is a k-induction on the two
+copies agreeing in every register except the mutated one, which may differ
+right after reset. Registers without a reset are assumed to power up the
+same in both copies. Where the one reader of a data output only looks at it
+beside a valid flag, the output is compared only while that flag is set.
+The miter is written afresh from the module for every run, so it follows
+changes to the ports.
+
+The 30 rows were drawn once, on main at commit 0cf9109, 15 from control
+lines (conditions, case items, state, valid and handshake flags) and 15
+from the rest, with ``dv/mutants/run.sh draw``. The draw uses ``shuf`` with
+a fixed random source, so it can be repeated, and its output is kept beside
+the table. A drawn line is never replaced because its mutant survives.
+
+In the last results 25 rows are killed and the three reset-value rows
+(``mg_regs.v``, ``mg_list_pipe.v`` and ``mg_tick_engine.v``) are proved
+equivalent. Two rows survive. The placement bubble of ``mg_list_arbiter.v``
+is never needed after a CLOSE or ROLL of the front end, because the front
+end decides its next entry again in the following cycle and offers nothing
+in it, so we expect that mutant to be equivalent, but the proof has not
+closed yet. The off-by-one check of the prefetch queue in ``mg_drain.v``
+should give a wrong overdue bit on a request after a rebuild, and no test
+shows it yet. With five rows not killed, ``make mutants`` fails.
 
 Status
 ------
@@ -334,7 +362,4 @@ Of the 118 cover points, 92 were hit. The 26 missed fall into three groups:
   those states and neither reads a stored word. They stay in the plan until
   the audit design settles it.
 
-``make coverage`` therefore fails on the cover points, not on the figures. The
-mutant table has no rows yet. The harness was tried on three trial mutants
-that are not in the table: one was killed by ``registers``, one survived
-``mix_basic`` and one did not build and was reported as not judged.
+``make coverage`` therefore fails on the cover points, not on the figures.
