@@ -1,0 +1,49 @@
+# Miter of the arbiter and its mutant behind one front end, for k-induction from reset
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I gold/rtl/include gold/rtl/mg_frontend.v gold/rtl/mg_fe_ingress.v gold/rtl/mg_tick_convert.v gold/rtl/mg_increment.v gold/rtl/mg_skid_queue.v gold/rtl/mg_fe_place.v gold/rtl/mg_fe_results.v gold/rtl/mg_fns.v gold/rtl/ram/sim/mg_ram_1r1w.v --top mg_frontend
+hierarchy -top mg_frontend
+proc
+flatten
+memory_map
+opt_clean
+expose mg_frontend/fe_r_session_op mg_frontend/fe_r_valid mg_frontend/fe_r_opcode mg_frontend/fe_r_issue mg_frontend/fe_r_reject mg_frontend/fe_r_snap_begin mg_frontend/fe_r_snap_end
+design -stash front
+read_slang -I gold/rtl/include gold/rtl/mg_list_arbiter.v --top mg_list_arbiter
+proc
+expose mg_list_arbiter/pair_lock mg_list_arbiter/bubble mg_list_arbiter/fe_last
+rename mg_list_arbiter mg_list_arbiter_gold
+design -stash gold
+read_slang -I gate/rtl/include gate/rtl/mg_list_arbiter.v --top mg_list_arbiter
+proc
+expose mg_list_arbiter/pair_lock mg_list_arbiter/bubble mg_list_arbiter/fe_last
+rename mg_list_arbiter mg_list_arbiter_gate
+design -stash gate
+design -copy-from front -as mg_frontend mg_frontend
+design -copy-from gold -as mg_list_arbiter_gold mg_list_arbiter_gold
+design -copy-from gate -as mg_list_arbiter_gate mg_list_arbiter_gate
+read_verilog -formal mg_list_arbiter_bubble_miter.v
+prep -top mg_list_arbiter_miter
+
+[files]
+gold/rtl/include gold/rtl/include
+gold/rtl/mg_list_arbiter.v gold/rtl/mg_list_arbiter.v
+gold/rtl/mg_frontend.v gold/rtl/mg_frontend.v
+gold/rtl/mg_fe_ingress.v gold/rtl/mg_fe_ingress.v
+gold/rtl/mg_tick_convert.v gold/rtl/mg_tick_convert.v
+gold/rtl/mg_increment.v gold/rtl/mg_increment.v
+gold/rtl/mg_skid_queue.v gold/rtl/mg_skid_queue.v
+gold/rtl/mg_fe_place.v gold/rtl/mg_fe_place.v
+gold/rtl/mg_fe_results.v gold/rtl/mg_fe_results.v
+gold/rtl/mg_fns.v gold/rtl/mg_fns.v
+gold/rtl/ram/sim/mg_ram_1r1w.v gold/rtl/ram/sim/mg_ram_1r1w.v
+gate/rtl/include gate/rtl/include
+gate/rtl/mg_list_arbiter.v gate/rtl/mg_list_arbiter.v
+mg_list_arbiter_bubble_miter.v
