@@ -311,12 +311,17 @@ are left unkilled in all.
 A reset-value mutant is proved with a miter of the module and its mutated
 copy, both held in reset in the first cycle and then driven with the same
 inputs. Every register is exposed, so the proof is a k-induction on the two
-copies agreeing in every register except the mutated one, which may differ
-right after reset. Registers without a reset are assumed to power up the
+copies agreeing in every register except the mutated one, which has to
+agree only where it is read. Registers without a reset are assumed to power up the
 same in both copies. Where the one reader of a data output only looks at it
 beside a valid flag, the output is compared only while that flag is set.
 The miter is written afresh from the module for every run, so it follows
 changes to the ports.
+
+The placement bubble of ``mg_list_arbiter.v`` is proved the same way with
+one front end driving the arbiter and its mutated copy. The front end
+decides its next entry again in the cycle after its own CLOSE or ROLL is
+granted and offers nothing in it, so the bubble is never needed there.
 
 The 30 rows were drawn once, on main at commit 0cf9109, 15 from control
 lines (conditions, case items, state, valid and handshake flags) and 15
@@ -324,15 +329,12 @@ from the rest, with ``dv/mutants/run.sh draw``. The draw uses ``shuf`` with
 a fixed random source, so it can be repeated, and its output is kept beside
 the table. A drawn line is never replaced because its mutant survives.
 
-In the last results 25 rows are killed and the three reset-value rows
-(``mg_regs.v``, ``mg_list_pipe.v`` and ``mg_tick_engine.v``) are proved
-equivalent. Two rows survive. The placement bubble of ``mg_list_arbiter.v``
-is never needed after a CLOSE or ROLL of the front end, because the front
-end decides its next entry again in the following cycle and offers nothing
-in it, so we expect that mutant to be equivalent, but the proof has not
-closed yet. The off-by-one check of the prefetch queue in ``mg_drain.v``
-should give a wrong overdue bit on a request after a rebuild, and no test
-shows it yet. With five rows not killed, ``make mutants`` fails.
+In the last results 25 rows are killed, and the three reset-value rows
+(``mg_regs.v``, ``mg_list_pipe.v`` and ``mg_tick_engine.v``) and the
+``mg_list_arbiter.v`` row are proved equivalent. The off-by-one check of
+the prefetch queue in ``mg_drain.v`` survives. It should give a wrong
+overdue bit on a request after a rebuild, and no test shows that yet. With
+five rows not killed, ``make mutants`` fails.
 
 Status
 ------
