@@ -327,12 +327,42 @@ the test, two mutants side by side by default.
 A mutant is killed when its test fails a check: a model mismatch, a failed
 assertion, a missed metric or the cycle watchdog of the test. A build error,
 a crash without a verdict and a wall-clock time-out are not kills, and the
-run reports them apart. ``make mutants`` fails unless every mutant is killed.
+run reports them apart.
 
-The 30 rows are drawn once the RTL has settled, 15 from control lines
-(conditions, case items, state, valid and handshake flags) and 15 from the
-rest, with ``dv/mutants/run.sh draw``. The draw uses ``shuf`` with a fixed
-random source, so it can be repeated.
+Every row carries a verdict. A "kill" row must be killed by its test. An
+"equivalent" row names a proof that the mutant changes nothing at the ports,
+either an eqy script or a SymbiYosys miter, and the proof must close. A
+"waived" row gives its reason and is not run. ``make mutants`` fails unless
+every "kill" row is killed, every equivalence is proved and at most two rows
+are left unkilled in all.
+
+A reset-value mutant is proved with a miter of the module and its mutated
+copy, both held in reset in the first cycle and then driven with the same
+inputs. Every register is exposed, so the proof is a k-induction on the two
+copies agreeing in every register except the mutated one, which has to
+agree only where it is read. Registers without a reset are assumed to power up the
+same in both copies. Where the one reader of a data output only looks at it
+beside a valid flag, the output is compared only while that flag is set.
+The miter is written afresh from the module for every run, so it follows
+changes to the ports.
+
+The placement bubble of ``mg_list_arbiter.v`` is proved the same way with
+one front end driving the arbiter and its mutated copy. The front end
+decides its next entry again in the cycle after its own CLOSE or ROLL is
+granted and offers nothing in it, so the bubble is never needed there.
+
+The 30 rows were drawn once, on main at commit 0cf9109, 15 from control
+lines (conditions, case items, state, valid and handshake flags) and 15
+from the rest, with ``dv/mutants/run.sh draw``. The draw uses ``shuf`` with
+a fixed random source, so it can be repeated, and its output is kept beside
+the table. A drawn line is never replaced because its mutant survives.
+
+In the last results 25 rows are killed, and the three reset-value rows
+(``mg_regs.v``, ``mg_list_pipe.v`` and ``mg_tick_engine.v``) and the
+``mg_list_arbiter.v`` row are proved equivalent. The off-by-one check of
+the prefetch queue in ``mg_drain.v`` survives. It should give a wrong
+overdue bit on a request after a rebuild, and no test shows that yet. With
+five rows not killed, ``make mutants`` fails.
 
 Status
 ------
@@ -366,6 +396,3 @@ minutes each, and the testbench build about 3.5. At ``JOBS=8`` on an idle
 machine we therefore expect about 13 minutes, above the 10-minute aim, until
 that copy goes away.
 
-The mutant table has no rows yet. The harness was tried on three trial mutants
-that are not in the table: one was killed by ``registers``, one survived
-``mix_basic`` and one did not build and was reported as not judged.

@@ -72,21 +72,55 @@ print(text.count("\n", 0, at + same) + 1)
 ' "$1"
 }
 
-# Equivalence of the planted copy (gate) with the tree (gold) by an eqy script
+# Equivalence of the planted copy (gate) with the tree (gold), by an eqy
+# script or by a SymbiYosys miter of the two proved in prove mode
 prove() {
   local id="$1" dir="$2" where="$3" script="$4"
   if [ ! -f "$root/$script" ]; then
     echo "ERROR $id $where: no proof script $script, not proved"
     return
   fi
-  if ! command -v eqy >/dev/null 2>&1; then
-    echo "ERROR $id $where: eqy not found, not proved"
+  local tool=eqy
+  case "$script" in *.sby) tool=sby ;; esac
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "ERROR $id $where: $tool not found, not proved"
     return
   fi
   ln -s "$root" "$dir/gold"
   ln -s . "$dir/gate"
+  local rc
+  if [ "$tool" = sby ]; then
+    # The miter reads gold/ and gate/ relative to the script, so it runs from a copy in the mutant folder.
+    cp "$root/$script" "$dir/proof.sby"
+    local base="${script%.sby}"
+    if [ -f "$root/$base.args" ]; then
+      # A reset-value miter is written afresh from the module as it is now,
+      # so it follows changes to the ports and registers.
+      local read top
+      read=$(grep -m1 '^read_slang -I gold/' "$root/$script")
+      top=$(sed -n 's/.* --top \([A-Za-z0-9_]*\).*/\1/p' <<<"$read")
+      eval "set -- $(cat "$root/$base.args")"
+      if ! (cd "$dir" && yosys -q -p "$read; hierarchy -top $top; write_json miter_ports.json; proc; flatten;
+          memory_map; opt_clean; expose -dff; write_json miter_state.json" >"$dir/miter.log" 2>&1 &&
+        python3 "$root/dv/mutants/miter.py" miter_ports.json miter_state.json "$top" "$@" \
+          "$dir/$(basename "$base")_miter.v" >>"$dir/miter.log" 2>&1); then
+        echo "ERROR $id $where: the miter of $script could not be written, not proved"
+        return
+      fi
+    else
+      cp "$root/${base}_miter.v" "$dir/"
+    fi
+    (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" sby -f proof.sby -d "$dir/sby" >"$dir/sby.log" 2>&1)
+    rc=$?
+    if [ "$rc" = 0 ] && [ -f "$dir/sby/PASS" ]; then
+      echo "PROVED $id $where: equivalent by $script"
+    else
+      echo "ERROR $id $where: $script ended with status $rc and no proof, not proved"
+    fi
+    return
+  fi
   (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "$root/$script" -d "$dir/eqy" >"$dir/eqy.log" 2>&1)
-  local rc=$?
+  rc=$?
   if [ "$rc" = 0 ] && [ -f "$dir/eqy/PASS" ]; then
     echo "PROVED $id $where: equivalent by $script"
   else

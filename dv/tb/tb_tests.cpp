@@ -2258,6 +2258,8 @@ void test_snap_misplaced(Env& env);
 void test_errlog_after_fault(Env& env);
 void test_rebuild_overdue_key(Env& env);
 void test_amend_then_stale_cancel(Env& env);
+void test_session_inserts(Env& env);
+void test_overdue_pair(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2355,6 +2357,8 @@ const std::vector<TestEntry>& test_registry() {
       {"errlog_after_fault", test_errlog_after_fault, false, 400000},
       {"rebuild_overdue_key", test_rebuild_overdue_key, false, 420000},
       {"amend_then_stale_cancel", test_amend_then_stale_cancel, false, 900000},
+      {"session_inserts", test_session_inserts, false, 400000},
+      {"overdue_pair", test_overdue_pair, false, 400000},
   };
   return tests;
 }
