@@ -262,6 +262,11 @@ module mg_emitter (
   wire em_pf_killed;
   wire em_pf_take;
   wire em_pf_write;
+  wire em_pf_head_gone;
+  wire em_gone_valid;
+  wire [NODE_AW-1:0] em_gone_node;
+  wire [GEN_W-1:0] em_gone_gen;
+  wire em_win_gone_hit;
   wire em_win_live;
   wire em_win_tag_busy;
   wire em_win_collide;
@@ -286,6 +291,7 @@ module mg_emitter (
   reg [REQ_KEY_W-1:0] em_out_key;
   reg em_out_killed;
   reg em_out_amended;
+  reg em_out_gone;
   reg em_out_overdue;
   reg [DUE_AW-1:0] em_out_index;
   reg [TAG_W-1:0] em_send_count;
@@ -384,6 +390,8 @@ module mg_emitter (
   wire em_out_drop = em_out_kill && !m_exp_tvalid;
   wire em_out_mark = em_out_kill && m_exp_tvalid;
   wire em_out_abandon = fe_snap_begin && !m_exp_tvalid;
+  wire em_out_gone_hit = em_gone_valid && (em_out_node == em_gone_node) &&
+    (em_out_gen == em_gone_gen);
   wire em_out_free = !em_out_full || em_handshake || em_out_drop || em_out_abandon;
   wire em_out_next = em_pf_take || (em_out_full && !em_out_free);
 
@@ -404,6 +412,7 @@ module mg_emitter (
       em_out_full <= 1'b0;
       em_out_killed <= 1'b0;
       em_out_amended <= 1'b0;
+      em_out_gone <= 1'b0;
       em_send_count <= {TAG_W{1'b0}};
     end else begin
       m_exp_tvalid <= (m_exp_tvalid && !em_handshake) || em_rise;
@@ -414,6 +423,11 @@ module mg_emitter (
       end else if (em_out_mark) begin
         em_out_killed  <= !le_kill_amend;
         em_out_amended <= le_kill_amend;
+      end
+      if (em_pf_take) begin
+        em_out_gone <= em_pf_head_gone;
+      end else if (em_out_gone_hit) begin
+        em_out_gone <= 1'b1;
       end
       if (em_handshake) begin
         em_send_count <= em_send_count + 1'b1;
@@ -446,7 +460,7 @@ module mg_emitter (
   assign m_exp_tlast = 1'b1;
 
   // Liveness lookup
-  wire em_out_live = em_out_full && !em_out_killed && !em_out_amended &&
+  wire em_out_live = em_out_full && !em_out_killed && !em_out_amended && !em_out_gone &&
     (em_out_node == le_q_node) && (le_q_any_gen || (em_out_gen == le_q_gen));
 
   assign em_q_live = le_q_valid && (em_pf_live || em_out_live || em_win_live);
@@ -574,6 +588,7 @@ module mg_emitter (
       .em_pf_write_class (le_res_class),
       .em_pf_write_key   (le_res_key),
       .em_pf_write_index (em_seq_index),
+      .em_pf_write_gone  (em_win_gone_hit),
       .em_pf_take        (em_pf_take),
       .em_pf_abandon     (fe_snap_begin),
       .em_pf_ready       (em_pf_ready),
@@ -582,6 +597,7 @@ module mg_emitter (
       .em_pf_head_class  (em_pf_head_class),
       .em_pf_head_key    (em_pf_head_key),
       .em_pf_head_index  (em_pf_head_index),
+      .em_pf_head_gone   (em_pf_head_gone),
       .em_pf_oldest_index(em_due_oldest),
       .em_pf_oldest      (em_pf_oldest),
       .em_pf_used        (em_pf_used),
@@ -593,7 +609,10 @@ module mg_emitter (
       .le_kill_valid     (le_kill_valid),
       .le_kill_node      (le_kill_node),
       .le_kill_gen       (le_kill_gen),
-      .em_pf_killed      (em_pf_killed)
+      .em_pf_killed      (em_pf_killed),
+      .em_gone_valid     (em_gone_valid),
+      .em_gone_node      (em_gone_node),
+      .em_gone_gen       (em_gone_gen)
   );
 
   mg_window #(
@@ -615,6 +634,7 @@ module mg_emitter (
       .em_win_bind_gen    (em_out_gen),
       .em_win_bind_killed (em_out_killed || (em_out_mark && !le_kill_amend)),
       .em_win_bind_amended(em_out_amended || (em_out_mark && le_kill_amend)),
+      .em_win_bind_gone   (em_out_gone || em_out_gone_hit),
       .em_rsp_valid       (em_rsp_valid),
       .em_rsp_tag         (em_rsp_data[RSP_TAG_LSB+:TAG_W]),
       .em_rsp_accept      (em_rsp_data[RSP_ACCEPT_BIT]),
@@ -646,6 +666,12 @@ module mg_emitter (
       .em_unlink_gen      (em_unlink_gen),
       .em_unlink_take     (em_grant_unlink),
       .em_unlink_take_slot(em_op_slot),
+      .em_gone_valid      (em_gone_valid),
+      .em_gone_node       (em_gone_node),
+      .em_gone_gen        (em_gone_gen),
+      .em_win_gone_node   (le_res_node),
+      .em_win_gone_gen    (le_res_gen),
+      .em_win_gone_hit    (em_win_gone_hit),
       .em_win_accept      (em_win_accept),
       .em_win_stale       (em_win_stale),
       .em_win_protocol    (em_win_protocol),

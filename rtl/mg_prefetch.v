@@ -9,6 +9,7 @@ module mg_prefetch (
     em_pf_write_class,
     em_pf_write_key,
     em_pf_write_index,
+    em_pf_write_gone,
     em_pf_take,
     em_pf_abandon,
     em_pf_ready,
@@ -17,6 +18,7 @@ module mg_prefetch (
     em_pf_head_class,
     em_pf_head_key,
     em_pf_head_index,
+    em_pf_head_gone,
     em_pf_oldest_index,
     em_pf_oldest,
     em_pf_used,
@@ -28,7 +30,10 @@ module mg_prefetch (
     le_kill_valid,
     le_kill_node,
     le_kill_gen,
-    em_pf_killed
+    em_pf_killed,
+    em_gone_valid,
+    em_gone_node,
+    em_gone_gen
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -58,6 +63,7 @@ module mg_prefetch (
   input [CLASS_W-1:0] em_pf_write_class;
   input [KEY_W-1:0] em_pf_write_key;
   input [DUE_AW-1:0] em_pf_write_index;
+  input em_pf_write_gone;
 
   // head
   input em_pf_take;
@@ -68,6 +74,7 @@ module mg_prefetch (
   output [CLASS_W-1:0] em_pf_head_class;
   output [KEY_W-1:0] em_pf_head_key;
   output [DUE_AW-1:0] em_pf_head_index;
+  output em_pf_head_gone;
   output reg [PF_AW:0] em_pf_used;
   output em_pf_remove;
 
@@ -85,7 +92,13 @@ module mg_prefetch (
   input [GEN_W-1:0] le_kill_gen;
   output em_pf_killed;
 
+  // accepted refiled order
+  input em_gone_valid;
+  input [NODE_AW-1:0] em_gone_node;
+  input [GEN_W-1:0] em_gone_gen;
+
   reg [PREFETCH_DEPTH-1:0] em_pf_valid;
+  reg [PREFETCH_DEPTH-1:0] em_pf_gone;
   reg [NODE_AW-1:0] em_pf_node[0:PREFETCH_DEPTH-1];
   reg [GEN_W-1:0] em_pf_gen[0:PREFETCH_DEPTH-1];
   reg [CLASS_W-1:0] em_pf_class[0:PREFETCH_DEPTH-1];
@@ -98,16 +111,19 @@ module mg_prefetch (
   reg [PREFETCH_DEPTH-1:0] em_pf_q_hit;
   reg [PREFETCH_DEPTH-1:0] em_pf_kill_hit;
   reg [PREFETCH_DEPTH-1:0] em_pf_oldest_hit;
+  reg [PREFETCH_DEPTH-1:0] em_pf_gone_hit;
   integer i;
   integer k;
 
   always @(*) begin
     for (i = 0; i < PREFETCH_DEPTH; i = i + 1) begin
-      em_pf_q_hit[i] = em_pf_valid[i] && (em_pf_node[i] == le_q_node) &&
+      em_pf_q_hit[i] = em_pf_valid[i] && !em_pf_gone[i] && (em_pf_node[i] == le_q_node) &&
         (le_q_any_gen || (em_pf_gen[i] == le_q_gen));
       em_pf_kill_hit[i] = le_kill_valid && em_pf_valid[i] && (em_pf_node[i] == le_kill_node) &&
         (em_pf_gen[i] == le_kill_gen);
       em_pf_oldest_hit[i] = em_pf_valid[i] && (em_pf_index[i] == em_pf_oldest_index);
+      em_pf_gone_hit[i] = em_gone_valid && (em_pf_node[i] == em_gone_node) &&
+        (em_pf_gen[i] == em_gone_gen);
     end
   end
 
@@ -126,6 +142,7 @@ module mg_prefetch (
   assign em_pf_head_class = em_pf_class[em_pf_rd];
   assign em_pf_head_key = em_pf_key[em_pf_rd];
   assign em_pf_head_index = em_pf_index[em_pf_rd];
+  assign em_pf_head_gone = em_pf_gone[em_pf_rd] || em_pf_gone_hit[em_pf_rd];
 
   wire [PF_AW:0] em_pf_used_up = em_pf_used + 1'b1;
   wire [PF_AW:0] em_pf_used_down = em_pf_used - 1'b1;
@@ -145,15 +162,18 @@ module mg_prefetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_pf_valid <= {PREFETCH_DEPTH{1'b0}};
+      em_pf_gone <= {PREFETCH_DEPTH{1'b0}};
       em_pf_rd <= {PF_AW{1'b0}};
       em_pf_wr <= {PF_AW{1'b0}};
       em_pf_used <= {(PF_AW + 1) {1'b0}};
     end else if (em_pf_abandon) begin
       em_pf_valid <= {PREFETCH_DEPTH{1'b0}};
+      em_pf_gone <= {PREFETCH_DEPTH{1'b0}};
       em_pf_rd <= {PF_AW{1'b0}};
       em_pf_wr <= {PF_AW{1'b0}};
       em_pf_used <= {(PF_AW + 1) {1'b0}};
     end else begin
+      em_pf_gone <= em_pf_gone | em_pf_gone_hit;
       for (k = 0; k < PREFETCH_DEPTH; k = k + 1) begin
         if (em_pf_kill_hit[k] || (em_pf_remove && (em_pf_rd == k[PF_AW-1:0]))) begin
           em_pf_valid[k] <= 1'b0;
@@ -161,6 +181,7 @@ module mg_prefetch (
       end
       if (em_pf_write) begin
         em_pf_valid[em_pf_wr] <= 1'b1;
+        em_pf_gone[em_pf_wr] <= em_pf_write_gone;
         em_pf_wr <= em_pf_wr + 1'b1;
       end
       if (em_pf_remove) begin

@@ -14,6 +14,7 @@ module mg_window (
     em_win_bind_gen,
     em_win_bind_killed,
     em_win_bind_amended,
+    em_win_bind_gone,
     em_rsp_valid,
     em_rsp_tag,
     em_rsp_accept,
@@ -45,6 +46,12 @@ module mg_window (
     em_unlink_gen,
     em_unlink_take,
     em_unlink_take_slot,
+    em_gone_valid,
+    em_gone_node,
+    em_gone_gen,
+    em_win_gone_node,
+    em_win_gone_gen,
+    em_win_gone_hit,
     em_win_accept,
     em_win_stale,
     em_win_protocol,
@@ -77,6 +84,7 @@ module mg_window (
   input [GEN_W-1:0] em_win_bind_gen;
   input em_win_bind_killed;
   input em_win_bind_amended;
+  input em_win_bind_gone;
 
   // registered reply
   input em_rsp_valid;
@@ -122,6 +130,14 @@ module mg_window (
   input em_unlink_take;
   input [WIN_BITS-1:0] em_unlink_take_slot;
 
+  // accepted refiled orders, for their second requests
+  output reg em_gone_valid;
+  output reg [NODE_AW-1:0] em_gone_node;
+  output reg [GEN_W-1:0] em_gone_gen;
+  input [NODE_AW-1:0] em_win_gone_node;
+  input [GEN_W-1:0] em_win_gone_gen;
+  output em_win_gone_hit;
+
   // reply outcome and occupancy
   output em_win_accept;
   output em_win_stale;
@@ -136,6 +152,7 @@ module mg_window (
   reg [WINDOW-1:0] em_win_amended;
   reg [WINDOW-1:0] em_win_abandoned;
   reg [WINDOW-1:0] em_win_held;
+  reg [WINDOW-1:0] em_win_gone;
   reg [NODE_AW-1:0] em_win_node[0:WINDOW-1];
   reg [GEN_W-1:0] em_win_gen[0:WINDOW-1];
 
@@ -306,10 +323,10 @@ module mg_window (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      em_fe_stage <= 4'b0000;
+      em_fe_stage   <= 4'b0000;
       em_win_passed <= {WINDOW{1'b0}};
     end else begin
-      em_fe_stage <= {em_fe_stage[2:0], le_fe_grant};
+      em_fe_stage   <= {em_fe_stage[2:0], le_fe_grant};
       em_win_passed <= em_win_passed_next;
     end
   end
@@ -355,7 +372,7 @@ module mg_window (
         (em_win_node[i] == em_rsp_handle[NODE_AW-1:0]) && (em_win_gen[i] == em_rsp_gen)) ||
         em_release_entry[i];
       em_win_q_hit[i] = em_win_open[i] && !em_win_killed[i] && !em_win_amended[i] &&
-        !em_win_passed[i] && !em_win_close_local[i] && (em_win_node[i] == le_q_node) &&
+        !em_win_gone[i] && !em_win_passed[i] && !em_win_close_local[i] && (em_win_node[i] == le_q_node) &&
         (le_q_any_gen || (em_win_gen[i] == le_q_gen));
       em_win_kill_hit[i] = le_kill_valid && em_win_open[i] && !em_win_killed[i] &&
         !em_win_amended[i] && !em_win_close[i] && (em_win_node[i] == le_kill_node) &&
@@ -387,6 +404,57 @@ module mg_window (
   assign em_unlink_node  = em_win_node[em_unlink_slot];
   assign em_unlink_gen   = em_win_gen[em_unlink_slot];
 
+  // Accepted refiled orders
+  // An accept of an amended entry deletes the order at the book, but its
+  // refiled copy may already be popped, or be popped before the UNLINK gets
+  // to P5. Such a second request is still sent, so we only mark it gone and
+  // keep it out of the liveness lookup, which lets an INSERT reuse the handle.
+  // The accept is registered and then marks every copy in the prefetch
+  // queue, the request register and the window. A POP that writes the
+  // prefetch queue later is compared against the entries whose UNLINK waits
+  // or is still on its way to P5.
+  reg [WIN_BITS-1:0] em_flight_slot[1:4];
+  reg [4:1] em_flight_valid;
+  reg [WINDOW-1:0] em_win_refiled;
+  reg [WINDOW-1:0] em_win_gone_check;
+  integer f;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_gone_valid   <= 1'b0;
+      em_flight_valid <= 4'b0000;
+    end else begin
+      em_gone_valid   <= em_rsp_to_unlink;
+      em_flight_valid <= {em_flight_valid[3:1], em_unlink_take};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (em_rsp_to_unlink) begin
+      em_gone_node <= em_rsp_handle[NODE_AW-1:0];
+      em_gone_gen  <= em_rsp_gen;
+    end
+    em_flight_slot[1] <= em_unlink_take_slot;
+    for (f = 2; f <= 4; f = f + 1) begin
+      em_flight_slot[f] <= em_flight_slot[f-1];
+    end
+  end
+
+  always @(*) begin
+    em_win_refiled = em_win_unlink;
+    for (f = 1; f <= 4; f = f + 1) begin
+      if (em_flight_valid[f]) begin
+        em_win_refiled[em_flight_slot[f]] = 1'b1;
+      end
+    end
+    for (i = 0; i < WINDOW; i = i + 1) begin
+      em_win_gone_check[i] = em_win_refiled[i] && (em_win_node[i] == em_win_gone_node) &&
+        (em_win_gen[i] == em_win_gone_gen);
+    end
+  end
+
+  assign em_win_gone_hit = |em_win_gone_check;
+
   // Entry data
   always @(posedge clk) begin
     if (em_win_bind) begin
@@ -404,8 +472,13 @@ module mg_window (
       em_win_amended <= {WINDOW{1'b0}};
       em_win_abandoned <= {WINDOW{1'b0}};
       em_win_held <= {WINDOW{1'b0}};
+      em_win_gone <= {WINDOW{1'b0}};
     end else begin
       for (k = 0; k < WINDOW; k = k + 1) begin
+        if (em_gone_valid && em_win_open[k] && (em_win_node[k] == em_gone_node) &&
+            (em_win_gen[k] == em_gone_gen)) begin
+          em_win_gone[k] <= 1'b1;
+        end
         if (em_win_close[k]) begin
           em_win_open[k]   <= 1'b0;
           em_win_held[k]   <= 1'b0;
@@ -445,6 +518,7 @@ module mg_window (
         em_win_amended[em_bind_slot] <= em_win_bind_amended;
         em_win_abandoned[em_bind_slot] <= 1'b0;
         em_win_held[em_bind_slot] <= 1'b0;
+        em_win_gone[em_bind_slot] <= em_win_bind_gone;
       end
     end
   end

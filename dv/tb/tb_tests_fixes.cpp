@@ -265,9 +265,8 @@ void test_stale_reuse(Env& env) {
 
 // The opposite order: the INSERT's last beat comes after the accept of the
 // first request and with or before the stale-reject of the second. The model
-// takes the handle as free from the accept on, but the block still holds the
-// second request of the same order and refuses the INSERT with HANDLE_LIVE.
-// A listed known issue.
+// takes the handle as free from the accept on, so the block must file the
+// INSERT although it still holds the second request of the old order.
 void test_repop_reuse_early(Env& env) {
   start(env, 20000);
   env.set_event_gap(2, 2);
