@@ -156,11 +156,20 @@ module mg_fe_results (
 
   // Log buffer. A result reject belongs to an older event than a head
   // reject in the same cycle, so it is written first.
+  // The rejects come late in the cycle from P5, so we register them and
+  // write the buffer a cycle later. fe_log_count counts written entries for
+  // the read side, and fe_log_booked also counts the registered ones for
+  // the room check.
   reg [LOG_W-1:0] fe_log_mem[0:LOG_DEPTH-1];
   reg [LOG_AW-1:0] fe_log_wr_ptr;
   reg [LOG_AW-1:0] fe_log_rd_ptr;
+  reg [LOG_AW:0] fe_log_booked;
   reg fe_log_valid_q;
   reg [LOG_W-1:0] fe_log_q;
+  reg fe_log_res_q;
+  reg fe_log_head_q;
+  reg [LOG_W-1:0] fe_log_res_entry;
+  reg [LOG_W-1:0] fe_log_head_entry;
 
   wire [LOG_W-1:0] fe_res_log = {fe_res_code, fe_pend_head[FIELDS_W-1:0]};
   wire [LOG_W-1:0] fe_head_log = {fe_reject_code, fe_head_fields};
@@ -168,11 +177,13 @@ module mg_fe_results (
   wire fe_log_pop = fe_log_count != {(LOG_AW + 1) {1'b0}};
 
   always @(posedge clk) begin
-    if (fe_res_reject) begin
-      fe_log_mem[fe_log_wr_ptr] <= fe_res_log;
+    fe_log_res_entry  <= fe_res_log;
+    fe_log_head_entry <= fe_head_log;
+    if (fe_log_res_q) begin
+      fe_log_mem[fe_log_wr_ptr] <= fe_log_res_entry;
     end
-    if (fe_reject_take) begin
-      fe_log_mem[fe_res_reject?fe_log_wr_next : fe_log_wr_ptr] <= fe_head_log;
+    if (fe_log_head_q) begin
+      fe_log_mem[fe_log_res_q?fe_log_wr_next : fe_log_wr_ptr] <= fe_log_head_entry;
     end
     if (fe_log_pop) begin
       fe_log_q <= fe_log_mem[fe_log_rd_ptr];
@@ -181,17 +192,24 @@ module mg_fe_results (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fe_log_res_q   <= 1'b0;
+      fe_log_head_q  <= 1'b0;
       fe_log_wr_ptr  <= {LOG_AW{1'b0}};
       fe_log_rd_ptr  <= {LOG_AW{1'b0}};
       fe_log_count   <= {(LOG_AW + 1) {1'b0}};
+      fe_log_booked  <= {(LOG_AW + 1) {1'b0}};
       fe_log_valid_q <= 1'b0;
     end else begin
-      fe_log_wr_ptr <= fe_log_wr_ptr + {{(LOG_AW - 1) {1'b0}}, fe_res_reject} +
-        {{(LOG_AW - 1) {1'b0}}, fe_reject_take};
+      fe_log_res_q <= fe_res_reject;
+      fe_log_head_q <= fe_reject_take;
+      fe_log_wr_ptr <= fe_log_wr_ptr + {{(LOG_AW - 1) {1'b0}}, fe_log_res_q} +
+        {{(LOG_AW - 1) {1'b0}}, fe_log_head_q};
       if (fe_log_pop) begin
         fe_log_rd_ptr <= fe_log_rd_ptr + 1'b1;
       end
-      fe_log_count <= fe_log_count + {{LOG_AW{1'b0}}, fe_res_reject} +
+      fe_log_count <= fe_log_count + {{LOG_AW{1'b0}}, fe_log_res_q} +
+        {{LOG_AW{1'b0}}, fe_log_head_q} - {{LOG_AW{1'b0}}, fe_log_pop};
+      fe_log_booked <= fe_log_booked + {{LOG_AW{1'b0}}, fe_res_reject} +
         {{LOG_AW{1'b0}}, fe_reject_take} - {{LOG_AW{1'b0}}, fe_log_pop};
       fe_log_valid_q <= fe_log_pop;
     end
@@ -199,7 +217,7 @@ module mg_fe_results (
 
   assign fe_pend_busy = fe_pend_count != {(INFLIGHT_AW + 1) {1'b0}};
   assign fe_pend_arrived = fe_pend_head[FIELDS_W+:SETTLE_W];
-  assign fe_log_room = fe_log_count <= LOG_ROOM_LIMIT;
+  assign fe_log_room = fe_log_booked <= LOG_ROOM_LIMIT;
   assign fe_log_valid = fe_log_valid_q;
   assign fe_log_entry = fe_log_q;
   assign fe_cnt_event = fe_cnt_event_q;

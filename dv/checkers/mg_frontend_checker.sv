@@ -19,6 +19,8 @@ module mg_frontend_checker (
     fe_held,
     fe_pend_count,
     fe_log_count,
+    fe_log_booked,
+    fe_log_staged,
     fe_marker_count,
     fe_res_mine,
     fe_res_skip,
@@ -57,6 +59,8 @@ module mg_frontend_checker (
   input [5:0] fe_held;
   input [3:0] fe_pend_count;
   input [3:0] fe_log_count;
+  input [3:0] fe_log_booked;
+  input [1:0] fe_log_staged;
   input [1:0] fe_marker_count;
   input fe_res_mine;
   input fe_res_skip;
@@ -110,6 +114,9 @@ module mg_frontend_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_pend_count <= INFLIGHT_LIMIT);
   log_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_log_count <= LOG_LIMIT);
+  log_booked_counts_staged :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    fe_log_booked == fe_log_count + {2'b00, fe_log_staged});
   marker_count_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_marker_count != 2'd3);
 
@@ -230,6 +237,8 @@ bind mg_frontend mg_frontend_checker #(
     .fe_held(fe_held),
     .fe_pend_count(u_results.fe_pend_count),
     .fe_log_count(u_results.fe_log_count),
+    .fe_log_booked(u_results.fe_log_booked),
+    .fe_log_staged({1'b0, u_results.fe_log_res_q} + {1'b0, u_results.fe_log_head_q}),
     .fe_marker_count(u_results.fe_marker_count),
     .fe_res_mine(u_results.fe_res_mine),
     .fe_res_skip(le_res_status == RES_SKIP),
