@@ -225,14 +225,15 @@ module mg_list_execute (
   wire scrub_active = is_scrub & au_scrub_live & ~clear_held_p5;
   wire use_scrub_node = scrub_active & scrub_node_step;
 
-  wire fault_other = ((use_info | use_scrub_node) & word_dbe_p5[NS_INFO]) |
-    ((use_next | use_scrub_node) & word_dbe_p5[NS_NEXT]) |
-    ((use_prev | use_scrub_node) & word_dbe_p5[NS_PREV]) |
-    ((use_entry_other | scrub_active) & entry_dbe_p5);
-  wire corrected_other = ((use_info | use_scrub_node) & word_sbe_p5[NS_INFO]) |
-    ((use_next | use_scrub_node) & word_sbe_p5[NS_NEXT]) |
-    ((use_prev | use_scrub_node) & word_sbe_p5[NS_PREV]) |
-    ((use_entry_other | scrub_active) & entry_sbe_p5);
+  // The SCRUB terms are kept apart, so au_scrub_live, which comes late from
+  // the audit walk, reaches only the SCRUB status and the fault flag and not
+  // the done flag of the other operations and their kill.
+  wire fault_other = (use_info & word_dbe_p5[NS_INFO]) | (use_next & word_dbe_p5[NS_NEXT]) |
+    (use_prev & word_dbe_p5[NS_PREV]) | (use_entry_other & entry_dbe_p5);
+  wire corrected_other = (use_info & word_sbe_p5[NS_INFO]) | (use_next & word_sbe_p5[NS_NEXT]) |
+    (use_prev & word_sbe_p5[NS_PREV]) | (use_entry_other & entry_sbe_p5);
+  wire scrub_fault = (use_scrub_node & (|word_dbe_p5)) | (scrub_active & entry_dbe_p5);
+  wire scrub_corrected = (use_scrub_node & (|word_sbe_p5)) | (scrub_active & entry_sbe_p5);
 
   // Scrubber checks. A node must be LINKED in the walked list, and the node
   // after the walk's last node must point back at it. With no walked node
@@ -300,11 +301,13 @@ module mg_list_execute (
   // A SCRUB that is no longer the walk's next step, or whose list is checked
   // out, looks at nothing.
   wire [RES_W-1:0] scrub_status = ~au_scrub_live ? RES_STALE : clear_held_p5 ? RES_SKIP :
-    status_when[0];
+    result_code(
+      scrub_fault, 1'b1, 1'b0
+  );
 
   wire fault = em_q_live ? fault_when[1] : fault_when[0];
-  assign uncorrectable_p5 = fault;
-  assign corrected_p5 = em_q_live ? corrected_when[1] : corrected_when[0];
+  assign uncorrectable_p5 = fault | scrub_fault;
+  assign corrected_p5 = (em_q_live ? corrected_when[1] : corrected_when[0]) | scrub_corrected;
 
   always @(*) begin
     if (is_scrub) begin
@@ -352,10 +355,10 @@ module mg_list_execute (
 
   // Node word writes
   // A SCRUB node step writes its corrected words back.
-  assign next_we_p5   = (do_append & ~list_empty) | (do_unlink & ~is_head) | is_clear | do_scrub_node;
+  assign next_we_p5 = (do_append & ~list_empty) | (do_unlink & ~is_head) | is_clear | do_scrub_node;
   assign next_addr_p5 = (is_clear | is_scrub) ? node_p5 : do_unlink ? prev_p5 : tail;
   assign next_data_p5 = is_clear ? {NODE_AW{1'b0}} : (do_unlink | is_scrub) ? next_p5 : node_p5;
-  assign prev_we_p5   = do_append | (do_unlink & ~is_tail) | is_clear | do_scrub_node;
+  assign prev_we_p5 = do_append | (do_unlink & ~is_tail) | is_clear | do_scrub_node;
   assign prev_addr_p5 = do_unlink ? next_p5 : node_p5;
   assign prev_data_p5 = is_clear ? {NODE_AW{1'b0}} : (do_unlink | is_scrub) ? prev_p5 : tail;
   assign info_we_p5   = do_append | do_pop | do_unlink | (do_release & ~pair_p5) | is_clear |
@@ -389,7 +392,7 @@ module mg_list_execute (
   assign st_en_p5   = do_append | do_unlink | (done & (is_checkout | is_checkin)) | is_clear |
     do_scrub;
   assign st_list_p5 = entry_list_p5;
-  assign st_reg_p5  = is_clear ? clear_reg_p5 : source_reg;
+  assign st_reg_p5 = is_clear ? clear_reg_p5 : source_reg;
 
   always @(*) begin
     st_entry_p5 = {ENTRY_W{1'b0}};
