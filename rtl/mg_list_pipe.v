@@ -375,72 +375,73 @@ module mg_list_pipe (
   wire [ENTRY_W-1:0] co_entry_p7;
 
   reg pair_ok;
-  reg [NODE_AW-1:0] cascade_chain;
-  reg [NODE_AW-1:0] emit_chain;
 
   // P0 issue
 
-  // The chained head comes straight from the uncorrected next word while the
-  // previous POP or MOVE of the requestor sits in P2, so that no decoder sits
-  // in front of the next read address. P5 rejects a wrong one.
-  wire drain_p2 = valid_p2 & ((code_p2 == LOP_POP) | (code_p2 == LOP_MOVE));
-  wire cascade_drain_p2 = drain_p2 & (src_p2 == SRC_TE);
-  wire emit_drain_p2 = drain_p2 & (src_p2 == SRC_EM);
-  wire [NODE_AW-1:0] cascade_head = cascade_drain_p2 ? ns_raw_next : cascade_chain;
-  wire [NODE_AW-1:0] emit_head = emit_drain_p2 ? ns_raw_next : emit_chain;
+  wire valid_p0;
+  wire [SRC_W-1:0] src_p0;
+  wire [LOP_W-1:0] code_p0;
+  wire [NODE_AW-1:0] node_p0;
+  wire [GEN_W-1:0] gen_p0;
+  wire [LIST_W-1:0] list_p0;
+  wire [CLASS_W-1:0] class_p0;
+  wire [KEY_W-1:0] key_p0;
+  wire pair_p0;
+  wire amend_p0;
 
-  wire valid_p0 = le_fe_grant | le_te_grant | le_em_grant | le_au_grant;
-  reg [SRC_W-1:0] src_p0;
-  reg [LOP_W-1:0] code_p0;
-  reg [NODE_AW-1:0] node_p0;
-  reg [GEN_W-1:0] gen_p0;
-  reg [LIST_W-1:0] list_p0;
-  reg [CLASS_W-1:0] class_p0;
-  reg [KEY_W-1:0] key_p0;
-  reg pair_p0;
-  reg amend_p0;
-
-  always @(*) begin
-    src_p0   = SRC_FE;
-    code_p0  = LOP_NOP;
-    node_p0  = {NODE_AW{1'b0}};
-    gen_p0   = {GEN_W{1'b0}};
-    list_p0  = {LIST_W{1'b0}};
-    class_p0 = {CLASS_W{1'b0}};
-    key_p0   = {KEY_W{1'b0}};
-    pair_p0  = 1'b0;
-    amend_p0 = 1'b0;
-    if (le_fe_grant) begin
-      code_p0  = fe_op_code;
-      node_p0  = fe_op_node;
-      gen_p0   = fe_op_gen;
-      list_p0  = fe_op_list;
-      class_p0 = fe_op_class;
-      key_p0   = fe_op_key;
-      pair_p0  = fe_op_pair;
-      amend_p0 = fe_op_amend;
-    end
-    if (le_te_grant) begin
-      src_p0  = SRC_TE;
-      code_p0 = te_op_code;
-      node_p0 = te_op_chain ? cascade_head : te_op_node;
-      list_p0 = te_op_list;
-    end
-    if (le_em_grant) begin
-      src_p0  = SRC_EM;
-      code_p0 = em_op_code;
-      node_p0 = em_op_chain ? emit_head : em_op_node;
-      gen_p0  = em_op_gen;
-      list_p0 = em_op_list;
-    end
-    if (le_au_grant) begin
-      src_p0   = SRC_AU;
-      code_p0  = au_op_code;
-      node_p0  = au_op_node;
-      list_p0  = au_op_list;
-      class_p0 = au_op_step;
-    end
-  end
+  mg_list_issue #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .le_fe_grant(le_fe_grant),
+      .le_te_grant(le_te_grant),
+      .le_em_grant(le_em_grant),
+      .le_au_grant(le_au_grant),
+      .fe_op_code(fe_op_code),
+      .fe_op_node(fe_op_node),
+      .fe_op_gen(fe_op_gen),
+      .fe_op_list(fe_op_list),
+      .fe_op_class(fe_op_class),
+      .fe_op_key(fe_op_key),
+      .fe_op_pair(fe_op_pair),
+      .fe_op_amend(fe_op_amend),
+      .te_op_code(te_op_code),
+      .te_op_node(te_op_node),
+      .te_op_list(te_op_list),
+      .te_op_chain(te_op_chain),
+      .em_op_code(em_op_code),
+      .em_op_node(em_op_node),
+      .em_op_gen(em_op_gen),
+      .em_op_list(em_op_list),
+      .em_op_chain(em_op_chain),
+      .au_op_code(au_op_code),
+      .au_op_node(au_op_node),
+      .au_op_list(au_op_list),
+      .au_op_step(au_op_step),
+      .valid_p2(valid_p2),
+      .src_p2(src_p2),
+      .code_p2(code_p2),
+      .ns_raw_next(ns_raw_next),
+      .valid_p0(valid_p0),
+      .src_p0(src_p0),
+      .code_p0(code_p0),
+      .node_p0(node_p0),
+      .gen_p0(gen_p0),
+      .list_p0(list_p0),
+      .class_p0(class_p0),
+      .key_p0(key_p0),
+      .pair_p0(pair_p0),
+      .amend_p0(amend_p0)
+  );
 
   assign le_iss_valid = valid_p0;
   assign le_iss_src = src_p0;
@@ -556,7 +557,7 @@ module mg_list_pipe (
   );
 
   assign le_move_valid_p2 = valid_p2 & (code_p2 == LOP_MOVE);
-  assign le_move_list_p2  = move_list_p2;
+  assign le_move_list_p2 = move_list_p2;
 
   // P3 slot read
 
@@ -888,27 +889,18 @@ module mg_list_pipe (
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
       valid_p6 <= 1'b0;
-      pair_ok <= 1'b0;
-      cascade_chain <= {NODE_AW{1'b0}};
-      emit_chain <= {NODE_AW{1'b0}};
+      pair_ok  <= 1'b0;
     end else begin
-      valid_p1   <= valid_p0;
-      valid_p2   <= valid_p1;
-      valid_p3   <= valid_p2;
-      valid_p4   <= valid_p3;
-      valid_p5   <= valid_p4;
-      valid_p6   <= valid_p5;
+      valid_p1 <= valid_p0;
+      valid_p2 <= valid_p1;
+      valid_p3 <= valid_p2;
+      valid_p4 <= valid_p3;
+      valid_p5 <= valid_p4;
+      valid_p6 <= valid_p5;
 
       // Outcome of the UNLINK half of an amend, for its LINK half
       if (valid_p5 && (code_p5 == LOP_UNLINK) && pair_p5) begin
         pair_ok <= (status_p5 == RES_OK);
-      end
-
-      if (cascade_drain_p2) begin
-        cascade_chain <= ns_raw_next;
-      end
-      if (emit_drain_p2) begin
-        emit_chain <= ns_raw_next;
       end
     end
   end

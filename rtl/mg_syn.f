@@ -11,6 +11,7 @@ rtl/mg_errlog.v
 rtl/mg_list_engine.v
 rtl/mg_list_arbiter.v
 rtl/mg_list_scoreboard.v
+rtl/mg_list_issue.v
 rtl/mg_list_pipe.v
 rtl/mg_list_node_correct.v
 rtl/mg_list_entry_correct.v
