@@ -2236,6 +2236,7 @@ void test_session_burst(Env& env);
 // In tb_tests_fixes.cpp
 void test_stale_reuse(Env& env);
 void test_repop_reuse_early(Env& env);
+void test_reuse_refiled_linked(Env& env);
 void test_fault_session_stream(Env& env);
 void test_levels_drain(Env& env);
 
@@ -2315,6 +2316,7 @@ const std::vector<TestEntry>& test_registry() {
       {"session_burst", test_session_burst, false, 200000},
       {"stale_reuse", test_stale_reuse, false, 1500000},
       {"repop_reuse_early", test_repop_reuse_early, false, 1500000},
+      {"reuse_refiled_linked", test_reuse_refiled_linked, false, 1500000},
       {"fault_session_stream", test_fault_session_stream, false, 1000000},
       {"levels_drain", test_levels_drain, false, 600000},
   };

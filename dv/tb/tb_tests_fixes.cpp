@@ -281,6 +281,61 @@ void test_repop_reuse_early(Env& env) {
   env.final_checks();
 }
 
+// The book accepts an amended order's first request while the refiled copy
+// is still linked under a far tick and a due list waits behind a withheld
+// grant, and reuses the handle right after the accept. The model files the
+// INSERT. The UNLINK of the refiled copy is normally granted before the
+// INSERT reaches P5, so this does not force the INSERT ahead of it.
+void test_reuse_refiled_linked(Env& env) {
+  start(env, 20000);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 2, false};
+  Watch watch;
+  watch.attach(env);
+  unsigned h = 500;
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_events_sent();
+  env.set_grant(Grant::kOff);
+  env.wait_until([&] { return env.request_waiting(); }, 20000, format("the first request of h=%u", h));
+  env.send(env.book.amend(h, far_time(env, safe_tick(env) + 5000)));
+  env.wait_events_sent();
+  env.run(20);
+  env.set_grant(Grant::kAlways);
+  env.wait_until([&] { return watch.requests.size() == 1; }, 2000, format("the first request of h=%u", h));
+  mg::Request first = watch.requests[0].second;
+
+  // A due list longer than the prefetch queue behind the withheld grant
+  env.set_grant(Grant::kOff);
+  uint64_t due = safe_tick(env) + 2;
+  for (unsigned f = 600; f < 640; ++f) insert_time(env, f, due);
+  env.wait_events_sent();
+  run_to_tick(env, due + 1);
+  env.run(200);
+
+  env.book.remove(h, env.cycle());
+  env.inject_reply(reply_word(first, true), 0);
+  uint64_t reuse_tick = safe_tick(env) + 40;
+  Event reuse = env.book.insert_time(h, expiry_in(env, reuse_tick), env.cycle() + 1);
+  env.run(1);
+  env.send(reuse);
+  env.wait_events_sent();
+  const mg::EventRecord& r = env.model.record(env.model.events_seen() - 1);
+  if (r.possible != mg::kEffect) throw Fail(format("h=%u: the model does not file the INSERT that reuses the handle", h));
+  env.run(200);
+  env.drain_errlog();
+  env.set_grant(Grant::kAlways);
+  run_to_tick(env, reuse_tick + 2);
+  env.run(300);
+  if (watch.requests.size() != 2 || watch.requests[1].second.gen != reuse.gen())
+    throw Fail(format("h=%u g=%u inserted right after the accept was not requested", h, reuse.gen()));
+  env.drain_errlog();
+  env.on_request = nullptr;
+  env.on_reply = nullptr;
+  env.final_checks();
+}
+
 // A book that sends CLOSE and ROLL back to back through a FAULT and the
 // whole clear pass. The clear pass starts at most 8 cycles after
 // REBUILD_REQ (the audit checker bounds its waits for an empty list
