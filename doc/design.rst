@@ -126,8 +126,9 @@ P5     execute           neighbour and entry updates, expected-head check,
 P6     write             node words and list entry written
 =====  ================  ======================================================
 
-The stages are spread over five modules. mg_list_pipe holds the issue mux and
-the stage registers, mg_list_node_correct the node-word forwarding of P2 to
+The stages are spread over six modules. mg_list_issue holds the issue mux
+and the chain heads of P0, mg_list_pipe the stage registers,
+mg_list_node_correct the node-word forwarding of P2 to
 P4 and the choice of the entry to read, mg_list_entry_correct the entry
 forwarding of P4 and the final values of P5, mg_list_execute the decision at
 P5, and mg_list_write_record the P6 write and the retired record behind it.
@@ -582,21 +583,25 @@ mg_regs is an APB3 slave with zero wait states. Every APB input goes into a
 flop each cycle, and the access phase is decoded from the flopped setup
 phase, because APB always follows a setup with its access. A write
 therefore takes effect at the end of its access phase, as if it had been
-decoded from the ports, and the ports reach nothing but flops.
+decoded from the ports, and the write path sees the ports only through flops.
 
-A read is decoded during the access phase from the flopped address and
-drives apb_prdata straight from the register mux. IRQ_STATUS is the
-exception: it reads the value it had in the setup phase, which is the one
-that irq shows during the access phase, so software never sees irq
-disagree with the status it reads. A write of IRQ_STATUS clears its bits at
-the end of the access phase, so the next read already sees them clear.
+A read is decoded in the setup phase from the ports. The register mux
+output and the error for an unmapped address are registered, so apb_prdata
+and apb_pslverr come straight from flops in the access phase. Every register
+therefore reads the value it had in the setup phase. For IRQ_STATUS this is
+the value that irq shows during the access phase, so software never sees irq
+disagree with the status it reads. No register changes on a read. A write
+of IRQ_STATUS clears its bits at the end of the access phase, so the next
+read already sees them clear.
 
 The counter increments and COUNTER_CLEAR are registered ahead of the 32-bit
 adders. A count therefore lands one cycle late, and a read in the cycle
 after a clear returns zero for the counters that are about to clear. DATE
 goes to the session manager at the end of the access phase, and only
 before the first enable. The error log is a 16-entry FIFO fed by the front
-end's log buffer, and a write of ERRLOG_POP removes its head.
+end's log buffer, and a write of ERRLOG_POP removes its head. The log buffer registers its
+rejects, which come late from P5, and writes them a cycle later in the same
+order. Its room check counts the registered entries as well.
 
 Expiry emitter
 --------------
@@ -737,6 +742,24 @@ of an amended order is stale-rejected while 15 AMENDs ahead of it still wait,
 and the book reuses the handle in the next event. The INSERT reaches P5
 right behind the last AMEND, a few cycles before the settle pulses release
 the stale-reject, and links the handle. SNAP_BEGIN empties the FIFO with the window.
+
+An accept of an amended entry deletes the order at the book, but its refiled
+copy can already have been popped, or be popped before the UNLINK that the
+accept starts reaches P5. That second request is still sent and answered
+with stale-reject. So that an INSERT behind the accept can reuse the handle,
+every copy of the order is marked gone and left out of the liveness lookup.
+The window registers the accept and then compares it with the prefetch
+queue, the request register and its own open entries. A POP result that
+writes the prefetch queue later is compared with the accepted entries whose
+UNLINK still waits or is on its way down to P4. For example, the first
+request of h=400 is accepted while the refiled order waits in the prefetch
+queue, and the book sends an INSERT of h=400 with a new generation two cycles
+later. The INSERT finds the node popped and no live request for it, so the
+order is filed, and the second request of the old generation leaves as
+usual.
+
+An INSERT that reaches P5 while the refiled order is still linked, because
+the UNLINK has not been granted yet, is still refused with HANDLE_LIVE.
 
 Audit and recovery
 ------------------
