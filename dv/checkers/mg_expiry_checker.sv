@@ -267,8 +267,15 @@ module mg_expiry_checker (
 
   wire idle = !m_exp_tvalid && em_win_level == '0 && em_due_level == '0;
   wire tick_edge = past_valid && tick == last_tick + 1'b1 && te_cur == last_tick;
+  // At the real rate a cascade ends long before the next tick edge. A test
+  // that runs time faster can meet an edge while an earlier cascade is still
+  // moving its slot, which the figure does not cover, so such edges are skipped.
+  logic cascade_idle_before;
+
+  always_ff @(posedge clk) cascade_idle_before <= mg_sweeper.u_tick_engine.te_casc_idle;
+
   wire measure_start = tick_edge && rg_enable && lists_live && idle && slot_full && m_exp_tready &&
-    quiet > EVENT_LATENCY;
+    quiet > EVENT_LATENCY && cascade_idle_before;
   wire measure_stop = m_exp_tvalid || !m_exp_tready || s_evt_tvalid || !lists_live || !rg_enable;
 
   logic measuring;

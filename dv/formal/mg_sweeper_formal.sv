@@ -230,8 +230,14 @@ module mg_sweeper_formal (
     mg_sweeper.st_co_valid == '0;
   wire tick_edge = past_valid && mg_sweeper.te_now_tick == last_now + 1'b1 &&
     mg_sweeper.te_cur == last_now;
+  // Edges met while an earlier cascade still runs are skipped, as in the
+  // simulation checker
+  logic cascade_idle_before;
+
+  always_ff @(posedge clk) cascade_idle_before <= mg_sweeper.u_tick_engine.te_casc_idle;
+
   wire measure_start = tick_edge && mg_sweeper.rg_enable && lists_live && idle &&
-    slot_count != '0 && m_exp_tready && quiet > EVENT_LATENCY;
+    slot_count != '0 && m_exp_tready && quiet > EVENT_LATENCY && cascade_idle_before;
   wire measure_stop = m_exp_tvalid || !m_exp_tready || s_evt_tvalid || !lists_live ||
     !mg_sweeper.rg_enable;
 
