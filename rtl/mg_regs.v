@@ -174,10 +174,10 @@ module mg_regs (
   localparam LEVELS_SKID_LSB = 16;
 
   // APB inputs
-  // A setup phase is always followed by its access phase. A write is decoded
-  // in the access phase from the flopped setup and takes effect at its end.
-  // A read is decoded in the setup phase from the ports, and its data and
-  // pslverr are registered for the access phase.
+  // Every APB input goes straight into a flop, because the ports carry a
+  // large external delay. A setup phase is always followed by its access
+  // phase, so the access phase decodes the flopped setup, and a write still
+  // takes effect at the end of its access phase.
   reg rg_psel_q;
   reg rg_penable_q;
   reg rg_pwrite_q;
@@ -275,6 +275,7 @@ module mg_regs (
   reg [IRQ_COUNT-1:0] rg_irq_status;
   reg [IRQ_COUNT-1:0] rg_irq_enable;
   reg rg_irq_q;
+  reg [IRQ_COUNT-1:0] rg_irq_seen;
 
   wire [IRQ_COUNT-1:0] rg_irq_set;
   wire [IRQ_COUNT-1:0] rg_irq_clear = rg_write_irq_status ? rg_pwdata_q[IRQ_COUNT-1:0] :
@@ -295,6 +296,7 @@ module mg_regs (
       rg_irq_status <= {IRQ_COUNT{1'b0}};
       rg_irq_enable <= {IRQ_COUNT{1'b0}};
       rg_irq_q <= 1'b0;
+      rg_irq_seen <= {IRQ_COUNT{1'b0}};
     end else begin
       au_fault_q <= au_fault;
       au_rebuild_ready_q <= au_rebuild_ready;
@@ -303,6 +305,7 @@ module mg_regs (
         rg_irq_enable <= rg_pwdata_q[IRQ_COUNT-1:0];
       end
       rg_irq_q <= |(rg_irq_status & rg_irq_enable);
+      rg_irq_seen <= rg_irq_status;
     end
   end
 
@@ -374,15 +377,16 @@ module mg_regs (
   end
 
   // Read mux
-  // Every register is read in the setup phase. For IRQ_STATUS this is the
-  // value that irq shows in the access phase.
+  // The access phase reads from the flopped setup address. IRQ_STATUS reads
+  // its value of the setup phase, which is the one irq shows in the access
+  // phase.
   reg [APB_DW-1:0] rg_read_data;
   reg rg_mapped;
 
   always @* begin
     rg_read_data = {APB_DW{1'b0}};
     rg_mapped = 1'b1;
-    case (apb_paddr)
+    case (rg_paddr_q)
       REG_ID: rg_read_data = MG_ID_VALUE;
       REG_VERSION: rg_read_data = MG_VERSION_VALUE;
       REG_CTRL: begin
@@ -398,7 +402,7 @@ module mg_regs (
         rg_read_data[STATUS_SNAPSHOT_BIT] = au_snapshot;
         rg_read_data[STATUS_CATCHING_UP_BIT] = te_catching_up;
       end
-      REG_IRQ_STATUS: rg_read_data[IRQ_COUNT-1:0] = rg_irq_status;
+      REG_IRQ_STATUS: rg_read_data[IRQ_COUNT-1:0] = rg_irq_seen;
       REG_IRQ_ENABLE: rg_read_data[IRQ_COUNT-1:0] = rg_irq_enable;
       REG_CUR_TICK_LO: rg_read_data = te_cur[31:0];
       REG_CUR_TICK_HI: rg_read_data[TICK_W-33:0] = te_cur[TICK_W-1:32];
@@ -444,24 +448,9 @@ module mg_regs (
     endcase
   end
 
-  // Read data and error for the access phase
-  wire rg_setup = apb_psel & ~apb_penable;
-  reg [APB_DW-1:0] rg_prdata_q;
-  reg rg_pslverr_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rg_prdata_q  <= {APB_DW{1'b0}};
-      rg_pslverr_q <= 1'b0;
-    end else begin
-      rg_prdata_q  <= rg_setup & ~apb_pwrite ? rg_read_data : {APB_DW{1'b0}};
-      rg_pslverr_q <= rg_setup & ~rg_mapped;
-    end
-  end
-
-  assign apb_prdata = rg_prdata_q;
+  assign apb_prdata = rg_access & ~rg_pwrite_q ? rg_read_data : {APB_DW{1'b0}};
   assign apb_pready = 1'b1;
-  assign apb_pslverr = rg_pslverr_q;
+  assign apb_pslverr = rg_access & ~rg_mapped;
   assign irq = rg_irq_q;
   assign rg_enable = rg_enable_q;
   assign rg_scrub_en = rg_scrub_en_q;
