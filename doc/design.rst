@@ -583,16 +583,17 @@ mg_regs is an APB3 slave with zero wait states. Every APB input goes into a
 flop each cycle, and the access phase is decoded from the flopped setup
 phase, because APB always follows a setup with its access. A write
 therefore takes effect at the end of its access phase, as if it had been
-decoded from the ports, and the write path sees the ports only through flops.
+decoded from the ports, and the ports reach nothing but flops.
 
-A read is decoded in the setup phase from the ports. The register mux
-output and the error for an unmapped address are registered, so apb_prdata
-and apb_pslverr come straight from flops in the access phase. Every register
-therefore reads the value it had in the setup phase. For IRQ_STATUS this is
-the value that irq shows during the access phase, so software never sees irq
-disagree with the status it reads. No register changes on a read. A write
-of IRQ_STATUS clears its bits at the end of the access phase, so the next
-read already sees them clear.
+A read is decoded during the access phase from the flopped address and
+drives apb_prdata straight from the register mux. IRQ_STATUS is the
+exception: it reads the value it had in the setup phase, which is the one
+that irq shows during the access phase, so software never sees irq
+disagree with the status it reads. A write of IRQ_STATUS clears its bits at
+the end of the access phase, so the next read already sees them clear.
+The read mux therefore sits between a flop and the apb_prdata port, which
+costs the output budget the clock insertion delay after clock tree
+synthesis.
 
 The counter increments and COUNTER_CLEAR are registered ahead of the 32-bit
 adders. A count therefore lands one cycle late, and a read in the cycle

@@ -73,22 +73,26 @@ The interface is specified in `doc/interface.rst`, the design in
 ## Running
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
-packages it needs and runs `make lint`, `make test` and `make elab`.
+packages it needs and runs `make lint`, `make test`, `make elab` and
+`make formal`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size |
 | `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on |
 | `make elab` | Yosys reads the whole design at full, small and layout size and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at the small size, see `dv/formal/README.rst` (outside CI) |
-| `make coverage` | line, branch and cover-point coverage over the unit and top-level tests (outside CI) |
-| `make mutants` | planted one-line faults in copies of the RTL, each against its test (outside CI) |
-| `make model` | both Murphi models with rumur (outside CI) |
+| `make formal` | SymbiYosys proofs at the small size, see `dv/formal/README.rst` |
+| `make coverage` | line, branch and cover-point coverage over the unit benches and the tests of `dv/coverage/tests.txt` (outside CI) |
+| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test (outside CI) |
+| `make model` | the Murphi models with rumur (outside CI) |
 | `make synth` | synthesis and static timing at the slow corner, full size or `SYNTH_NODE_AW=10` (outside CI) |
-| `make pnr` | the OpenROAD flow to GDS at `PNR_NODE_AW=10` (outside CI) |
+| `make pnr` | the OpenROAD flow to GDS at `PNR_NODE_AW=10`, then `syn/pnr_report.tcl` on its results (outside CI) |
+| `make netlist-check` | the synthesized netlist at NODE_AW=10 from unknown state in Icarus, and top-level tests on it (outside CI) |
 
-Verilator 5.052, Yosys 0.69 with slang, and slang 11 are expected on the PATH.
-`make model` needs the Debian package `rumur`.
+Verilator 5.052, Yosys 0.69 with slang, slang 11 and SymbiYosys with Yices
+are expected on the PATH. `make model` needs the Debian package `rumur`,
+`make mutants` uses `ccache` when it is installed, and the layout and netlist
+targets need OpenROAD-flow-scripts in `FLOW_HOME` and Icarus Verilog.
 
 ## Measured results
 
@@ -116,53 +120,59 @@ from `make test` and are printed as `METRIC` and `INFO` lines.
 
 Each item is a line and its reason.
 
-- 600 MHz is missed at the slow corner after four synthesis runs, by 205 ps
-  after pre-placement buffering (the runs gave -762, -468, -235 and -205 ps).
-  The worst paths run from the settle count of the held stale-reject into the
-  request register (`m_exp_tvalid`, `em_out_key`, -205 ps), from the list
-  engine's grant into the audit unit's clear and walk registers (-140 ps) and
-  into the tick engine's next cur (-129 ps). syn/README.rst lists them. The
-  retiming of these paths that followed has been timed per unit only, not by
-  a full-size `make synth`.
-- `make pnr` at NODE_AW=10 is 99,589 cells, past the 40,000 cells at which the
-  requirements ask for a smaller size or a unit-by-unit layout, and its one
-  attempt stopped in detailed placement (DPL-0036, 19 cells next to the slot
-  table macros not placed). The netlist checks (one top-level test on the
-  synthesized netlist, reset from X in Icarus) have not been run.
+- 600 MHz is missed at the slow corner at full size. The fifth `make synth`
+  run gave -60.8 ps after pre-placement buffering (544 failing endpoints) and
+  the sixth, with the tick engine retimed and the held-reply lookup added,
+  -191.3 ps (1,580), both on paths from the scrubber's walk state into the
+  request register and the error log. The scrubber's fault terms were then
+  kept off the other operations' done flag and the error log writes
+  registered. Per-unit runs put those units at +118 ps or more, but no
+  full-size run has measured that tree.
+  syn/README.rst lists the runs.
+- `make pnr` at NODE_AW=10 does not pass. Its second attempt placed about
+  123,000 cells and passed clock tree synthesis with a setup WNS of -414.6 ps
+  at the WC corner, all on apb_prdata and apb_pslverr, whose read mux then ran
+  in the access phase behind about 600 ps of clock insertion delay. It was
+  stopped in global routing, so routing, DRC and the BC corner were not
+  reached. Driving both outputs from flops decoded in the setup phase made
+  random_release hang on two seeds and was taken back, so the read path is
+  unchanged. The block is past the 40,000 cells at which the requirements call
+  for a smaller size or a unit-by-unit layout.
+- The top-level test on the NODE_AW=10 netlist (`make netlist-test`) has not
+  finished. The testbench keeps the full-size model, so only tests whose
+  handles stay below 1,024 can run on that netlist, and tests that read or
+  plant RAM words cannot run there at all.
+- An INSERT that reuses a handle right after the accept of a refiled order
+  (an AMEND ahead of the accept moved it) and takes effect before the
+  emitter's UNLINK of the refiled node is still refused with HANDLE_LIVE. The
+  request-protocol model found the case, and no test forces that order,
+  because the UNLINK is held back only while a list is being checked out.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
   page (about 8.2 cycles per page, 2.1 million cycles in all), so catch-up
   grows with the elapsed pages rather than with the occupied slots only.
-- An overdue TIME order more than about 2^26 ticks older than cur after a
-  rebuild carries wrong upper key bits in its request, because a node keeps
-  only the low tick bits.
 - A TIME expiry more than 2^48 ns (about 78 hours) away from now_tick is
   rejected as PAST_HORIZON or ELAPSED, which is wrong only when cur is more
   than about three horizons away from now_tick.
-- The rule that a ninth waiting close makes the oldest one due at once has no
-  directed test, and the random tests hold CLOSEs back before it applies.
-- An AMEND that moves an order whose request is out to a tick due before the
-  reply makes a second request, which waits for the first tag. When the book
-  accepts the first request and reuses the handle before the second request
-  is answered, the INSERT meets that request and is rejected with
-  HANDLE_LIVE, so the new order is never filed. The request-protocol model
-  found this, and the top-level tests model_reuse_in_repop and
-  repop_reuse_early fail on it (both listed as xfail in dv/tests/list.txt).
-  The model also shows that an INSERT taking effect before the emitter's
-  UNLINK of the refiled order would be refused, for example when a full skid
-  queue delays the UNLINK. No test has produced that case.
+- The specification does not say when the overdue list returns to the pool
+  after a rebuild, nor whether a duplicate snapshot record that needs the
+  overdue list is rejected with SNAP_MISPLACED or HANDLE_LIVE. The model takes
+  SNAP_MISPLACED, and no test covers the second case.
+- `make formal` proves the queues, the find-next-set and the request window
+  by induction, but list integrity only by a BMC of depth 9 (its induction
+  did not finish), and the whole-block BMC of depth 40 ends before the first
+  request can leave (INIT_DONE rises at step 35). Request order, stale
+  generations and the first-request bound are therefore checked on the whole
+  block in simulation only, by mg_expiry_checker.
 - The protocol models leave out ticks and request order, and the list
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (model/README.rst says what each leaves out). The
   three-operation run takes about 260 of its 300 seconds here.
-- `make formal` has no whole-block proof of request order, stale generations
-  or the progress bound, and its list integrity proof is a BMC of depth 12
-  (about three operations back to back), not an induction.
-- `make coverage` was last run on the RTL before the scrubber and close ticks
-  (99.5 % of lines, 98.3 % of branches, 26 of 118 cover points missed), so it
-  fails on the missed cover points. It takes well over an hour here and is
-  not in CI.
-- `make mutants` fails because its table has no rows yet: the draw of the 30
-  lines has not been made.
-- rtl/mg_list_pipe.v still holds about 670 lines of logic after its node
-  correction, entry correction and write record were split out, a little past
-  the split at about 600 lines.
+- COVERAGE
+- `make mutants` fails. Of the 30 drawn faults 25 are killed and four are
+  shown equivalent by SymbiYosys miters from reset (the three reset values
+  and the arbiter's placement bubble), not by eqy or mcy. The off-by-one of
+  the prefetch queue's busy check in rtl/mg_drain.v survives, so fewer than
+  28 are killed. It is not in CI.
+- CI runs lint, test, elab and formal. Coverage and mutants are not in it.
+- rtl/mg_list_pipe.v still holds about 615 lines of logic after the issue
+  select moved into mg_list_issue.v, a little past the split at about 600.
