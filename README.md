@@ -131,13 +131,14 @@ Each item is a line and its reason.
   syn/README.rst lists the runs.
 - `make pnr` at NODE_AW=10 does not pass. Its second attempt placed about
   123,000 cells and passed clock tree synthesis with a setup WNS of -414.6 ps
-  at the WC corner, all on apb_prdata and apb_pslverr, whose read mux then ran
-  in the access phase behind about 600 ps of clock insertion delay. It was
+  at the WC corner, all on apb_prdata and apb_pslverr, whose read mux runs in
+  the access phase behind about 600 ps of clock insertion delay. It was
   stopped in global routing, so routing, DRC and the BC corner were not
   reached. Driving both outputs from flops decoded in the setup phase made
-  random_release hang on two seeds and was taken back, so the read path is
-  unchanged. The block is past the 40,000 cells at which the requirements call
-  for a smaller size or a unit-by-unit layout.
+  random_release stop on two seeds (its wait on STATUS never ended) and was
+  taken back, so the read path still fails. The block is past the 40,000
+  cells at which the requirements call for a smaller size or a unit-by-unit
+  layout.
 - The top-level test on the NODE_AW=10 netlist (`make netlist-test`) has not
   finished. The testbench keeps the full-size model, so only tests whose
   handles stay below 1,024 can run on that netlist, and tests that read or
