@@ -367,32 +367,21 @@ five rows not killed, ``make mutants`` fails.
 Status
 ------
 
-The last coverage run was made on the current RTL with ``make coverage`` at
-``JOBS=2`` on a shared machine whose load stayed near 30. It was stopped after
-97 minutes, with five of the seven unit benches (convert, emitter, list, regs,
-session) and 20 of the tests of ``dv/coverage/tests.txt`` done, all passing
-apart from horizon_empty, which was stopped on purpose and has since left the
-list. The report was then run on that data together with single runs of the
-cover tests, smoke, registers and errors from coverage builds of the same RTL.
-It counts 2,357 of 2,372 lines (99.4 %) and 707 of 716 branches (98.7 %), with
-153 points excluded. Only the branches of mg_fe_ingress are below 90 %
-(84.6 %). Their missed arms are framing cases (a second beat without TLAST,
-the discard state), which the framing test is meant to drive. It had not run.
-Of the 115 cover points that count, 101 were hit and 3 are excluded. Thirteen
-of the 14 missed points are, by their names, the subjects of tests that had
-not run (framing, protocol, disable, roll_pool, close_in_fault, roll_in_fault,
-rebuild_events and the rebuilds after a tick engine fault). The fourteenth,
-c_cascade_l3, was reached only by horizon_sparse, which the list leaves out,
-so cover_cascade_l3 was added afterwards. A full run of the current tree is
-still to be made.
+The last coverage run was made with ``make coverage`` at ``JOBS=4`` on a
+shared machine, on the tree before the setup-phase APB read decode was taken
+back and before the first-request checker learned to skip tick edges met
+during an earlier cascade. It took 35 minutes. Every unit bench passed, and
+65 of the 66 tests of ``dv/coverage/tests.txt`` passed, rebuild_cascade
+failing on that checker. It counts 2,470 of 2,485 lines (99.4 %) and 747 of
+752 branches (99.3 %). The lowest unit is the simulation RAM model
+(mg_ram_1r1w, 78.1 % of lines), whose unused read ports are not excluded.
+Of the 115 cover points that count, 114 were hit and 3 are excluded. The
+missed one, c_roll_in_clearing, needs a ROLL during the clear pass, which
+fault_session_stream and rebuild_close_stream produce, but neither is in the
+coverage list yet, so ``make coverage`` fails.
 
-Each test pays about 30 CPU seconds for the 65,536-cycle initialization,
-because the simulation copies the node RAMs every cycle for the sampled values
-of the list integrity checker's assertions. In the coverage build that copy
-takes about four fifths of the simulation time (measured on smoke), and the
-``make test`` build binds the same checker. The coverage list costs about 90
-CPU minutes, the longest tests (close_replicas, dual, scrub_traffic) 4 to 6
-minutes each, and the testbench build about 3.5. At ``JOBS=8`` on an idle
-machine we therefore expect about 13 minutes, above the 10-minute aim, until
-that copy goes away.
+The bound checkers read array elements through named scalars, so the
+simulation no longer copies the node RAMs every cycle for sampled values.
+That cut the CPU time of a top-level test by a factor of 13 to 14 (smoke
+from 38 to 3 seconds).
 

@@ -110,11 +110,15 @@ from `make test` and are printed as `METRIC` and `INFO` lines.
 | Scrubber round over every list, 30,000-order list under steady cancels, SCRUB_INTERVAL 16 | (2^16 + 512) x 16 cycles | 530,400 cycles | `make test` (scrub_long_list) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,572 and 2,165,708 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack -205 ps (about 535 MHz), 492 failing endpoints | `make synth` |
-| Cells, flops and macros, full size, after buffering | none | 318,659 cells, 18,377 flops, 1,028 fakeregfile_128x64, 320,024 um2 | `make synth` |
-| Layout at NODE_AW=10 | every net routed, no DRC, no negative slack | stopped in detailed placement (19 cells not placed) | `make pnr` |
-| Formal proofs at 16 nodes with four-slot levels | every proof passes | skid, due and prefetch queues, find-next-set and request window proved by induction (depths 6 to 8, BMC as deep), SECDED by BMC at depth 2, list integrity by BMC at depth 12 only, 211 s in all (dv/formal/README.rst) | `make formal` |
-| Protocol models | no error | both pass (4.3 and 3.7 million states), models not updated since | `make model` |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack -191.3 ps, 1,580 failing endpoints (sixth run, before the last retiming) | `make synth` |
+| Cells, flops and macros, full size, after buffering | none | 319,821 cells, 18,940 flops, 1,028 fakeregfile_128x64, 320,299 um2 (sixth run) | `make synth` |
+| Layout at NODE_AW=10 | every net routed, no DRC, no negative slack at WC and BC | second attempt placed and passed clock tree synthesis at -414.6 ps WNS (APB read outputs), stopped in global routing | `make pnr` |
+| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed, on the netlist of the second layout attempt | `make netlist-reset` |
+| Netlist at NODE_AW=10 against the model | one top-level test passes | not finished | `make netlist-test` |
+| Formal proofs at 16 nodes with four-slot levels | every proof passes | 11 of 11 pass: queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), list integrity by BMC at depth 9, whole-block order, generation and first-request properties by BMC at depth 40, SECDED by BMC at depth 2, about 9 minutes with FORMAL_JOBS=3 (dv/formal/README.rst) | `make formal` |
+| Protocol models | no error | request protocol 3,656,350 states in 190 s, list pipeline with three operations in flight 2,733,864 states in 257 s, with two on two lists 595,252 states in 59 s | `make model` |
+| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.4 % of lines, 99.3 % of branches, 114 of 115 cover points hit and 3 excluded, on the tree before the last two checker and APB changes | `make coverage` |
+| Mutants | 28 of 30 killed, the rest equivalent or waived | 25 killed, 4 equivalent by SymbiYosys miters, 1 survived | `make mutants` |
 
 ## Known issues
 
@@ -168,7 +172,12 @@ Each item is a line and its reason.
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (model/README.rst says what each leaves out). The
   three-operation run takes about 260 of its 300 seconds here.
-- COVERAGE
+- `make coverage` fails on one cover point, c_roll_in_clearing (a ROLL issued
+  during the rebuild's clear pass). The tests that stream ROLL through a
+  rebuild (fault_session_stream, rebuild_close_stream) are not in its list,
+  dv/coverage/tests.txt. Its last run took 35 minutes at JOBS=4 on a loaded
+  machine, and one of its tests (rebuild_cascade) failed on the first-request
+  checker, which was corrected afterwards. It is not in CI.
 - `make mutants` fails. Of the 30 drawn faults 25 are killed and four are
   shown equivalent by SymbiYosys miters from reset (the three reset values
   and the arbiter's placement bubble), not by eqy or mcy. The off-by-one of
