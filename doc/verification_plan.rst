@@ -374,7 +374,7 @@ during an earlier cascade. It took 35 minutes. Every unit bench passed, and
 65 of the 66 tests of ``dv/coverage/tests.txt`` passed, rebuild_cascade
 failing on that checker. It counts 2,470 of 2,485 lines (99.4 %) and 747 of
 752 branches (99.3 %). The lowest unit is the simulation RAM model
-(mg_ram_1r1w, 78.1 % of lines), whose unused read ports are not excluded.
+(mg_ram_1r1w, 78.1 % of lines), and every other unit is above 97 %.
 Of the 115 cover points that count, 114 were hit and 3 are excluded. The
 missed one, c_roll_in_clearing, needs a ROLL during the clear pass, which
 fault_session_stream and rebuild_close_stream produce, but neither is in the
