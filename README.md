@@ -97,8 +97,8 @@ targets need OpenROAD-flow-scripts in `FLOW_HOME` and Icarus Verilog.
 ## Measured results
 
 All figures are at full size (65,536 handles) unless the row says otherwise.
-The top-level figures come
-from `make test` and are printed as `METRIC` and `INFO` lines.
+The top-level figures come from `make test` and are printed as `METRIC` and
+`INFO` lines.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
