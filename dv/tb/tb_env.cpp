@@ -22,18 +22,16 @@ using mg::EventRecord;
 
 namespace tb {
 
-namespace {
-
-std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
-
 std::string format(const char* fmt, ...) {
-  char buffer[512];
+  char buffer[768];
   va_list args;
   va_start(args, fmt);
   vsnprintf(buffer, sizeof buffer, fmt, args);
   va_end(args);
   return buffer;
 }
+
+namespace {
 
 const char* reg_name(uint32_t addr) {
   switch (addr) {

@@ -20,6 +20,9 @@ class VerilatedFstC;
 
 namespace tb {
 
+// printf into a string, for check messages
+std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+
 struct Fail : std::runtime_error {
   using std::runtime_error::runtime_error;
 };

@@ -1,3 +1,4 @@
+#include "tb_steps.h"
 #include "tb_tests.h"
 
 #include <algorithm>
@@ -13,17 +14,6 @@ using mg::kNsPerTick;
 namespace tb {
 
 namespace {
-
-std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* fmt, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
 
 constexpr uint64_t kHorizon = 1ull << 26;
 
@@ -43,17 +33,7 @@ void start_at(Env& env, uint64_t tick, uint64_t ns_per_cycle, unsigned date = 0)
   env.set_time_rate(ns_per_cycle);
 }
 
-uint64_t expiry_in(Env& env, uint64_t tick) {
-  return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick;
-}
-
 // First tick the model can promise is ahead of cur for an event sent now
-uint64_t safe_tick(Env& env) { return env.model.cur_hi(env.committed_cycle()) + 1; }
-
-void insert_time(Env& env, unsigned handle, uint64_t tick) {
-  env.send(env.book.insert_time(handle, expiry_in(env, tick), env.cycle()));
-}
-
 void run_to_tick(Env& env, uint64_t tick, uint64_t limit = 4000000) {
   env.wait_until([&] { return env.now_tick() >= tick; }, limit, format("time to reach tick %" PRIu64, tick));
 }
@@ -1747,10 +1727,6 @@ struct Watch {
     replies.clear();
   }
 };
-
-uint32_t reply_word(const mg::Request& q, bool accept) {
-  return q.tag | (accept ? MG_GTD_RSP_ACCEPT : 0u) | q.handle << 8 | q.gen << 24;
-}
 
 // Fifteen AMENDs of far orders ahead of the event under test. With a gap of
 // two cycles from an idle queue, the sixteenth event's last beat is taken

@@ -14,6 +14,7 @@
 
 #include "Vmg_sweeper.h"
 #include "Vmg_sweeper___024root.h"
+#include "tb_steps.h"
 #include "tb_tests.h"
 
 // The localparams come from rtl/include/mg_defs.vh as this file is compiled.
@@ -35,17 +36,6 @@ using mg::kNsPerTick;
 namespace tb {
 
 namespace {
-
-std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* fmt, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
 
 // Model access
 //
@@ -479,9 +469,7 @@ void start_at(Env& env, uint64_t tick) {
   start(env, 0);
 }
 
-uint64_t expiry_in(Env& env, uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
-
-void insert_time(Env& env, unsigned handle, uint64_t tick) {
+void insert_time_paced(Env& env, unsigned handle, uint64_t tick) {
   env.send(env.book.insert_time(handle, expiry_in(env, tick), env.cycle()));
   if (env.events_queued() > 64) env.run(64);
 }
@@ -614,7 +602,7 @@ Resting fill(Env& env) {
   for (unsigned k = 0; k < 40; ++k) r.timed.push_back({cur + 2 + env.rng() % 40, handle++});
   for (unsigned k = 0; k < 300; ++k) r.timed.push_back({later + env.rng() % (1u << l.page_shift), handle++});
   for (const auto& t : r.timed) {
-    insert_time(env, t.second, t.first);
+    insert_time_paced(env, t.second, t.first);
     r.last_tick = std::max(r.last_tick, t.first);
   }
   for (unsigned k = 0; k < 200; ++k) {
@@ -1042,9 +1030,9 @@ void test_perf_first_request_pages(Env& env) {
     unsigned handle = first_handle;
     for (unsigned k = 0; k < orders; ++k) {
       uint64_t tick = k < at_boundary ? b.tick : b.tick + 1 + env.rng() % (page - 1);
-      insert_time(env, handle++, tick);
+      insert_time_paced(env, handle++, tick);
     }
-    for (unsigned k = 0; k < before; ++k) insert_time(env, handle++, b.tick - 1);
+    for (unsigned k = 0; k < before; ++k) insert_time_paced(env, handle++, b.tick - 1);
     env.wait_events_sent();
     env.run(200);
     env.drain_errlog();

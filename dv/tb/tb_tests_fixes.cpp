@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "tb_steps.h"
 #include "tb_tests.h"
 
 using mg::Event;
@@ -13,31 +14,12 @@ namespace tb {
 
 namespace {
 
-std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* fmt, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
-
 // helpers, as in tb_tests.cpp
 
 void start(Env& env, uint64_t ns_per_cycle) {
   env.set_time_rate(ns_per_cycle);
   env.init();
   env.enable();
-}
-
-uint64_t expiry_in(Env& env, uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
-
-uint64_t safe_tick(Env& env) { return env.model.cur_hi(env.committed_cycle()) + 1; }
-
-void insert_time(Env& env, unsigned handle, uint64_t tick) {
-  env.send(env.book.insert_time(handle, expiry_in(env, tick), env.cycle()));
 }
 
 void run_to_tick(Env& env, uint64_t tick, uint64_t limit = 4000000) {
@@ -49,10 +31,6 @@ BookOrder far_time(Env& env, uint64_t tick) {
   order.cls = mg::kTime;
   order.expiry = expiry_in(env, tick);
   return order;
-}
-
-uint32_t reply_word(const mg::Request& q, bool accept) {
-  return q.tag | (accept ? MG_GTD_RSP_ACCEPT : 0u) | q.handle << 8 | q.gen << 24;
 }
 
 // Watches the requests and replies of one handle

@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "tb_steps.h"
 #include "tb_tests.h"
 
 using mg::Event;
@@ -17,17 +18,6 @@ namespace tb {
 
 namespace {
 
-std::string format(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* fmt, ...) {
-  char buffer[768];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
-
 // helpers
 
 void start(Env& env, uint64_t ns_per_cycle, unsigned date = 0) {
@@ -35,14 +25,6 @@ void start(Env& env, uint64_t ns_per_cycle, unsigned date = 0) {
   env.init();
   if (date) env.write_date(date);
   env.enable();
-}
-
-uint64_t expiry_in(Env& env, uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
-
-uint64_t safe_tick(Env& env) { return env.model.cur_hi(env.committed_cycle()) + 1; }
-
-void insert_time(Env& env, unsigned handle, uint64_t tick) {
-  env.send(env.book.insert_time(handle, expiry_in(env, tick), env.cycle()));
 }
 
 BookOrder far_time(Env& env, uint64_t tick) {
@@ -74,10 +56,6 @@ uint64_t freeze_time(Env& env) {
   env.settle_time();
   sync_cur(env);
   return rate;
-}
-
-uint32_t reply_word(const mg::Request& q, bool accept) {
-  return q.tag | (accept ? MG_GTD_RSP_ACCEPT : 0u) | q.handle << 8 | q.gen << 24;
 }
 
 void expect_sequence(const std::vector<unsigned>& seen, const std::vector<unsigned>& expected, const std::string& what) {
