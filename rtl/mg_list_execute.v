@@ -301,9 +301,7 @@ module mg_list_execute (
   // A SCRUB that is no longer the walk's next step, or whose list is checked
   // out, looks at nothing.
   wire [RES_W-1:0] scrub_status = ~au_scrub_live ? RES_STALE : clear_held_p5 ? RES_SKIP :
-    result_code(
-      scrub_fault, 1'b1, 1'b0
-  );
+    result_code(scrub_fault, 1'b1, 1'b0);
 
   wire fault = em_q_live ? fault_when[1] : fault_when[0];
   assign uncorrectable_p5 = fault | scrub_fault;
@@ -355,10 +353,10 @@ module mg_list_execute (
 
   // Node word writes
   // A SCRUB node step writes its corrected words back.
-  assign next_we_p5 = (do_append & ~list_empty) | (do_unlink & ~is_head) | is_clear | do_scrub_node;
+  assign next_we_p5   = (do_append & ~list_empty) | (do_unlink & ~is_head) | is_clear | do_scrub_node;
   assign next_addr_p5 = (is_clear | is_scrub) ? node_p5 : do_unlink ? prev_p5 : tail;
   assign next_data_p5 = is_clear ? {NODE_AW{1'b0}} : (do_unlink | is_scrub) ? next_p5 : node_p5;
-  assign prev_we_p5 = do_append | (do_unlink & ~is_tail) | is_clear | do_scrub_node;
+  assign prev_we_p5   = do_append | (do_unlink & ~is_tail) | is_clear | do_scrub_node;
   assign prev_addr_p5 = do_unlink ? next_p5 : node_p5;
   assign prev_data_p5 = is_clear ? {NODE_AW{1'b0}} : (do_unlink | is_scrub) ? prev_p5 : tail;
   assign info_we_p5   = do_append | do_pop | do_unlink | (do_release & ~pair_p5) | is_clear |
@@ -392,7 +390,7 @@ module mg_list_execute (
   assign st_en_p5   = do_append | do_unlink | (done & (is_checkout | is_checkin)) | is_clear |
     do_scrub;
   assign st_list_p5 = entry_list_p5;
-  assign st_reg_p5 = is_clear ? clear_reg_p5 : source_reg;
+  assign st_reg_p5  = is_clear ? clear_reg_p5 : source_reg;
 
   always @(*) begin
     st_entry_p5 = {ENTRY_W{1'b0}};
