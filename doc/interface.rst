@@ -225,8 +225,9 @@ T by a multiple of H.
 Tags are bound at the handshake, in send order modulo 32. A request whose tag
 is still outstanding waits with TVALID low, so at most 32 requests are
 outstanding. The block never sends a request for an order that has already
-been answered with accept, and never sends two requests for one order without
-an amend or a new insert in between. A request for an order cancelled, filled
+been answered with accept, except the second request of an order that an AMEND
+refiled before the accept (see Races and ordering), and never sends two
+requests for one order without an amend or a new insert in between. A request for an order cancelled, filled
 or amended at the book is possible only inside the race window given below.
 
 s_rsp_tdata fields:
@@ -267,7 +268,8 @@ Contract with the book:
   book executed them.
 - Every CANCEL, FILL or AMEND that the book executed before it answered a
   request has its last beat on s_evt no later than that reply.
-- The book answers every request it has received before it takes a snapshot.
+- The book takes a request still offered at a fault and answers every request
+  it has received before it sends SNAP_BEGIN.
 - The book sends an accept no later than the last beat of any later event that
   reuses the handle, and it never reuses a (handle, generation) pair that a
   request, reply or event still in flight carries.
@@ -570,7 +572,7 @@ Faults and rebuild
 Every node word and list entry carries SECDED check bits. A single-bit error
 is corrected where it is read and counted. A double-bit error in a word that
 an operation needs, or a mismatch found by the scrubber, puts the block in
-FAULT. The block then stops changing its lists, stops sending requests,
+FAULT. The block then stops changing its lists, offers no new request,
 defers ticks (cur stays), keeps consuming events and raises
 IRQ_STATUS.FAULT. INSERT, CANCEL, FILL and AMEND are rejected with
 RECOVERING. CLOSE and ROLL still take effect in stream order, with their usual
@@ -579,7 +581,8 @@ bindings, which the rebuild keeps. Replies to requests already sent are
 still taken. The event whose operation met the uncorrectable word is itself
 rejected with RECOVERING, and so is every INSERT, CANCEL, FILL or AMEND behind
 it that had not yet taken effect. FAULT_INFO keeps the first cause until the
-rebuild.
+rebuild. A request whose TVALID is high when FAULT is raised stays offered
+until the book takes it, as AXI4-Stream requires, and counts as sent.
 
 =====  =========  ======================================================
 Bits   Field      Value
@@ -599,9 +602,10 @@ Software recovers the block with a rebuild:
    CLOSE and ROLL the book sends. They are held back during these waits, and
    each one that takes effect during the pass delays it by one cycle.
 2. STATUS.REBUILD_READY and IRQ_STATUS.REBUILD_READY are set.
-3. The book answers every request it has received, then sends SNAP_BEGIN, one
-   SNAP_ORDER for each resting order in insertion order (fields as in INSERT,
-   with the additions below), and SNAP_END.
+3. The book takes a request that is still offered, answers every request it
+   has received, then sends SNAP_BEGIN, one SNAP_ORDER for each resting order
+   in insertion order (fields as in INSERT, with the additions below), and
+   SNAP_END.
 4. SNAP_BEGIN abandons every request in flight. Replies that arrive for
    abandoned tags are dropped without a protocol error.
 5. At SNAP_END the block leaves FAULT, processes the deferred ticks and
@@ -641,6 +645,9 @@ reset, are rejected with DATE_RANGE. The overdue list is taken from the pool
 at SNAP_BEGIN. When the pool is empty then, a record that needs the overdue
 list is rejected with SNAP_MISPLACED.
 
-A rebuild from a 65,536-order snapshot, from REBUILD_REQ until every deferred
-expiry has been sent, takes at most 300,000 cycles when the book sends the
-snapshot at full rate as soon as REBUILD_READY is set.
+A rebuild from a 65,536-order snapshot, from REBUILD_REQ until the block leaves
+FAULT at SNAP_END, takes at most 300,000 cycles when the book sends the
+snapshot at full rate as soon as REBUILD_READY is set. The deferred expiries
+then follow in order at the usual rates. A bucket of 65,536 DAY orders that
+the rebuild deferred, for example, drains after SNAP_END within the drain
+target.
