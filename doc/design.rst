@@ -699,7 +699,9 @@ em_l0_pending that holds back cascades and em_l0_queued that snapshot
 records use all cover the unretired lists, so no cascade refills a level 0
 slot whose list a fault could still put back. LEVELS shows the same count
 (em_due_unretired, retire to write pointer), so it reads 0 only once every
-due list has retired.
+due list has retired. The queue has 128 entries, enough for all 64 pool lists,
+the overdue list and at most 63 level 0 lists (DUE_L0_LIMIT), so the count
+fits the eight bits of LEVELS 15:8.
 
 Nothing retires while au_defer is high, and every cycle of it sets the read
 pointer back to the retire pointer. For example, take a CLOSE whose four DAY
@@ -860,14 +862,17 @@ emptied lists. The audit unit steps through the states below.
 State     Work                                        Left on
 ========  ==========================================  ====================
 FAULT     lists held, events rejected RECOVERING      REBUILD_REQ
-CLEAR     one CLEAR per cycle, as in the init pass    pass done, pipeline
-                                                      empty
+FLUSH     waits for the operations in flight          pipeline empty
+CLEAR     one CLEAR per cycle, as in the init pass    pass done
+SETTLE    waits for the last CLEAR                    pipeline empty
 READY     STATUS.REBUILD_READY, waiting for the book  SNAP_BEGIN
 SNAP      snapshot records linked                     SNAP_END
 ========  ==========================================  ====================
 
 The clear pass starts only once the operations that were in flight at the
-fault have left the pipeline, and READY waits likewise for the last CLEAR.
+fault have left the pipeline, and READY waits likewise for the last CLEAR. A
+CLEAR reads the words of its node and entry but uses none of them, so a
+double-bit error in a word it clears never faults the pass again.
 While the audit unit waits for the pipeline in FLUSH or SETTLE
 (au_pipe_wait), the front end holds its CLOSE or ROLL back, so a book that
 sends them without pause cannot keep the pipeline busy, and each wait ends
