@@ -345,11 +345,12 @@ Snapshot records against live events          Live events during a snapshot are 
 ============================================  ==============================================
 
 An AMEND of a committed or sent request can move the order to a tick that is
-already due. The order is then requested again, and that request waits until
-the first one is answered. If the first answer is an accept, the book has
-deleted the order and answers the second request with stale-reject. This is
-the only way a request can leave for an order with no CANCEL, FILL or AMEND
-on its way to the block.
+already due. The order is then due again, and once it is taken off its list
+its second request waits until the first one is answered. If the first answer
+is an accept, the block removes the refiled order when it is still on its
+list. Otherwise the second request leaves, and the book, which has deleted the
+order, answers it with stale-reject. This is the only way a request can leave
+for an order with no CANCEL, FILL or AMEND on its way to the block.
 
 CNT_DROPPED counts the waiting requests that an event removed. Which due
 orders have already been taken off their list for sending depends on timing,
