@@ -2237,6 +2237,10 @@ void test_rebuild_overdue_key(Env& env);
 void test_amend_then_stale_cancel(Env& env);
 void test_session_inserts(Env& env);
 void test_overdue_pair(Env& env);
+void test_overdue_sparse_grant(Env& env);
+void test_overdue_sparse_stretch(Env& env);
+void test_overdue_sparse_rare(Env& env);
+void test_reuse_during_drain(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2337,6 +2341,10 @@ const std::vector<TestEntry>& test_registry() {
       {"amend_then_stale_cancel", test_amend_then_stale_cancel, false, 900000},
       {"session_inserts", test_session_inserts, false, 400000},
       {"overdue_pair", test_overdue_pair, false, 400000},
+      {"overdue_sparse_grant", test_overdue_sparse_grant, false, 400000},
+      {"overdue_sparse_stretch", test_overdue_sparse_stretch, false, 500000},
+      {"overdue_sparse_rare", test_overdue_sparse_rare, false, 400000},
+      {"reuse_during_drain", test_reuse_during_drain, false, 600000},
   };
   return tests;
 }
