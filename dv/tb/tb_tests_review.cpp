@@ -359,7 +359,7 @@ const char* drain_name(Drain kind) {
   switch (kind) {
     case Drain::kTick: return "a long list of one tick";
     case Drain::kClose: return "a CLOSE list";
-    case Drain::kBurst: return "a long list of one tick, inside a stream of 72 AMENDs";
+    case Drain::kBurst: return "a long list of one tick, inside a stream of 72 AMENDs with the grant open";
     default: return "one-order lists of consecutive ticks, right after a grant";
   }
 }
@@ -381,10 +381,12 @@ struct ReuseState {
 // Order h is requested and the book holds the reply. An AMEND refiles h
 // under a far tick, a long list starts draining under a grant of one cycle
 // in 40, and the book accepts the first request. The INSERT that reuses h
-// has its last beat delay cycles after the accept. In the AMEND stream the
-// skid queue stays above 8, so the front end takes every slot and the UNLINK
-// of the refiled order waits behind the INSERT. One-order lists are checked
-// out right after each grant, and the accept follows a grant by two cycles.
+// has its last beat delay cycles after the accept. One-order lists are
+// checked out right after each grant, and there the accept follows a grant
+// by two cycles. For the AMEND stream the grant is opened, so the drain
+// contends with the stream and the skid queue rises above 8. From then on
+// the front end takes every slot and the UNLINK of the refiled order waits
+// behind the INSERT.
 void reuse_round(Env& env, ReuseState& s, unsigned h, const ReuseRound& r) {
   std::string name = format("h=%u, INSERT %u cycles after the accept, during %s", h, r.delay, drain_name(r.kind));
   Watch& watch = s.watch;
@@ -450,6 +452,7 @@ void reuse_round(Env& env, ReuseState& s, unsigned h, const ReuseRound& r) {
     index = env.model.events_seen() + ahead;
     accept_at = now + 2 * (ahead + 1) - r.delay;
     env.inject_reply(reply_word(first, true), accept_at - now);
+    env.set_grant(Grant::kAlways);
     for (const Event& e : events) env.send(e);
   } else {
     index = env.model.events_seen();
@@ -458,6 +461,8 @@ void reuse_round(Env& env, ReuseState& s, unsigned h, const ReuseRound& r) {
     env.run(r.delay - 1);
     env.send(reuse);
   }
+  env.wait_until([&] { return env.cycle() > accept_at; }, 200, format("%s: the accept", name.c_str()));
+  uint64_t drained = env.requests_sent - sent;
   env.wait_events_sent();
   const mg::EventRecord record = env.model.record(index);
   if (watch.replies.size() != 1 || watch.replies[0].first != accept_at || record.cycle != accept_at + r.delay ||
@@ -478,10 +483,9 @@ void reuse_round(Env& env, ReuseState& s, unsigned h, const ReuseRound& r) {
     throw Fail(format("%s: ev#%" PRIu64 " INSERT h=%u g=%u T=%" PRIu64 " (last beat at cycle %" PRIu64
                       ") was rejected with %s. The first request h=%u g=%u key=%u left at cycle %" PRIu64
                       ", ev#%" PRIu64 " AMEND refiled it under a far tick, the accept was taken at cycle %" PRIu64
-                      " with %" PRIu64 " list requests sent since the drain began. The model files the INSERT.",
+                      " after %" PRIu64 " requests of the drain. The model files the INSERT.",
                       name.c_str(), index, h, reuse.gen(), reuse_tick, record.cycle, mg::error_name(code), h,
-                      first.gen, first.key, watch.requests[0].first, amend_index, accept_at,
-                      env.requests_sent - sent));
+                      first.gen, first.key, watch.requests[0].first, amend_index, accept_at, drained));
 
   // The new order expires at its own tick, and the refiled one never
   env.set_grant(Grant::kHalf);
