@@ -185,6 +185,8 @@ void Model::reset(uint64_t cycle) {
   overdue_list_ = false;
   overdue_held_until_ = 0;
   cur_lo_ = 0;
+  cur_lo_cycle_ = 0;
+  last_request_cycle_ = 0;
   last_time_tick_ = 0;
   last_event_cycle_ = cycle;
   date_ = 0;
@@ -213,6 +215,7 @@ void Model::set_enable(bool on, uint64_t cycle) {
     // cur takes now_tick, which may still lag a step by up to 64 cycles
     uint64_t from = cycle > uint64_t(params_.latency_max) ? cycle - params_.latency_max : 0;
     cur_lo_ = timeline_.ns_at(from) / kNsPerTick;
+    cur_lo_cycle_ = cycle;
     // Before the first enable cur followed now_tick, so older time no longer bounds it
     timeline_.restart(cycle > 1100 ? cycle - 1100 : 0);
     enabled_once_ = true;
@@ -248,7 +251,10 @@ void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
   if (enabled_once_ && tick < cur_lo_)
     mismatch(format("CUR_TICK reads %lu but cur already reached %lu", (unsigned long)tick,
                     (unsigned long)cur_lo_));
-  cur_lo_ = std::max(cur_lo_, tick);
+  if (tick > cur_lo_) {
+    cur_lo_ = tick;
+    cur_lo_cycle_ = cycle;
+  }
   if (!fault_) return;
   if (fault_cur_known_ && tick != fault_cur_)
     mismatch(format("CUR_TICK moved from %lu to %lu in FAULT", (unsigned long)fault_cur_, (unsigned long)tick));
@@ -1290,7 +1296,10 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     unplace(f);
     last_time_tick_ = std::max(last_time_tick_, f.tick);
     last_time_sent_ = std::max(last_time_sent_, std::make_pair(f.tick, f.seq));
-    cur_lo_ = std::max(cur_lo_, f.tick);
+    if (f.tick > cur_lo_) {
+      cur_lo_ = f.tick;
+      cur_lo_cycle_ = cycle;
+    }
   } else {
     size_t index = size_t(f.close_list);
     for (; close_head_ < index; ++close_head_) {
@@ -1330,6 +1339,7 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
 
   f.state = kSent;
   f.sent_cycle = cycle;
+  last_request_cycle_ = cycle;
   if (f.repop) records_[f.event].possible = kEffect;
   if (f.maybe) {
     EventRecord& r = records_[f.event];
@@ -1348,13 +1358,33 @@ void Model::resolve_race(uint64_t event_index, uint64_t reply_cycle) {
     r.possible = kEffect | kStale;
 }
 
+// The refiled order is surely off its list at the accept only when its
+// tick was reached, nothing was due ahead of it and the block has been idle
+// for longer than the first-request time of a tick since then. Behind a
+// long or slow drain it can still be linked, and then the UNLINK that
+// follows the accept removes it.
+bool Model::surely_popped(const Filing& next, uint64_t cycle) const {
+  const uint64_t quiet = uint64_t(params_.latency_max);
+  if (fault_ || next.tick > cur_lo_ || records_[next.event].possible != kEffect) return false;
+  if (cycle < cur_lo_cycle_ + quiet || cycle < last_request_cycle_ + quiet || cycle < last_event_cycle_ + quiet)
+    return false;
+  for (const auto& entry : wheel_) {
+    if (entry.first >= std::make_pair(next.tick, next.seq)) break;
+    if (!optional(filings_[entry.second], cycle)) return false;
+  }
+  for (size_t k = close_head_; k < closes_.size(); ++k)
+    if (!closes_[k].finished && closes_[k].lo <= next.tick) return false;
+  return true;
+}
+
 // An AMEND moved the order while its first request was out and the first
-// reply is an accept. A new tick the block has surely reached is requested
-// again, a tick it cannot have reached is dropped with the order.
+// reply is an accept. A new tick the block may have reached is requested
+// again if the block had taken the order off its list by then, and a tick
+// it cannot have reached is dropped with the order.
 void Model::settle_repop(Filing& next, uint64_t cycle) {
   if (next.state == kWheel && next.tick <= cur_hi(cycle + params_.latency_max)) {
     next.repop = true;
-    next.repop_sure = next.tick <= cur_lo_ && records_[next.event].possible == kEffect;
+    next.repop_sure = surely_popped(next, cycle);
     next.cond_on = -1;
     return;
   }

@@ -281,6 +281,7 @@ class Model {
   void settle_closes_before_time(uint64_t tick, uint64_t cycle, const std::string& who);
   void resolve_race(uint64_t event_index, uint64_t reply_cycle);
   void settle_repop(Filing& next, uint64_t cycle);
+  bool surely_popped(const Filing& next, uint64_t cycle) const;
   void record_drop(const Filing& filing);
   void snap_begin(uint64_t cycle);
   void snap_order(EventRecord& record);
@@ -322,6 +323,8 @@ class Model {
   uint64_t overdue_held_until_ = 0;
 
   uint64_t cur_lo_ = 0;
+  uint64_t cur_lo_cycle_ = 0;
+  uint64_t last_request_cycle_ = 0;
   uint64_t last_time_tick_ = 0;
   uint64_t last_event_cycle_ = 0;
 

@@ -344,12 +344,33 @@ void amend_repop() {
   c.send(Event::time_order(kAmend, 1, 1, expiry_at(t0 + 6)));
   c.jump((t0 + 7) * kNsPerTick);
   c.model.note_cur_at_least(t0 + 6, c.cycle);
+  c.run(100);
   c.model.on_reply(a, true, c.cycle);
   c.run(10);
   expect(throws_mismatch([&] { c.model.final_check(c.cycle); }), "due amended order is requested again after an accept");
   uint32_t x = c.request(1, 1, kTime, t0 + 6);
   c.model.on_reply(x, false, c.cycle + 3);
   expect(!throws_mismatch([&] { c.model.final_check(c.cycle + 10); }), "second request after the accept");
+
+  // Behind a list still draining, the UNLINK after the accept may find the refiled order linked
+  for (bool again : {false, true}) {
+    Bench d(5000);
+    t0 = d.now_tick();
+    d.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+    for (unsigned h = 10; h < 20; ++h) d.send(Event::time_order(kInsert, h, 1, expiry_at(t0 + 6)));
+    d.run(400);
+    a = d.request(1, 1, kTime, t0 + 2);
+    d.send(Event::time_order(kAmend, 1, 1, expiry_at(t0 + 6)));
+    d.jump((t0 + 7) * kNsPerTick);
+    d.run(400);
+    for (unsigned h = 10; h < 13; ++h) d.reply(d.request(h, 1, kTime, t0 + 6), true);
+    d.reply(a, true);
+    d.run(10);
+    for (unsigned h = 13; h < 20; ++h) d.reply(d.request(h, 1, kTime, t0 + 6), true);
+    if (again) d.model.on_reply(d.request(1, 1, kTime, t0 + 6), false, d.cycle + 3);
+    expect(!throws_mismatch([&] { d.model.final_check(d.cycle + 10); }),
+           again ? "refiled order behind a drain requested again" : "refiled order behind a drain removed by the UNLINK");
+  }
 }
 
 void sessions() {
