@@ -2241,6 +2241,7 @@ void test_overdue_sparse_grant(Env& env);
 void test_overdue_sparse_stretch(Env& env);
 void test_overdue_sparse_rare(Env& env);
 void test_reuse_during_drain(Env& env);
+void test_reuse_race_random(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2345,6 +2346,7 @@ const std::vector<TestEntry>& test_registry() {
       {"overdue_sparse_stretch", test_overdue_sparse_stretch, false, 500000},
       {"overdue_sparse_rare", test_overdue_sparse_rare, false, 400000},
       {"reuse_during_drain", test_reuse_during_drain, false, 600000},
+      {"reuse_race_random", test_reuse_race_random, false, 600000},
   };
   return tests;
 }

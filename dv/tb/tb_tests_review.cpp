@@ -510,6 +510,103 @@ void reuse_round(Env& env, ReuseState& s, unsigned h, const ReuseRound& r) {
   env.drain_errlog();
 }
 
+// Random races of refiled orders
+
+TrafficMix race_mix() {
+  TrafficMix mix;
+  mix.insert = 40;
+  mix.cancel = 15;
+  mix.fill = 10;
+  mix.amend = 20;
+  mix.close = 2;
+  mix.roll = 3;
+  mix.stale = 2;
+  mix.time = 60;
+  mix.day = 30;
+  mix.gtd = 10;
+  mix.close_ahead = 30;
+  mix.ahead_min = 2;
+  mix.ahead_max = 300;
+  mix.resting_target = 600;
+  return mix;
+}
+
+struct RaceTally {
+  unsigned accepts = 0, stale = 0, repops = 0, exact = 0;
+};
+
+// Order h is requested with the reply held, and an AMEND refiles it under a
+// far tick or one that comes due again at once. The book then either accepts
+// and reuses h, or answers stale-reject, cancels h and reuses it. The INSERT
+// must be filed in both.
+void race_case(Env& env, Watch& watch, RaceTally& tally) {
+  int picked = env.book.take_handle(env.cycle(), env.mix.handle_count);
+  if (picked < 0) return;
+  unsigned h = unsigned(picked);
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_until([&] { return !watch.requests.empty(); }, 60000, format("the request of h=%u", h));
+  mg::Request first = watch.requests[0].second;
+
+  bool repop = env.rng() % 5 < 2;
+  uint64_t moved = repop ? safe_tick(env) + 1 + env.rng() % 3 : safe_tick(env) + 2000 + env.rng() % 2000;
+  env.send(env.book.amend(h, far_time(env, moved)));
+  env.wait_events_sent();
+  env.run(env.rng() % 60);
+  if (repop) run_to_tick(env, moved + 1);
+  tally.repops += repop;
+
+  bool accept = env.rng() % 3 != 0;
+  unsigned delay = std::vector<unsigned>{1, 2, 3, 4, 8, 16}[env.rng() % 6];
+  uint64_t index;
+  Event reuse;
+  if (accept) {
+    // Exact placement needs the reply channel to itself, otherwise the INSERT waits for the accept
+    for (int wait = 0; wait < 400 && env.book.replies_pending(); ++wait) env.step();
+    bool exact = env.book.replies_pending() == 0;
+    env.book.remove(h, env.cycle());
+    reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 4 + env.rng() % 60), env.cycle());
+    env.inject_reply(reply_word(first, true), 1);
+    if (exact) {
+      env.run(delay - 1);
+    } else {
+      env.wait_until([&] { return !watch.replies.empty(); }, 4000, format("the accept of h=%u", h));
+      env.run(delay);
+    }
+    index = env.model.events_seen();
+    env.send(reuse);
+    tally.exact += exact;
+    ++tally.accepts;
+  } else {
+    index = env.model.events_seen() + 1;
+    env.send(env.book.cancel(h, env.rng() % 2, env.cycle()));
+    env.inject_reply(reply_word(first, false), 1 + env.rng() % 8);
+    env.run(env.rng() % 8);
+    reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 4 + env.rng() % 60), env.cycle());
+    env.send(reuse);
+    ++tally.stale;
+  }
+  env.wait_events_sent();
+  const mg::EventRecord record = env.model.record(index);
+  if (record.event.beat0 != reuse.beat0) throw Fail(format("h=%u: ev#%" PRIu64 " is not the reuse INSERT", h, index));
+  if (record.possible != mg::kEffect)
+    throw Fail(format("h=%u: the model does not file the INSERT g=%u after the %s", h, reuse.gen(),
+                      accept ? "accept" : "stale-reject and CANCEL"));
+  env.run(150);
+  unsigned code = 0;
+  if (log_holds(env, index, code)) {
+    uint64_t reply = watch.replies.empty() ? 0 : watch.replies[0].first;
+    throw Fail(format("h=%u: ev#%" PRIu64 " INSERT g=%u with its last beat at cycle %" PRIu64
+                      " was rejected with %s. The first request g=%u left at cycle %" PRIu64
+                      ", an AMEND refiled it under tick %" PRIu64 "%s, and the book answered %s at cycle %" PRIu64
+                      ". The model files the INSERT.",
+                      h, index, reuse.gen(), record.cycle, mg::error_name(code), first.gen, watch.requests[0].first,
+                      moved, repop ? ", which came due again" : "",
+                      accept ? "accept" : "stale-reject, with a CANCEL", reply));
+  }
+}
+
 }  // namespace
 
 void test_overdue_sparse_grant(Env& env) {
@@ -550,6 +647,57 @@ void test_reuse_during_drain(Env& env) {
   env.on_reply = nullptr;
   env.final_checks();
   env.info(format("%u rounds, %" PRIu64 " requests", rounds, env.requests_sent));
+}
+
+void test_reuse_race_random(Env& env) {
+  start(env, 4000 + env.rng() % 4000, 30);
+  env.mix = race_mix();
+  env.book.timing = {1, 40, true};
+  env.set_event_gap(2, 6);
+  Watch watch;
+  RaceTally tally;
+  const double grants[] = {0.05, 0.2, 0.5, 1.0};
+  for (unsigned round = 0; round < 30; ++round) {
+    env.set_grant(Grant::kRandom, grants[env.rng() % 4]);
+    env.on_request = nullptr;
+    env.on_reply = nullptr;
+    env.traffic(true);
+    for (uint64_t done = 0, length = 1500 + env.rng() % 3000; done < length; done += 500) {
+      env.run(500);
+      env.drain_errlog();
+    }
+    env.traffic(false);
+    env.wait_events_sent();
+
+    // A list due in a few ticks, so the race meets a drain. At most 200
+    // events back to back take about three ticks at the slowest time rate.
+    env.set_event_gap(2, 2);
+    uint64_t tick = safe_tick(env) + 6;
+    for (unsigned n = 20 + env.rng() % 180; n > 0; --n) {
+      int h = env.book.take_handle(env.cycle(), env.mix.handle_count);
+      if (h >= 0) insert_time(env, unsigned(h), tick);
+    }
+    env.wait_events_sent();
+    env.set_event_gap(2, 6);
+    watch.attach(env);
+    race_case(env, watch, tally);
+    env.drain_errlog();
+  }
+  env.on_request = nullptr;
+  env.on_reply = nullptr;
+
+  // Let every waiting CLOSE reach its close tick
+  env.set_grant(Grant::kAlways);
+  uint64_t last = env.model.last_close_tick();
+  if (last >= env.now_tick()) {
+    env.wait_events_sent();
+    uint64_t at = env.jump_time((last + 1) * kNsPerTick + 1);
+    env.run(at - env.cycle() + 100);
+  }
+  env.final_checks();
+  env.info(format("%u accepts (%u placed exactly) and %u stale-rejects before reuse, %u refiled to a due tick, %" PRIu64
+                  " requests, %" PRIu64 " events",
+                  tally.accepts, tally.exact, tally.stale, tally.repops, env.requests_sent, env.model.events_seen()));
 }
 
 }  // namespace tb
