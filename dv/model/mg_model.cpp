@@ -805,6 +805,7 @@ void Model::apply(EventRecord& record) {
         record.possible = kStale;
         break;
       }
+      filings_[live].removed_by = record.index;
       bool racing = detach(filings_[live], record.cycle, record.index);
       live_[handle] = -1;
       if (op == kAmend) {
@@ -1240,8 +1241,9 @@ std::string Model::skipped_note(unsigned handle, unsigned gen) const {
 uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
   Request q = Request::decode(data);
   std::string who = format("request h=%u g=%u class=%u key=%u", q.handle, q.gen, q.cls, q.key);
-  // A request whose TVALID rose before the fault must still complete
-  if (fault_ && (rise_cycle > fault_cycle_ || clearing_ || rebuild_ready_ || snapshot_))
+  // A request whose TVALID rose before the fault stays offered through the
+  // clearing until the book takes it, which it does before SNAP_BEGIN
+  if (fault_ && (rise_cycle > fault_cycle_ || snapshot_))
     mismatch(who + format(" rose at cycle %lu in FAULT (seen at cycle %lu)", (unsigned long)rise_cycle,
                           (unsigned long)fault_cycle_));
   if (q.overdue) {
@@ -1383,8 +1385,16 @@ void Model::on_reply(uint32_t id, bool accept, uint64_t cycle) {
       live_[f.handle] = -1;
       return;
     }
-    if (f.race_event != kNever) resolve_race(f.race_event, cycle);
-    if (live >= 0 && filings_[live].cond_on == int64_t(id)) {
+    // The order is gone from the accept on. Each CANCEL, FILL or AMEND of it
+    // since the request is stale unless its operation issued ahead of the
+    // reply, and whatever the last AMEND filed is removed after the accept.
+    for (uint64_t index = f.race_event; index != kNever;) {
+      resolve_race(index, cycle);
+      const EventRecord& r = records_[index];
+      if (r.event.opcode() != kAmend || r.filing < 0) break;
+      index = filings_[r.filing].removed_by;
+    }
+    if (live >= 0 && filings_[live].gen == f.gen) {
       settle_repop(filings_[live], cycle);
       live_[f.handle] = -1;
     }

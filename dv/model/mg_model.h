@@ -216,6 +216,7 @@ class Model {
     bool ghost = false;
     uint64_t deadline = kNever;
     uint64_t race_event = kNever;
+    uint64_t removed_by = kNever;
     bool maybe = false;
     int64_t cond_on = -1;
     int64_t first_request = -1;
