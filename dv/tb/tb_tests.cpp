@@ -2237,6 +2237,12 @@ void test_rebuild_overdue_key(Env& env);
 void test_amend_then_stale_cancel(Env& env);
 void test_session_inserts(Env& env);
 void test_overdue_pair(Env& env);
+// In tb_tests_races.cpp
+void test_accept_refiled_wrap(Env& env);
+void test_accept_amend_behind(Env& env);
+void test_rebuild_tvalid_held(Env& env);
+void test_accept_refiled_second(Env& env);
+void test_perf_rebuild_close(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2337,6 +2343,11 @@ const std::vector<TestEntry>& test_registry() {
       {"amend_then_stale_cancel", test_amend_then_stale_cancel, false, 900000},
       {"session_inserts", test_session_inserts, false, 400000},
       {"overdue_pair", test_overdue_pair, false, 400000},
+      {"accept_refiled_wrap", test_accept_refiled_wrap, false, 600000},
+      {"accept_amend_behind", test_accept_amend_behind, false, 900000},
+      {"rebuild_tvalid_held", test_rebuild_tvalid_held, false, 400000},
+      {"accept_refiled_second", test_accept_refiled_second, false, 300000},
+      {"perf_rebuild_close", test_perf_rebuild_close, false, 1100000},
   };
   return tests;
 }
