@@ -2344,7 +2344,7 @@ const std::vector<TestEntry>& test_registry() {
       {"session_inserts", test_session_inserts, false, 400000},
       {"overdue_pair", test_overdue_pair, false, 400000},
       {"accept_refiled_wrap", test_accept_refiled_wrap, false, 600000},
-      {"accept_amend_behind", test_accept_amend_behind, false, 900000},
+      {"accept_amend_behind", test_accept_amend_behind, false, 1000000},
       {"rebuild_tvalid_held", test_rebuild_tvalid_held, false, 400000},
       {"accept_refiled_second", test_accept_refiled_second, false, 300000},
       {"perf_rebuild_close", test_perf_rebuild_close, false, 1100000},

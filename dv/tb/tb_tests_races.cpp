@@ -315,14 +315,15 @@ namespace {
 
 // What goes ahead of the event under test: nothing, 15 AMENDs of far
 // fillers to ticks of their own, to one shared tick, or of one filler
-enum class Burst { kIdle, kSpread, kSameTick, kSameOrder };
+enum class Burst { kIdle, kSpread, kSameTick, kSameOrder, kDrain };
 
 const char* burst_name(Burst burst) {
   switch (burst) {
     case Burst::kIdle: return "";
     case Burst::kSpread: return " behind 15 AMENDs";
     case Burst::kSameTick: return " behind 15 AMENDs to one tick";
-    default: return " behind 15 AMENDs of one order";
+    case Burst::kSameOrder: return " behind 15 AMENDs of one order";
+    default: return " behind 15 AMENDs during a drain";
   }
 }
 
@@ -350,6 +351,15 @@ void behind_round(Env& env, Traffic& traffic, unsigned h, unsigned opcode, Burst
   env.wait_events_sent();
   env.run(100);
 
+  // A due list of 120 orders starts to drain as the burst goes out. The
+  // inserts are queued at once and taken over 240 cycles, about five ticks.
+  if (burst == Burst::kDrain) {
+    uint64_t due = safe_tick(env) + 8;
+    for (unsigned k = 0; k < 120; ++k) insert_time(env, 20000 + (h * 120 + k) % 40000, due);
+    env.wait_events_sent();
+    size_t before = traffic.all.size();
+    env.wait_until([&] { return traffic.all.size() > before + 20; }, 4000, name + ": the drain");
+  }
   std::vector<Event> events;
   uint64_t shared = safe_tick(env) + 8000 + env.rng() % 2000;
   for (unsigned k = 0; burst != Burst::kIdle && k < fillers.size(); ++k) {
@@ -424,7 +434,7 @@ void test_accept_amend_behind(Env& env) {
   std::vector<std::pair<unsigned, uint64_t>> watched;
   unsigned handle = 1000;
   for (unsigned opcode : {mg::kAmend, mg::kCancel, mg::kFill})
-    for (Burst burst : {Burst::kIdle, Burst::kSpread, Burst::kSameTick, Burst::kSameOrder})
+    for (Burst burst : {Burst::kIdle, Burst::kSpread, Burst::kSameTick, Burst::kSameOrder, Burst::kDrain})
       for (unsigned offset = 0; offset <= 40; ++offset)
         behind_round(env, traffic, handle++, opcode, burst, offset, fillers, watched, tally);
 
@@ -487,9 +497,53 @@ void test_accept_refiled_second(Env& env) {
       if (traffic.count(h) != 2) throw Fail(format("%s: %zu requests for h", name.c_str(), traffic.count(h)));
       ++rounds;
     }
+
+  // The same through a CLOSE list. Whether the block took the copy off the
+  // list before the accept is not visible, so the second request may or may
+  // not leave, and when it does the book answers stale-reject.
+  unsigned day_rounds = 0, day_second = 0;
+  for (uint64_t delay : {40u, 400u, 2000u}) {
+    unsigned h = handle++;
+    unsigned bucket = 1 + day_rounds % 7;
+    std::string name = format("h=%u, accept %" PRIu64 " cycles after the CLOSE of bucket %u", h, delay, bucket);
+    env.book.hold(h);
+    insert_time(env, h, safe_tick(env) + 2);
+    env.wait_until([&] { return traffic.count(h) == 1; }, 40000, name + ": the request for h");
+    mg::Request first = traffic.requests[h][0].second;
+
+    BookOrder day;
+    day.cls = mg::kDay;
+    day.session = bucket;
+    env.send(env.book.amend(h, day));
+    env.send(Event::close(bucket));
+    env.wait_events_sent();
+    env.run(delay);
+    if (traffic.count(h) != 1) throw Fail(name + ": the refiled copy was requested before R was answered");
+
+    env.book.remove(h, env.cycle());
+    env.inject_reply(reply_word(first, true), 1);
+    env.run(2000);
+    wait_answered(env);
+    env.drain_errlog();
+    if (traffic.count(h) == 2) {
+      const mg::Request& second = traffic.requests[h][1].second;
+      if (second.cls != mg::kDay || (second.key & 7) != bucket || traffic.replies[h].size() != 2 ||
+          (traffic.replies[h][1].second & MG_GTD_RSP_ACCEPT))
+        throw Fail(format("%s: second request class=%u key=%u is not the refiled copy answered with stale-reject",
+                          name.c_str(), second.cls, second.key));
+      ++day_second;
+    } else if (traffic.count(h) != 1) {
+      throw Fail(format("%s: %zu requests for h", name.c_str(), traffic.count(h)));
+    }
+    env.send(Event::roll((env.model.date() + 1) & 0xFFFF, bucket));
+    env.wait_events_sent();
+    env.run(200);
+    ++day_rounds;
+  }
   detach(env);
   env.final_checks();
-  env.info(format("%u rounds", rounds));
+  env.info(format("%u rounds through the wheel, %u through a CLOSE list of which %u sent the copy again", rounds,
+                  day_rounds, day_second));
 }
 
 // A request offered at a fault is taken during REBUILD_READY
