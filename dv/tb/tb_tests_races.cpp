@@ -1,8 +1,6 @@
 // Accepts against refiled orders, a request held across a rebuild and the rebuild of a full closed bucket
 #include <algorithm>
 #include <cinttypes>
-#include <cstdio>
-#include <functional>
 #include <map>
 #include <string>
 #include <vector>
