@@ -2242,6 +2242,12 @@ void test_overdue_sparse_stretch(Env& env);
 void test_overdue_sparse_rare(Env& env);
 void test_reuse_during_drain(Env& env);
 void test_reuse_race_random(Env& env);
+// In tb_tests_races.cpp
+void test_accept_refiled_wrap(Env& env);
+void test_accept_amend_behind(Env& env);
+void test_rebuild_tvalid_held(Env& env);
+void test_accept_refiled_second(Env& env);
+void test_perf_rebuild_close(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2347,6 +2353,11 @@ const std::vector<TestEntry>& test_registry() {
       {"overdue_sparse_rare", test_overdue_sparse_rare, false, 400000},
       {"reuse_during_drain", test_reuse_during_drain, false, 600000},
       {"reuse_race_random", test_reuse_race_random, false, 600000},
+      {"accept_refiled_wrap", test_accept_refiled_wrap, false, 600000},
+      {"accept_amend_behind", test_accept_amend_behind, false, 1000000},
+      {"rebuild_tvalid_held", test_rebuild_tvalid_held, false, 400000},
+      {"accept_refiled_second", test_accept_refiled_second, false, 300000},
+      {"perf_rebuild_close", test_perf_rebuild_close, false, 1100000},
   };
   return tests;
 }
