@@ -341,9 +341,9 @@ void Env::sample() {
     exp_hold_data_ = exp_data;
   }
 
-  // APB access phase
-  if (psel_ && penable_) {
-    if (!d.apb_pready) throw Fail("apb_pready low");
+  // APB access phase, which ends with pready
+  if (psel_ && penable_ && !apb_done_ && d.apb_pready) {
+    apb_done_ = true;
     apb_rdata_ = d.apb_prdata;
     last_slverr_ = d.apb_pslverr;
     if (!pwrite_ && paddr_ == MG_GTD_IRQ_STATUS && bool(d.irq) != bool(apb_rdata_ & irq_enable_))
@@ -391,31 +391,37 @@ void Env::drive() {
 
 // Registers
 
-uint32_t Env::read(uint32_t addr) {
+// Setup, then access until pready, with the next transfer free to start in the
+// following cycle
+void Env::transfer(bool write, uint32_t addr, uint32_t value) {
   psel_ = true;
   penable_ = false;
-  pwrite_ = false;
+  pwrite_ = write;
   paddr_ = addr;
+  pwdata_ = value;
   step();
+
   penable_ = true;
-  step();
-  psel_ = penable_ = false;
-  apb_history_.add(cycle_ - 1, format("read  %-18s = 0x%08x%s", reg_name(addr), apb_rdata_,
-                                      last_slverr_ ? " slverr" : ""));
+  apb_done_ = false;
+  apb_access_at_ = cycle_;
+  for (unsigned cycles = 0; !apb_done_; ++cycles) {
+    if (cycles > kApbWaitLimit)
+      throw Fail(format("apb_pready low for %u access cycles at cycle %" PRIu64, cycles, cycle_));
+    step();
+  }
+  psel_ = penable_ = pwrite_ = false;
+}
+
+uint32_t Env::read(uint32_t addr) {
+  transfer(false, addr, 0);
+  apb_history_.add(apb_access_at_, format("read  %-18s = 0x%08x%s", reg_name(addr), apb_rdata_,
+                                          last_slverr_ ? " slverr" : ""));
   return apb_rdata_;
 }
 
 void Env::write(uint32_t addr, uint32_t value) {
-  psel_ = true;
-  penable_ = false;
-  pwrite_ = true;
-  paddr_ = addr;
-  pwdata_ = value;
-  step();
-  penable_ = true;
-  step();
-  psel_ = penable_ = pwrite_ = false;
-  uint64_t at = cycle_ - 1;
+  transfer(true, addr, value);
+  uint64_t at = apb_access_at_;
   apb_history_.add(at, format("write %-18s = 0x%08x%s", reg_name(addr), value, last_slverr_ ? " slverr" : ""));
   if (addr == MG_GTD_CTRL) {
     if (value & MG_GTD_CTRL_COUNTER_CLEAR) {
@@ -440,7 +446,7 @@ uint64_t Env::read_cur_tick() {
   uint64_t lo2 = read(MG_GTD_CUR_TICK_LO);
   if (lo2 < lo) hi = read(MG_GTD_CUR_TICK_HI);
   uint64_t cur = (hi & 0xFFF) << 32 | lo2;
-  if (model.enabled()) model.note_cur_at_least(cur, cycle_ - 1);
+  if (model.enabled()) model.note_cur_at_least(cur, apb_access_at_);
   return cur;
 }
 

@@ -82,6 +82,8 @@ class Env {
   uint32_t read(uint32_t addr);
   void write(uint32_t addr, uint32_t value);
   bool last_slverr() const { return last_slverr_; }
+  // First access cycle of the last transfer, in which a write takes effect and a read samples
+  uint64_t apb_access_cycle() const { return apb_access_at_; }
   uint64_t read_cur_tick();
 
   // events
@@ -130,6 +132,7 @@ class Env {
 
   static constexpr uint64_t kLookahead = 256;
   static constexpr uint64_t kInitLimit = 140000;
+  static constexpr unsigned kApbWaitLimit = 16;
 
   Options options;
   std::mt19937_64 rng;
@@ -190,6 +193,7 @@ class Env {
   uint32_t rsp_data_ = 0;
   bool psel_ = false, penable_ = false, pwrite_ = false;
   uint32_t paddr_ = 0, pwdata_ = 0;
+  void transfer(bool write, uint32_t addr, uint32_t value);
 
   // monitors
   bool init_seen_ = false;
@@ -198,6 +202,8 @@ class Env {
   uint64_t exp_rise_ = 0;
   uint32_t apb_rdata_ = 0;
   bool last_slverr_ = false;
+  bool apb_done_ = false;
+  uint64_t apb_access_at_ = 0;
   Outstanding window_[32];
   bool abandoned_[32] = {};
   uint32_t irq_enable_ = 0;
