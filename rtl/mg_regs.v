@@ -1,6 +1,8 @@
-// APB3 register block with zero wait states. It holds the control bits,
-// interrupt status, event counters and the error log, and reads the status
-// of the other units directly.
+// APB3 register block with one wait state on every transfer. It holds the
+// control bits, interrupt status, event counters and the error log, and reads
+// the status of the other units directly. A transfer is decoded in its first
+// access cycle, and the read data and error are registered for the second, so
+// every APB output comes from a flop.
 module mg_regs (
     clk,
     rst_n,
@@ -176,8 +178,8 @@ module mg_regs (
   // APB inputs
   // Every APB input goes straight into a flop, because the ports carry a
   // large external delay. A setup phase is always followed by its access
-  // phase, so the access phase decodes the flopped setup, and a write still
-  // takes effect at the end of its access phase.
+  // phase, so the first access cycle decodes the flopped setup, and a write
+  // takes effect at its end.
   reg rg_psel_q;
   reg rg_penable_q;
   reg rg_pwrite_q;
@@ -201,6 +203,8 @@ module mg_regs (
   end
 
   // APB phases
+  // rg_access is the first access cycle. The second one has rg_penable_q set
+  // and decodes nothing.
   wire rg_access = rg_psel_q & ~rg_penable_q;
   wire rg_write = rg_access & rg_pwrite_q;
   wire rg_write_ctrl = rg_write & rg_paddr_q == REG_CTRL;
@@ -275,7 +279,6 @@ module mg_regs (
   reg [IRQ_COUNT-1:0] rg_irq_status;
   reg [IRQ_COUNT-1:0] rg_irq_enable;
   reg rg_irq_q;
-  reg [IRQ_COUNT-1:0] rg_irq_seen;
 
   wire [IRQ_COUNT-1:0] rg_irq_set;
   wire [IRQ_COUNT-1:0] rg_irq_clear = rg_write_irq_status ? rg_pwdata_q[IRQ_COUNT-1:0] :
@@ -296,7 +299,6 @@ module mg_regs (
       rg_irq_status <= {IRQ_COUNT{1'b0}};
       rg_irq_enable <= {IRQ_COUNT{1'b0}};
       rg_irq_q <= 1'b0;
-      rg_irq_seen <= {IRQ_COUNT{1'b0}};
     end else begin
       au_fault_q <= au_fault;
       au_rebuild_ready_q <= au_rebuild_ready;
@@ -305,7 +307,6 @@ module mg_regs (
         rg_irq_enable <= rg_pwdata_q[IRQ_COUNT-1:0];
       end
       rg_irq_q <= |(rg_irq_status & rg_irq_enable);
-      rg_irq_seen <= rg_irq_status;
     end
   end
 
@@ -332,8 +333,8 @@ module mg_regs (
   // The increments and the clear are registered ahead of the adders, because
   // the increments arrive late from the list engine and the clear is decoded
   // from the APB inputs. Every count lands one cycle later, which software
-  // cannot see. A read in the cycle after a clear returns zero for the
-  // counters that are about to clear.
+  // cannot see. The next read is decoded two cycles after the clear at the
+  // earliest, when the counters have cleared.
   reg [CNT_TOTAL-1:0] rg_count_up_q;
   reg rg_counter_clear_q;
 
@@ -363,9 +364,6 @@ module mg_regs (
     end
   endgenerate
 
-  wire [32*CNT_TOTAL-1:0] rg_counter_read = rg_counter_clear_q ? {32 * CNT_TOTAL{1'b0}} :
-    rg_counter;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_high_water <= 5'd0;
@@ -377,9 +375,9 @@ module mg_regs (
   end
 
   // Read mux
-  // The access phase reads from the flopped setup address. IRQ_STATUS reads
-  // its value of the setup phase, which is the one irq shows in the access
-  // phase.
+  // The first access cycle reads from the flopped setup address. irq is
+  // registered from IRQ_STATUS in the same cycle, so in the second access
+  // cycle it agrees with the data returned.
   reg [APB_DW-1:0] rg_read_data;
   reg rg_mapped;
 
@@ -402,7 +400,7 @@ module mg_regs (
         rg_read_data[STATUS_SNAPSHOT_BIT] = au_snapshot;
         rg_read_data[STATUS_CATCHING_UP_BIT] = te_catching_up;
       end
-      REG_IRQ_STATUS: rg_read_data[IRQ_COUNT-1:0] = rg_irq_seen;
+      REG_IRQ_STATUS: rg_read_data[IRQ_COUNT-1:0] = rg_irq_status;
       REG_IRQ_ENABLE: rg_read_data[IRQ_COUNT-1:0] = rg_irq_enable;
       REG_CUR_TICK_LO: rg_read_data = te_cur[31:0];
       REG_CUR_TICK_HI: rg_read_data[TICK_W-33:0] = te_cur[TICK_W-1:32];
@@ -418,19 +416,19 @@ module mg_regs (
         rg_read_data[LEVELS_DUE_LSB+:DUE_AW+1] = em_due_unretired;
         rg_read_data[LEVELS_SKID_LSB+:5] = fe_skid_level;
       end
-      REG_CNT_EVENTS: rg_read_data = rg_counter_read[32*CNT_EVENTS+:32];
-      REG_CNT_REJECTED: rg_read_data = rg_counter_read[32*CNT_REJECTED+:32];
-      REG_CNT_STALE: rg_read_data = rg_counter_read[32*CNT_STALE+:32];
-      REG_CNT_REQUESTS: rg_read_data = rg_counter_read[32*CNT_REQUESTS+:32];
-      REG_CNT_ACCEPTS: rg_read_data = rg_counter_read[32*CNT_ACCEPTS+:32];
-      REG_CNT_STALE_REJECTS: rg_read_data = rg_counter_read[32*CNT_STALE_REJECTS+:32];
-      REG_CNT_PROTOCOL: rg_read_data = rg_counter_read[32*CNT_PROTOCOL+:32];
-      REG_CNT_CORRECTED: rg_read_data = rg_counter_read[32*CNT_CORRECTED+:32];
-      REG_CNT_UNCORRECTABLE: rg_read_data = rg_counter_read[32*CNT_UNCORRECTABLE+:32];
-      REG_CNT_DROPPED: rg_read_data = rg_counter_read[32*CNT_DROPPED+:32];
-      REG_CNT_SCRUB_LISTS: rg_read_data = rg_counter_read[32*CNT_SCRUB_LISTS+:32];
-      REG_CNT_SCRUB_MISMATCH: rg_read_data = rg_counter_read[32*CNT_SCRUB_MISMATCH+:32];
-      REG_CNT_ERRLOG_LOST: rg_read_data = rg_counter_read[32*CNT_ERRLOG_LOST+:32];
+      REG_CNT_EVENTS: rg_read_data = rg_counter[32*CNT_EVENTS+:32];
+      REG_CNT_REJECTED: rg_read_data = rg_counter[32*CNT_REJECTED+:32];
+      REG_CNT_STALE: rg_read_data = rg_counter[32*CNT_STALE+:32];
+      REG_CNT_REQUESTS: rg_read_data = rg_counter[32*CNT_REQUESTS+:32];
+      REG_CNT_ACCEPTS: rg_read_data = rg_counter[32*CNT_ACCEPTS+:32];
+      REG_CNT_STALE_REJECTS: rg_read_data = rg_counter[32*CNT_STALE_REJECTS+:32];
+      REG_CNT_PROTOCOL: rg_read_data = rg_counter[32*CNT_PROTOCOL+:32];
+      REG_CNT_CORRECTED: rg_read_data = rg_counter[32*CNT_CORRECTED+:32];
+      REG_CNT_UNCORRECTABLE: rg_read_data = rg_counter[32*CNT_UNCORRECTABLE+:32];
+      REG_CNT_DROPPED: rg_read_data = rg_counter[32*CNT_DROPPED+:32];
+      REG_CNT_SCRUB_LISTS: rg_read_data = rg_counter[32*CNT_SCRUB_LISTS+:32];
+      REG_CNT_SCRUB_MISMATCH: rg_read_data = rg_counter[32*CNT_SCRUB_MISMATCH+:32];
+      REG_CNT_ERRLOG_LOST: rg_read_data = rg_counter[32*CNT_ERRLOG_LOST+:32];
       REG_SKID_HIGH_WATER: rg_read_data[4:0] = rg_high_water;
       REG_ERRLOG_LEVEL: rg_read_data[LOG_LEVEL_W-1:0] = rg_log_level;
       REG_ERRLOG_INFO: begin
@@ -448,16 +446,33 @@ module mg_regs (
     endcase
   end
 
-  assign apb_prdata = rg_access & ~rg_pwrite_q ? rg_read_data : {APB_DW{1'b0}};
-  assign apb_pready = 1'b1;
-  assign apb_pslverr = rg_access & ~rg_mapped;
+  // Completion
+  reg [APB_DW-1:0] rg_prdata_q;
+  reg rg_pready_q;
+  reg rg_pslverr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_prdata_q  <= {APB_DW{1'b0}};
+      rg_pready_q  <= 1'b0;
+      rg_pslverr_q <= 1'b0;
+    end else begin
+      rg_prdata_q  <= rg_access & ~rg_pwrite_q ? rg_read_data : {APB_DW{1'b0}};
+      rg_pready_q  <= rg_access;
+      rg_pslverr_q <= rg_access & ~rg_mapped;
+    end
+  end
+
+  assign apb_prdata = rg_prdata_q;
+  assign apb_pready = rg_pready_q;
+  assign apb_pslverr = rg_pslverr_q;
   assign irq = rg_irq_q;
   assign rg_enable = rg_enable_q;
   assign rg_scrub_en = rg_scrub_en_q;
   assign rg_scrub_interval = rg_scrub_interval_q;
   assign rg_rebuild_req = rg_rebuild_req_q;
-  // The date goes to the session manager at the end of the access phase, so
-  // a read right behind the write already sees it.
+  // The date goes to the session manager at the end of the first access
+  // cycle, so a read right behind the write already sees it.
   assign rg_date_we = rg_write_date & ~rg_enabled_once & ~rg_enable_q;
   assign rg_date_wdata = rg_pwdata_q[DATE_W-1:0];
 

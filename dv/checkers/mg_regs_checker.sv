@@ -10,6 +10,7 @@ module mg_regs_checker (
     apb_pwrite,
     apb_paddr,
     apb_pwdata,
+    apb_prdata,
     apb_pready,
     apb_pslverr,
     irq,
@@ -29,6 +30,7 @@ module mg_regs_checker (
   input apb_pwrite;
   input [11:0] apb_paddr;
   input [31:0] apb_pwdata;
+  input [31:0] apb_prdata;
   input apb_pready;
   input apb_pslverr;
   input irq;
@@ -52,20 +54,24 @@ module mg_regs_checker (
   end
 
   // APB protocol
+  // A transfer takes exactly one wait state, so pready is low in the first
+  // access cycle and high in the second, and is low outside an access.
+  wire apb_setup = apb_psel && !apb_penable;
+  wire apb_access = apb_psel && apb_penable;
+
   apb_enable_needs_select :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_penable |-> apb_psel);
   apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_setup |=> apb_access);
+  apb_access_after_setup_or_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    apb_psel && !apb_penable |=> apb_psel && apb_penable);
-  apb_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_psel && apb_penable |-> $past(
-      apb_psel
-  ) && !$past(
-      apb_penable
-  ));
+    apb_access |-> $past(apb_setup) || $past(apb_access && !apb_pready));
+  apb_hold_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    apb_access && !apb_pready |=> apb_access);
   apb_stable_in_access :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    apb_psel && apb_penable |->
+    apb_access |->
       apb_paddr == $past(
       apb_paddr
   ) && apb_pwrite == $past(
@@ -73,10 +79,19 @@ module mg_regs_checker (
   ) && (!apb_pwrite || apb_pwdata == $past(
       apb_pwdata
   )));
-  apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_pready);
-  apb_error_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_pslverr |-> apb_psel && apb_penable);
+  apb_wait_first_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    apb_access && $past(apb_setup) |-> !apb_pready);
+  apb_ready_second_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    apb_access && !apb_pready |=> apb_pready);
+  apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_pready |-> apb_access);
+  apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) apb_pslverr |-> apb_pready);
+  apb_data_only_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    !(apb_pready && !apb_pwrite) |-> apb_prdata == 32'd0);
 
   // side effects
   irq_follows_status :
@@ -102,6 +117,7 @@ bind mg_regs mg_regs_checker #(
     .apb_pwrite        (apb_pwrite),
     .apb_paddr         (apb_paddr),
     .apb_pwdata        (apb_pwdata),
+    .apb_prdata        (apb_prdata),
     .apb_pready        (apb_pready),
     .apb_pslverr       (apb_pslverr),
     .irq               (irq),

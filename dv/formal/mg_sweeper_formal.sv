@@ -15,7 +15,8 @@ module mg_sweeper_formal (
     apb_penable,
     apb_pwrite,
     apb_paddr,
-    apb_pwdata
+    apb_pwdata,
+    apb_pready
 );
   parameter NODE_AW = 4;
   parameter L0_BITS = 2;
@@ -52,6 +53,7 @@ module mg_sweeper_formal (
   input logic apb_pwrite;
   input logic [APB_AW-1:0] apb_paddr;
   input logic [APB_DW-1:0] apb_pwdata;
+  input logic apb_pready;
 
   logic past_valid = 1'b0;
 
@@ -67,7 +69,7 @@ module mg_sweeper_formal (
   logic last_evt_wait;
   logic [EVT_W-1:0] last_evt_data;
   logic last_evt_last;
-  logic last_setup;
+  logic last_open;
   logic last_psel;
   logic last_penable;
   logic last_pwrite;
@@ -80,7 +82,7 @@ module mg_sweeper_formal (
     last_evt_last <= s_evt_tlast;
     last_psel <= apb_psel;
     last_penable <= apb_penable;
-    last_setup <= apb_psel && !apb_penable;
+    last_open <= apb_psel && (!apb_penable || !apb_pready);
     last_pwrite <= apb_pwrite;
     last_paddr <= apb_paddr;
     last_pwdata <= apb_pwdata;
@@ -90,11 +92,12 @@ module mg_sweeper_formal (
     if (past_valid && last_evt_wait) begin
       assume (s_evt_tvalid && s_evt_tdata == last_evt_data && s_evt_tlast == last_evt_last);
     end
-    if (past_valid && last_setup) begin
+    // A setup, and an access that is still waiting, go on into an access
+    if (past_valid && last_open) begin
       assume (apb_psel && apb_penable && apb_pwrite == last_pwrite && apb_paddr == last_paddr &&
               apb_pwdata == last_pwdata);
     end
-    if (!past_valid || !last_setup) assume (!apb_penable);
+    if (!past_valid || !last_open) assume (!apb_penable);
   end
 
   // Request fields and new requests, as in the bound checker
@@ -299,5 +302,6 @@ bind mg_sweeper mg_sweeper_formal #(
     .apb_penable (apb_penable),
     .apb_pwrite  (apb_pwrite),
     .apb_paddr   (apb_paddr),
-    .apb_pwdata  (apb_pwdata)
+    .apb_pwdata  (apb_pwdata),
+    .apb_pready  (apb_pready)
 );

@@ -46,8 +46,8 @@ void tick() {
   top->eval();
 }
 
-// One APB transfer, setup then access. Returns the read data.
-uint32_t apb(bool write, uint32_t addr, uint32_t data, bool *error) {
+// Setup cycle, leaving the first access cycle evaluated
+void setup(bool write, uint32_t addr, uint32_t data) {
   top->apb_psel = 1;
   top->apb_penable = 0;
   top->apb_pwrite = write;
@@ -58,13 +58,27 @@ uint32_t apb(bool write, uint32_t addr, uint32_t data, bool *error) {
   clear_pulses();
   top->apb_penable = 1;
   top->eval();
-  uint32_t rdata = top->apb_prdata;
+}
+
+// The second access cycle, in which the transfer completes
+void complete(uint32_t *rdata, bool *error) {
+  check(!top->apb_pready, "pready low in the first access cycle", top->apb_pready, 0);
+  check(!top->apb_pslverr, "pslverr low in the first access cycle", top->apb_pslverr, 0);
+  tick();
+  check(top->apb_pready, "pready high in the second access cycle", top->apb_pready, 1);
+  if (rdata) *rdata = top->apb_prdata;
   if (error) *error = top->apb_pslverr;
-  if (!top->apb_pready) failed++;
   tick();
   top->apb_psel = 0;
   top->apb_penable = 0;
   top->eval();
+}
+
+// One APB transfer, setup then two access cycles. Returns the read data.
+uint32_t apb(bool write, uint32_t addr, uint32_t data, bool *error) {
+  uint32_t rdata = 0;
+  setup(write, addr, data);
+  complete(&rdata, error);
   return rdata;
 }
 
@@ -175,23 +189,13 @@ int main(int argc, char **argv) {
   int date_writes = 0;
   top->apb_psel = 0;
   for (int pass = 0; pass < 2; pass++) {
-    top->apb_psel = 1;
-    top->apb_penable = 0;
-    top->apb_pwrite = 1;
-    top->apb_paddr = MG_GTD_DATE;
-    top->apb_pwdata = 0x1234 + pass;
-    top->eval();
-    tick();
-    top->apb_penable = 1;
-    top->eval();
+    setup(true, MG_GTD_DATE, 0x1234 + pass);
     if (top->rg_date_we) {
       date_writes++;
       expect_eq("DATE write data", top->rg_date_wdata, 0x1234);
     }
-    tick();
-    top->apb_psel = 0;
-    top->apb_penable = 0;
-    top->eval();
+    complete(nullptr, nullptr);
+    expect_eq("DATE write is one cycle", top->rg_date_we, 0);
     tick();
     if (pass == 0) {
       wr(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE);
@@ -216,22 +220,14 @@ int main(int argc, char **argv) {
   int rebuild_pulses = 0;
   for (int pass = 0; pass < 2; pass++) {
     top->au_fault = pass;
-    top->apb_psel = 1;
-    top->apb_penable = 0;
-    top->apb_pwrite = 1;
-    top->apb_paddr = MG_GTD_CTRL;
-    top->apb_pwdata = MG_GTD_CTRL_REBUILD_REQ | MG_GTD_CTRL_ENABLE;
-    top->eval();
+    setup(true, MG_GTD_CTRL, MG_GTD_CTRL_REBUILD_REQ | MG_GTD_CTRL_ENABLE);
     tick();
-    top->apb_penable = 1;
-    top->eval();
-    tick();
-    top->apb_psel = 0;
-    top->apb_penable = 0;
-    top->eval();
     rebuild_pulses += top->rg_rebuild_req;
     tick();
     expect_eq("rebuild request is one cycle", top->rg_rebuild_req, 0);
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    top->eval();
   }
   expect_eq("REBUILD_REQ pulses", rebuild_pulses, 1);
 
@@ -253,6 +249,27 @@ int main(int argc, char **argv) {
   expect_eq("IRQ_STATUS cleared", rd(MG_GTD_IRQ_STATUS), 0);
   tick();
   expect_eq("irq dropped", top->irq, 0);
+
+  // irq agrees with IRQ_STATUS when a bit is set during the read
+  for (int late = 0; late < 2; late++) {
+    top->le_corrected = !late;
+    setup(false, MG_GTD_IRQ_STATUS, 0);
+    top->le_corrected = late;
+    top->eval();
+    tick();
+    top->le_corrected = 0;
+    top->eval();
+    uint32_t status = top->apb_prdata;
+    expect_eq(late ? "IRQ_STATUS set after the sample" : "IRQ_STATUS set before the sample", status,
+              late ? 0 : MG_GTD_IRQ_CORRECTED);
+    expect_eq("irq matches the IRQ_STATUS read", top->irq, status != 0);
+    tick();
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    top->eval();
+    wr(MG_GTD_IRQ_STATUS, MG_GTD_IRQ_CORRECTED);
+    tick();
+  }
   top->au_fault = 0;
   top->au_rebuild_ready = 0;
 
@@ -265,6 +282,8 @@ int main(int argc, char **argv) {
   for (int i = 0; i < 12; i++)
     for (int n = 0; n <= i; n++) pulse(pulses[i]);
   for (int i = 0; i < 12; i++) expect_eq("counter value", rd(MG_GTD_CNT_EVENTS + 4 * i), i + 1);
+  wr(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_COUNTER_CLEAR);
+  expect_eq("read right after a clear", rd(MG_GTD_CNT_EVENTS), 0);
   wr(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_COUNTER_CLEAR);
   expect_eq("CTRL after clear", rd(MG_GTD_CTRL), MG_GTD_CTRL_ENABLE);
   for (int i = 0; i < 12; i++) expect_eq("counter cleared", rd(MG_GTD_CNT_EVENTS + 4 * i), 0);
