@@ -579,27 +579,30 @@ Once that list has come back, such a record goes to the overdue list.
 Registers
 ---------
 
-mg_regs is an APB3 slave with zero wait states. Every APB input goes into a
-flop each cycle, and the access phase is decoded from the flopped setup
-phase, because APB always follows a setup with its access. A write
-therefore takes effect at the end of its access phase, as if it had been
-decoded from the ports, and the ports reach nothing but flops.
+mg_regs is an APB3 slave with one wait state on every transfer. Every APB
+input goes into a flop each cycle, and the first access cycle is decoded from
+the flopped setup phase, because APB always follows a setup with its access.
+A write therefore takes effect at the end of the first access cycle, as if it
+had been decoded from the ports, and the ports reach nothing but flops.
 
-A read is decoded during the access phase from the flopped address and
-drives apb_prdata straight from the register mux. IRQ_STATUS is the
-exception: it reads the value it had in the setup phase, which is the one
-that irq shows during the access phase, so software never sees irq
-disagree with the status it reads. A write of IRQ_STATUS clears its bits at
-the end of the access phase, so the next read already sees them clear.
-The read mux therefore sits between a flop and the apb_prdata port, which
-costs the output budget the clock insertion delay after clock tree
-synthesis.
+A read is decoded in the first access cycle from the flopped address, and the
+read mux output and the unmapped-address error are registered into
+apb_prdata and apb_pslverr for the second access cycle. apb_pready is a flop
+set by the first access cycle, so every APB output leaves a flop and the mux
+has a whole cycle. Driven straight to the port, the mux would get only what
+the clock insertion delay and the output delay leave of the cycle, which is
+not enough after clock tree synthesis. IRQ_STATUS is read as it is in
+the first access cycle, which is the value irq is registered from in the same
+cycle, so in the second access cycle software never sees irq disagree with
+the status it reads. A write of IRQ_STATUS clears its bits at the end of the
+first access cycle, so the next read already sees them clear.
 
 The counter increments and COUNTER_CLEAR are registered ahead of the 32-bit
-adders. A count therefore lands one cycle late, and a read in the cycle
-after a clear returns zero for the counters that are about to clear. DATE
-goes to the session manager at the end of the access phase, and only
-before the first enable. The error log is a 16-entry FIFO fed by the front
+adders. A count therefore lands one cycle late. The counters clear at the end
+of the cycle after the first access cycle of the write, and the next read
+samples three cycles after that access cycle at the earliest, so no read can
+see a counter that is about to clear. DATE goes to the session manager at
+the end of the first access cycle, and only before the first enable. The error log is a 16-entry FIFO fed by the front
 end's log buffer, and a write of ERRLOG_POP removes its head. The log buffer registers its
 rejects, which come late from P5, and writes them a cycle later in the same
 order. Its room check counts the registered entries as well.

@@ -55,14 +55,14 @@ m_exp_tlast           out    1      always 1 (one beat per request)
 s_rsp_tvalid          in     1      book verdicts
 s_rsp_tready          out    1      1 from the first cycle after reset
 s_rsp_tdata           in     32
-apb_psel              in     1      APB3 slave, zero wait states
+apb_psel              in     1      APB3 slave, one wait state
 apb_penable           in     1
 apb_pwrite            in     1
 apb_paddr             in     12
 apb_pwdata            in     32
 apb_prdata            out    32
-apb_pready            out    1      always 1
-apb_pslverr           out    1      1 for an unmapped address
+apb_pready            out    1      low in the first access cycle, high in the second
+apb_pslverr           out    1      1 for an unmapped address, with apb_pready
 irq                   out    1      IRQ_STATUS & IRQ_ENABLE is nonzero, one cycle later
 ====================  =====  =====  ==========================================
 
@@ -432,6 +432,22 @@ Registers
 All registers are 32 bits. Reserved bits read 0 and ignore writes. Counters
 are 32 bits, wrap, and are cleared by CTRL.COUNTER_CLEAR. A write to a
 read-only register is ignored.
+
+Every APB transfer takes exactly three cycles: the setup cycle and two access
+cycles. apb_pready is low in the first access cycle and high in the second,
+and the next setup can follow in the cycle after that. A write takes effect at
+the end of the first access cycle. A read samples the register in the first
+access cycle, and apb_prdata and apb_pslverr carry the result in the second.
+apb_prdata is 0 in every other cycle. A setup must always be followed by its
+access phase, and the access phase must be held until apb_pready is high, as
+APB3 requires. irq follows IRQ_STATUS and IRQ_ENABLE one cycle late, so in the
+cycle that completes a read of IRQ_STATUS, irq is 1 exactly when the value read
+has a bit set that is also set in IRQ_ENABLE.
+
+For example, a write of CTRL with its setup in cycle 0 takes effect at the end
+of cycle 1 and completes in cycle 2. A read of STATUS right behind it has its
+setup in cycle 3, samples in cycle 4, already with the new ENABLED bit, and
+returns the value in cycle 5.
 
 ======  ====================  ======  ===========  ===========================================
 Offset  Name                  Access  Reset        Content
