@@ -892,7 +892,7 @@ uint64_t strike_order(Env& env, unsigned victim, const Event& event) {
 
 uint64_t request_rebuild(Env& env) {
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
-  uint64_t at = env.cycle() - 1;
+  uint64_t at = env.apb_access_cycle();
   env.model.rebuild_request(at);
   const uint32_t clearing = MG_GTD_STATUS_FAULT | MG_GTD_STATUS_CLEARING;
   uint32_t status = 0;
@@ -1658,7 +1658,7 @@ void test_ecc_double(Env& env) {
     if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)
       seen = env.cycle();
     else
-      clear_at = env.cycle() - 1;
+      clear_at = env.apb_access_cycle();
   }
   if (!seen) throw Fail("STATUS.FAULT not set after a double-bit error in a used info word");
   env.model.enter_fault(seen);

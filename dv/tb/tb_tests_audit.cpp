@@ -550,7 +550,7 @@ uint64_t wait_audit_fault(Env& env, unsigned cause, uint64_t limit, const char* 
 void rebuild(Env& env, uint32_t ctrl, const std::function<void()>& look = nullptr) {
   env.drain_errlog();
   env.write(MG_GTD_CTRL, ctrl | MG_GTD_CTRL_REBUILD_REQ);
-  env.model.rebuild_request(env.cycle() - 1);
+  env.model.rebuild_request(env.apb_access_cycle());
   uint64_t end = env.cycle() + 200000;
   while (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_REBUILD_READY)) {
     if (env.cycle() >= end) throw Fail("STATUS.REBUILD_READY not set within 200,000 cycles of REBUILD_REQ");

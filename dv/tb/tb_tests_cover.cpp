@@ -90,7 +90,7 @@ void wait_fault(Env& env, unsigned source, uint64_t limit = 4000) {
 void request_rebuild(Env& env) {
   env.drain_errlog();
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
-  env.model.rebuild_request(env.cycle() - 1);
+  env.model.rebuild_request(env.apb_access_cycle());
 }
 
 void wait_rebuild_ready(Env& env, uint64_t limit = 120000) {

@@ -362,7 +362,7 @@ void test_fault_session_stream(Env& env) {
   env.run(12);
   feed();
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
-  uint64_t requested = env.cycle() - 1;
+  uint64_t requested = env.apb_access_cycle();
   env.model.rebuild_request(requested);
   uint64_t ready = 0;
   uint32_t status = 0;

@@ -145,7 +145,7 @@ uint64_t strike_known(Env& env, unsigned victim, const Event& event) {
 
 uint64_t request_rebuild(Env& env) {
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
-  uint64_t at = env.cycle() - 1;
+  uint64_t at = env.apb_access_cycle();
   env.model.rebuild_request(at);
   return at;
 }
@@ -158,7 +158,7 @@ uint64_t wait_rebuild_ready(Env& env, uint64_t limit) {
     if (!(status & MG_GTD_STATUS_FAULT)) throw Fail(format("STATUS = 0x%x during clearing, FAULT is low", status));
     if (env.cycle() >= end) throw Fail(format("STATUS.REBUILD_READY not set within %" PRIu64 " cycles of REBUILD_REQ", limit));
   }
-  uint64_t ready = env.cycle() - 1;
+  uint64_t ready = env.apb_access_cycle();
   if (status & (MG_GTD_STATUS_CLEARING | MG_GTD_STATUS_SNAPSHOT))
     throw Fail(format("STATUS = 0x%x with REBUILD_READY, expected neither CLEARING nor SNAPSHOT", status));
   env.model.rebuild_ready(ready);
@@ -182,7 +182,7 @@ uint64_t wait_recovered(Env& env, uint64_t limit = 400000) {
   uint32_t status;
   while ((status = env.read(MG_GTD_STATUS)) & (MG_GTD_STATUS_FAULT | MG_GTD_STATUS_SNAPSHOT))
     if (env.cycle() >= end) throw Fail(format("STATUS = 0x%x long after SNAP_END", status));
-  return env.cycle() - 1;
+  return env.apb_access_cycle();
 }
 
 // Accept with the window full while the refiled order comes due

@@ -58,6 +58,25 @@ uint64_t freeze_time(Env& env) {
   return rate;
 }
 
+// As freeze_time, with the grant withheld. cur stops at the last tick of a
+// level 0 page while a due list of that page waits, so a single slot is
+// granted whenever a request is offered until cur has caught up.
+uint64_t freeze_time_withheld(Env& env) {
+  uint64_t rate = env.time_rate();
+  env.set_time_rate(0);
+  env.settle_time();
+  for (int polls = 0; env.read(MG_GTD_STATUS) & MG_GTD_STATUS_CATCHING_UP; ++polls) {
+    if (polls > 20000) throw Fail("STATUS.CATCHING_UP does not clear");
+    env.run(32);
+    if (!env.request_waiting()) continue;
+    env.set_grant(Grant::kAlways);
+    env.step();
+    env.set_grant(Grant::kOff);
+  }
+  env.read_cur_tick();
+  return rate;
+}
+
 void expect_sequence(const std::vector<unsigned>& seen, const std::vector<unsigned>& expected, const std::string& what) {
   if (seen == expected) return;
   size_t at = 0;
@@ -387,7 +406,7 @@ void test_levels_during_drain(Env& env) {
   std::string first_miss;
   auto check = [&](const std::string& what) {
     uint32_t levels = env.read(MG_GTD_LEVELS);
-    uint64_t at = env.cycle() - 1;
+    uint64_t at = env.apb_access_cycle();
     bool held = env.request_waiting();
     mg::Request port = mg::Request::decode(env.waiting_data());
     mg::Counter expect = env.model.due_lists(at, held ? &port : nullptr);
@@ -521,7 +540,7 @@ uint64_t strike_known(Env& env, unsigned victim, const Event& event) {
 
 uint64_t request_rebuild(Env& env) {
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
-  uint64_t at = env.cycle() - 1;
+  uint64_t at = env.apb_access_cycle();
   env.model.rebuild_request(at);
   return at;
 }
@@ -775,7 +794,7 @@ unsigned ninth_burst(Env& env, unsigned& forced) {
 unsigned levels_steps(Env& env, std::vector<std::string>& misses) {
   env.set_grant(Grant::kOff);
   env.run(1500);
-  uint64_t rate = freeze_time(env);
+  uint64_t rate = freeze_time_withheld(env);
   wait_answered(env);
   env.run(200);
   unsigned reads = 0;
@@ -783,7 +802,7 @@ unsigned levels_steps(Env& env, std::vector<std::string>& misses) {
     wait_answered(env);
     env.run(60);
     uint32_t levels = env.read(MG_GTD_LEVELS);
-    uint64_t at = env.cycle() - 1;
+    uint64_t at = env.apb_access_cycle();
     bool held = env.request_waiting();
     mg::Request port = mg::Request::decode(env.waiting_data());
     mg::Counter expect = env.model.due_lists(at, held ? &port : nullptr);

@@ -132,7 +132,7 @@ uint64_t strike(Env& env, unsigned victim, const Event& event) {
 
 void request_rebuild(Env& env) {
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
-  env.model.rebuild_request(env.cycle() - 1);
+  env.model.rebuild_request(env.apb_access_cycle());
 }
 
 void wait_rebuild_ready(Env& env) {
