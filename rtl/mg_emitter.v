@@ -50,6 +50,12 @@ module mg_emitter (
     le_kill_node,
     le_kill_gen,
     le_kill_amend,
+    fe_reuse_node,
+    em_reuse_hit,
+    em_reuse_gen,
+    em_reuse_slot,
+    fe_reused,
+    fe_reused_slot,
     te_cur,
     au_hold,
     fe_snap_begin,
@@ -147,6 +153,14 @@ module mg_emitter (
   input [NODE_AW-1:0] le_kill_node;
   input [GEN_W-1:0] le_kill_gen;
   input le_kill_amend;
+
+  // refiled orders waiting for their UNLINK, for a reusing INSERT
+  input [NODE_AW-1:0] fe_reuse_node;
+  output em_reuse_hit;
+  output [GEN_W-1:0] em_reuse_gen;
+  output [WIN_BITS-1:0] em_reuse_slot;
+  input fe_reused;
+  input [WIN_BITS-1:0] fe_reused_slot;
 
   // Requests carry the low 32 bits of a tick.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -666,6 +680,12 @@ module mg_emitter (
       .em_unlink_gen      (em_unlink_gen),
       .em_unlink_take     (em_grant_unlink),
       .em_unlink_take_slot(em_op_slot),
+      .fe_reuse_node      (fe_reuse_node),
+      .em_reuse_hit       (em_reuse_hit),
+      .em_reuse_gen       (em_reuse_gen),
+      .em_reuse_slot      (em_reuse_slot),
+      .fe_reused          (fe_reused),
+      .fe_reused_slot     (fe_reused_slot),
       .em_gone_valid      (em_gone_valid),
       .em_gone_node       (em_gone_node),
       .em_gone_gen        (em_gone_gen),

@@ -7,7 +7,8 @@ module mg_fe_results (
     rst_n,
     fe_granted,
     fe_op_pair,
-    fe_op_amend,
+    fe_op_reuse,
+    fe_op_second,
     fe_head_fields,
     fe_head_arrived,
     fe_reject_take,
@@ -48,11 +49,13 @@ module mg_fe_results (
   localparam [LOG_AW:0] LOG_ROOM_LIMIT = LOG_DEPTH - 2;
   localparam LOG_W = ERR_W + FIELDS_W;
 
-  // Issued op kinds, for counting results
+  // Issued op kinds, for counting results. The LINK half of an amend and
+  // of a reusing INSERT counts only when the first half has not.
   localparam KIND_W = 2;
   localparam [KIND_W-1:0] KIND_PLAIN = 2'd0;
   localparam [KIND_W-1:0] KIND_AMEND_FIRST = 2'd1;
-  localparam [KIND_W-1:0] KIND_AMEND_SECOND = 2'd2;
+  localparam [KIND_W-1:0] KIND_SECOND = 2'd2;
+  localparam [KIND_W-1:0] KIND_REUSE_FIRST = 2'd3;
   localparam PEND_W = KIND_W + SETTLE_W + FIELDS_W;
 
   input clk;
@@ -61,7 +64,8 @@ module mg_fe_results (
   // op register
   input fe_granted;
   input fe_op_pair;
-  input fe_op_amend;
+  input fe_op_reuse;
+  input fe_op_second;
   input [FIELDS_W-1:0] fe_head_fields;
   input [SETTLE_W-1:0] fe_head_arrived;
   input fe_reject_take;
@@ -91,16 +95,19 @@ module mg_fe_results (
   reg [INFLIGHT_AW-1:0] fe_pend_wr_ptr;
   reg [INFLIGHT_AW-1:0] fe_pend_rd_ptr;
   reg [INFLIGHT_AW:0] fe_pend_count;
-  reg fe_amend_ok_q;
+  reg fe_first_ok_q;
 
-  wire [KIND_W-1:0] fe_issue_kind = fe_op_pair ? KIND_AMEND_FIRST :
-    fe_op_amend ? KIND_AMEND_SECOND : KIND_PLAIN;
+  wire [KIND_W-1:0] fe_issue_kind = fe_op_reuse ? KIND_REUSE_FIRST : fe_op_pair ? KIND_AMEND_FIRST :
+    fe_op_second ? KIND_SECOND : KIND_PLAIN;
   wire fe_res_mine = le_res_valid & le_res_src == SRC_FE;
   wire [PEND_W-1:0] fe_pend_head = fe_pend_mem[fe_pend_rd_ptr];
   wire [KIND_W-1:0] fe_res_kind = fe_pend_head[FIELDS_W+SETTLE_W+:KIND_W];
+  // The UNLINK half of a reusing INSERT is not an event, and its result
+  // counts only when it is a fault.
   wire fe_res_counts = fe_res_mine & (fe_res_kind == KIND_PLAIN ||
     fe_res_kind == KIND_AMEND_FIRST && le_res_status != RES_OK ||
-    fe_res_kind == KIND_AMEND_SECOND && fe_amend_ok_q);
+    fe_res_kind == KIND_REUSE_FIRST && le_res_status == RES_FAULT ||
+    fe_res_kind == KIND_SECOND && fe_first_ok_q);
   wire fe_res_event = fe_res_counts & le_res_status == RES_OK;
   wire fe_res_stale = fe_res_counts & le_res_status == RES_STALE;
   wire fe_res_reject = fe_res_counts & le_res_status != RES_OK & le_res_status != RES_STALE &
@@ -118,7 +125,7 @@ module mg_fe_results (
       fe_pend_wr_ptr <= {INFLIGHT_AW{1'b0}};
       fe_pend_rd_ptr <= {INFLIGHT_AW{1'b0}};
       fe_pend_count  <= {(INFLIGHT_AW + 1) {1'b0}};
-      fe_amend_ok_q  <= 1'b0;
+      fe_first_ok_q  <= 1'b0;
     end else begin
       if (fe_granted) begin
         fe_pend_wr_ptr <= fe_pend_wr_ptr + 1'b1;
@@ -129,7 +136,10 @@ module mg_fe_results (
       fe_pend_count <= fe_pend_count + {{INFLIGHT_AW{1'b0}}, fe_granted} -
         {{INFLIGHT_AW{1'b0}}, fe_res_mine};
       if (fe_res_mine & fe_res_kind == KIND_AMEND_FIRST) begin
-        fe_amend_ok_q <= le_res_status == RES_OK;
+        fe_first_ok_q <= le_res_status == RES_OK;
+      end
+      if (fe_res_mine & fe_res_kind == KIND_REUSE_FIRST) begin
+        fe_first_ok_q <= le_res_status != RES_FAULT;
       end
     end
   end

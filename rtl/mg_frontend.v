@@ -47,6 +47,12 @@ module mg_frontend (
     fe_op_pair,
     fe_op_amend,
     fe_op_arrived,
+    fe_reuse_node,
+    em_reuse_hit,
+    em_reuse_gen,
+    em_reuse_slot,
+    fe_reused,
+    fe_reused_slot,
     fe_urgent,
     fe_near_full,
     le_fe_grant,
@@ -140,6 +146,15 @@ module mg_frontend (
   output fe_op_pair;
   output fe_op_amend;
   output [EVT_COUNT_W-1:0] fe_op_arrived;
+
+  // refiled orders waiting for the emitter's UNLINK
+  output [NODE_AW-1:0] fe_reuse_node;
+  input em_reuse_hit;
+  input [GEN_W-1:0] em_reuse_gen;
+  input [WIN_BITS-1:0] em_reuse_slot;
+  output reg fe_reused;
+  output reg [WIN_BITS-1:0] fe_reused_slot;
+
   output fe_urgent;
   output fe_near_full;
   input le_fe_grant;
@@ -475,6 +490,10 @@ module mg_frontend (
   reg [CLASS_W-1:0] fe_op_class_q;
   reg fe_op_pair_q;
   reg fe_op_amend_q;
+  reg fe_op_reuse_q;
+  reg fe_op_second_q;
+  reg [GEN_W-1:0] fe_op_old_gen_q;
+  reg [WIN_BITS-1:0] fe_op_slot_q;
   reg [TICK_W-1:0] fe_cur_q;
 
   wire [OPC_W-1:0] fe_r_opcode = fe_r_entry[E_OPCODE_LSB+:OPC_W];
@@ -482,8 +501,8 @@ module mg_frontend (
   wire fe_r_ok = fe_r_place_code == ERR_NONE;
   wire fe_n_ok = fe_n_place_code == ERR_NONE;
   wire fe_granted = fe_r_issue & le_fe_grant;
-  wire fe_amend_step = fe_granted & fe_op_pair_q;
-  wire fe_link_wait = fe_r_issue & fe_op_amend_q & ~le_fe_grant;
+  wire fe_pair_step = fe_granted & fe_op_pair_q;
+  wire fe_link_wait = fe_r_issue & fe_op_second_q & ~le_fe_grant;
   wire fe_cur_steady = te_cur == fe_cur_q;
   // A reject decided with a cur that has moved since waits for a new decision.
   wire fe_reject_take = fe_r_reject & fe_cur_steady & fe_log_room;
@@ -497,6 +516,15 @@ module mg_frontend (
 
   assign fe_next_take = fe_next_valid & (~fe_r_valid | fe_head_done);
 
+  // An INSERT whose handle still holds an accepted refiled order, linked
+  // until the emitter's UNLINK, goes out as a pair like an AMEND. Its
+  // UNLINK half carries the old generation and removes that order if it is
+  // still linked, and its LINK half is an ordinary INSERT. The accept comes
+  // no later than the INSERT's last beat, so the window has registered it
+  // well before the INSERT reaches the queue head.
+  assign fe_reuse_node = fe_next_entry[E_HANDLE_LSB+:NODE_AW];
+  wire fe_n_reuse = em_reuse_hit & (fe_n_opcode == OPC_INSERT);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_r_valid <= 1'b0;
@@ -509,10 +537,14 @@ module mg_frontend (
       fe_op_code_q <= LOP_NOP;
       fe_op_pair_q <= 1'b0;
       fe_op_amend_q <= 1'b0;
-    end else if (fe_amend_step) begin
-      fe_op_code_q  <= LOP_LINK;
-      fe_op_pair_q  <= 1'b0;
-      fe_op_amend_q <= 1'b1;
+      fe_op_reuse_q <= 1'b0;
+      fe_op_second_q <= 1'b0;
+    end else if (fe_pair_step) begin
+      fe_op_code_q   <= LOP_LINK;
+      fe_op_pair_q   <= 1'b0;
+      fe_op_amend_q  <= ~fe_op_reuse_q;
+      fe_op_reuse_q  <= 1'b0;
+      fe_op_second_q <= 1'b1;
     end else if (fe_link_wait) begin
       fe_r_issue <= 1'b1;
     end else if (fe_next_take) begin
@@ -523,9 +555,11 @@ module mg_frontend (
       fe_r_snap_end <= fe_fresh & fe_n_marker_ok & fe_n_opcode == OPC_SNAP_END;
       fe_r_session_op <= fe_n_opcode == OPC_CLOSE || fe_n_opcode == OPC_ROLL;
       fe_r_code <= fe_n_place_code;
-      fe_op_code_q <= first_op(fe_n_opcode);
-      fe_op_pair_q <= fe_n_opcode == OPC_AMEND;
+      fe_op_code_q <= fe_n_reuse ? LOP_UNLINK : first_op(fe_n_opcode);
+      fe_op_pair_q <= fe_n_opcode == OPC_AMEND || fe_n_reuse;
       fe_op_amend_q <= 1'b0;
+      fe_op_reuse_q <= fe_n_reuse;
+      fe_op_second_q <= 1'b0;
     end else if (fe_head_done | ~fe_r_valid) begin
       fe_r_valid <= 1'b0;
       fe_r_issue <= 1'b0;
@@ -534,6 +568,8 @@ module mg_frontend (
       fe_r_snap_end <= 1'b0;
       fe_op_pair_q <= 1'b0;
       fe_op_amend_q <= 1'b0;
+      fe_op_reuse_q <= 1'b0;
+      fe_op_second_q <= 1'b0;
     end else begin
       fe_r_issue <= fe_r_ok & list_op(fe_r_opcode);
       fe_r_reject <= ~fe_r_ok;
@@ -550,10 +586,24 @@ module mg_frontend (
       fe_op_list_q <= fe_n_place_list;
       fe_op_key_q <= fe_n_place_key;
       fe_op_class_q <= fe_n_place_class;
-    end else if (fe_r_valid & ~fe_amend_step & ~fe_link_wait & ~fe_head_done) begin
+      fe_op_old_gen_q <= em_reuse_gen;
+      fe_op_slot_q <= em_reuse_slot;
+    end else if (fe_r_valid & ~fe_pair_step & ~fe_link_wait & ~fe_head_done) begin
       fe_op_list_q  <= fe_r_place_list;
       fe_op_key_q   <= fe_r_place_key;
       fe_op_class_q <= fe_r_place_class;
+    end
+  end
+
+  // The window leaves an entry out of its lookup once our UNLINK for it has
+  // been granted.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_reused <= 1'b0;
+      fe_reused_slot <= {WIN_BITS{1'b0}};
+    end else begin
+      fe_reused <= fe_granted & fe_op_reuse_q;
+      fe_reused_slot <= fe_op_slot_q;
     end
   end
 
@@ -577,7 +627,8 @@ module mg_frontend (
       .rst_n          (rst_n),
       .fe_granted     (fe_granted),
       .fe_op_pair     (fe_op_pair_q),
-      .fe_op_amend    (fe_op_amend_q),
+      .fe_op_reuse    (fe_op_reuse_q),
+      .fe_op_second   (fe_op_second_q),
       .fe_head_fields (fe_r_entry[E_OPCODE_LSB+:FIELDS_W]),
       .fe_head_arrived(fe_r_entry[E_ARRIVED_LSB+:SETTLE_W]),
       .fe_reject_take (fe_reject_take),
@@ -670,7 +721,7 @@ module mg_frontend (
   assign fe_op_valid = fe_r_issue & ~(fe_r_session_op & au_pipe_wait);
   assign fe_op_code = fe_op_code_q;
   assign fe_op_node = fe_r_entry[E_HANDLE_LSB+:NODE_AW];
-  assign fe_op_gen = fe_r_entry[E_GEN_LSB+:GEN_W];
+  assign fe_op_gen = fe_op_reuse_q ? fe_op_old_gen_q : fe_r_entry[E_GEN_LSB+:GEN_W];
   assign fe_op_list = fe_op_list_q;
   assign fe_op_class = fe_op_class_q;
   assign fe_op_key = fe_op_key_q;

@@ -78,6 +78,12 @@ module mg_sweeper (
   wire fe_op_pair;
   wire fe_op_amend;
   wire [EVT_COUNT_W-1:0] fe_op_arrived;
+  wire [NODE_AW-1:0] fe_reuse_node;
+  wire fe_reused;
+  wire [WIN_BITS-1:0] fe_reused_slot;
+  wire em_reuse_hit;
+  wire [GEN_W-1:0] em_reuse_gen;
+  wire [WIN_BITS-1:0] em_reuse_slot;
   wire fe_urgent;
   wire fe_near_full;
   wire fe_snap_begin;
@@ -343,6 +349,12 @@ module mg_sweeper (
       .fe_op_pair       (fe_op_pair),
       .fe_op_amend      (fe_op_amend),
       .fe_op_arrived    (fe_op_arrived),
+      .fe_reuse_node    (fe_reuse_node),
+      .em_reuse_hit     (em_reuse_hit),
+      .em_reuse_gen     (em_reuse_gen),
+      .em_reuse_slot    (em_reuse_slot),
+      .fe_reused        (fe_reused),
+      .fe_reused_slot   (fe_reused_slot),
       .fe_urgent        (fe_urgent),
       .fe_near_full     (fe_near_full),
       .le_fe_grant      (le_fe_grant),
@@ -482,6 +494,12 @@ module mg_sweeper (
       .le_kill_node       (le_kill_node),
       .le_kill_gen        (le_kill_gen),
       .le_kill_amend      (le_kill_amend),
+      .fe_reuse_node      (fe_reuse_node),
+      .em_reuse_hit       (em_reuse_hit),
+      .em_reuse_gen       (em_reuse_gen),
+      .em_reuse_slot      (em_reuse_slot),
+      .fe_reused          (fe_reused),
+      .fe_reused_slot     (fe_reused_slot),
       .te_cur             (te_cur),
       .au_hold            (au_defer),
       .fe_snap_begin      (fe_snap_begin),

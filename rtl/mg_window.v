@@ -46,6 +46,12 @@ module mg_window (
     em_unlink_gen,
     em_unlink_take,
     em_unlink_take_slot,
+    fe_reuse_node,
+    em_reuse_hit,
+    em_reuse_gen,
+    em_reuse_slot,
+    fe_reused,
+    fe_reused_slot,
     em_gone_valid,
     em_gone_node,
     em_gone_gen,
@@ -130,6 +136,14 @@ module mg_window (
   input em_unlink_take;
   input [WIN_BITS-1:0] em_unlink_take_slot;
 
+  // refiled orders still linked, for an INSERT that reuses the handle
+  input [NODE_AW-1:0] fe_reuse_node;
+  output em_reuse_hit;
+  output reg [GEN_W-1:0] em_reuse_gen;
+  output reg [WIN_BITS-1:0] em_reuse_slot;
+  input fe_reused;
+  input [WIN_BITS-1:0] fe_reused_slot;
+
   // accepted refiled orders, for their second requests
   output reg em_gone_valid;
   output reg [NODE_AW-1:0] em_gone_node;
@@ -153,6 +167,7 @@ module mg_window (
   reg [WINDOW-1:0] em_win_abandoned;
   reg [WINDOW-1:0] em_win_held;
   reg [WINDOW-1:0] em_win_gone;
+  reg [WINDOW-1:0] em_win_reused;
   reg [NODE_AW-1:0] em_win_node[0:WINDOW-1];
   reg [GEN_W-1:0] em_win_gen[0:WINDOW-1];
 
@@ -404,6 +419,27 @@ module mg_window (
   assign em_unlink_node  = em_win_node[em_unlink_slot];
   assign em_unlink_gen   = em_win_gen[em_unlink_slot];
 
+  // Entries waiting for their UNLINK, by handle
+  // The front end issues an INSERT on such a handle behind an UNLINK of its
+  // own, so the INSERT never has to wait for ours. Once that UNLINK has been
+  // granted the entry is left out here, which leaves at most one match for
+  // a handle and lets the one-hot select below stand as an OR.
+  reg [WINDOW-1:0] em_win_reuse_hit;
+  integer u;
+
+  always @(*) begin
+    em_reuse_gen  = {GEN_W{1'b0}};
+    em_reuse_slot = {WIN_BITS{1'b0}};
+    for (u = 0; u < WINDOW; u = u + 1) begin
+      em_win_reuse_hit[u] = em_win_unlink[u] && !em_win_reused[u] &&
+        (em_win_node[u] == fe_reuse_node);
+      em_reuse_gen = em_reuse_gen | ({GEN_W{em_win_reuse_hit[u]}} & em_win_gen[u]);
+      em_reuse_slot = em_reuse_slot | ({WIN_BITS{em_win_reuse_hit[u]}} & u[WIN_BITS-1:0]);
+    end
+  end
+
+  assign em_reuse_hit = |em_win_reuse_hit;
+
   // Accepted refiled orders
   // An accept of an amended entry deletes the order at the book, but its
   // refiled copy may already be popped, or be popped before the UNLINK gets
@@ -473,6 +509,7 @@ module mg_window (
       em_win_abandoned <= {WINDOW{1'b0}};
       em_win_held <= {WINDOW{1'b0}};
       em_win_gone <= {WINDOW{1'b0}};
+      em_win_reused <= {WINDOW{1'b0}};
     end else begin
       for (k = 0; k < WINDOW; k = k + 1) begin
         if (em_gone_valid && em_win_open[k] && (em_win_node[k] == em_gone_node) &&
@@ -493,6 +530,11 @@ module mg_window (
         end
         if (em_unlink_take && (em_unlink_take_slot == k[WIN_BITS-1:0])) begin
           em_win_unlink[k] <= 1'b0;
+        end
+        // Our UNLINK may have freed the tag already, and the mark must not
+        // land on the next request bound to it.
+        if (fe_reused && (fe_reused_slot == k[WIN_BITS-1:0]) && em_win_unlink[k]) begin
+          em_win_reused[k] <= 1'b1;
         end
         if (em_rsp_abandoned && (em_rsp_slot == k[WIN_BITS-1:0])) begin
           em_win_abandoned[k] <= 1'b0;
@@ -519,6 +561,7 @@ module mg_window (
         em_win_abandoned[em_bind_slot] <= 1'b0;
         em_win_held[em_bind_slot] <= 1'b0;
         em_win_gone[em_bind_slot] <= em_win_bind_gone;
+        em_win_reused[em_bind_slot] <= 1'b0;
       end
     end
   end

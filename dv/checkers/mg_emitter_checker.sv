@@ -20,6 +20,7 @@ module mg_emitter_checker (
     le_q_valid,
     em_win_open,
     em_win_pending,
+    em_win_reuse_hit,
     em_op_valid,
     em_op_code,
     em_op_node,
@@ -77,6 +78,7 @@ module mg_emitter_checker (
   input le_q_valid;
   input [WINDOW-1:0] em_win_open;
   input [EVT_COUNT_W-1:0] em_win_pending;
+  input [WINDOW-1:0] em_win_reuse_hit;
   input em_op_valid;
   input [LOP_W-1:0] em_op_code;
   input [NODE_AW-1:0] em_op_node;
@@ -349,6 +351,11 @@ module mg_emitter_checker (
   end
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) le_q_valid |-> fe_grant_stage[4]);
 
+  // The reuse lookup selects its generation and slot with an OR, so at most
+  // one entry waiting for its UNLINK and not yet reused holds a handle.
+  reuse_lookup_one_hit :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(em_win_reuse_hit));
+
 endmodule
 
 bind mg_emitter mg_emitter_checker #(
@@ -379,6 +386,7 @@ bind mg_emitter mg_emitter_checker #(
     .le_q_valid      (le_q_valid),
     .em_win_open     (u_window.em_win_open),
     .em_win_pending  (em_win_pending),
+    .em_win_reuse_hit(u_window.em_win_reuse_hit),
     .em_op_valid     (em_op_valid),
     .em_op_code      (em_op_code),
     .em_op_node      (em_op_node),

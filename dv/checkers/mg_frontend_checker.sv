@@ -10,6 +10,8 @@ module mg_frontend_checker (
     fe_op_valid,
     fe_op_pair,
     fe_op_amend,
+    fe_op_reuse,
+    fe_op_unlink,
     le_fe_grant,
     fe_snap_begin,
     fe_snap_end,
@@ -50,6 +52,8 @@ module mg_frontend_checker (
   input fe_op_valid;
   input fe_op_pair;
   input fe_op_amend;
+  input fe_op_reuse;
+  input fe_op_unlink;
   input le_fe_grant;
   input fe_snap_begin;
   input fe_snap_end;
@@ -123,7 +127,11 @@ module mg_frontend_checker (
   // list engine handshake
   amend_link_follows :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    fe_op_valid && fe_op_pair && le_fe_grant |=> fe_op_valid && fe_op_amend && le_fe_grant);
+    fe_op_valid && fe_op_pair && le_fe_grant |=> fe_op_valid && le_fe_grant && !fe_op_pair &&
+      fe_op_amend == !$past(fe_op_reuse));
+  reuse_is_unlink_half :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    fe_op_valid && fe_op_reuse |-> fe_op_pair && fe_op_unlink);
   result_has_op :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fe_res_mine |-> fe_pend_count != 4'd0);
   skip_only_for_amend :
@@ -233,6 +241,8 @@ bind mg_frontend mg_frontend_checker #(
     .fe_op_valid(fe_op_valid),
     .fe_op_pair(fe_op_pair),
     .fe_op_amend(fe_op_amend),
+    .fe_op_reuse(fe_op_reuse_q),
+    .fe_op_unlink(fe_op_code == LOP_UNLINK),
     .le_fe_grant(le_fe_grant),
     .fe_snap_begin(fe_snap_begin),
     .fe_snap_end(fe_snap_end),
@@ -247,7 +257,7 @@ bind mg_frontend mg_frontend_checker #(
     .fe_marker_count(u_results.fe_marker_count),
     .fe_res_mine(u_results.fe_res_mine),
     .fe_res_skip(le_res_status == RES_SKIP),
-    .fe_res_second(u_results.fe_res_kind == u_results.KIND_AMEND_SECOND),
+    .fe_res_second(u_results.fe_res_kind == u_results.KIND_SECOND),
     .fe_skid_write(u_skid_queue.fe_mem_write),
     .fe_skid_full(u_skid_queue.fe_mem_count == SKID_DEPTH - 2),
     .fe_skid_pop(fe_next_take),
@@ -258,5 +268,6 @@ bind mg_frontend mg_frontend_checker #(
     .fe_left_index(fe_r_entry[E_INDEX_LSB+:32]),
     .fe_left_done(fe_r_valid && fe_head_done && !fe_granted),
     .fe_final_index(u_results.fe_pend_head[F_INDEX_LSB+:32]),
-    .fe_final_done(u_results.fe_res_mine && u_results.fe_res_kind != u_results.KIND_AMEND_FIRST)
+    .fe_final_done(u_results.fe_res_mine && u_results.fe_res_kind != u_results.KIND_AMEND_FIRST &&
+        u_results.fe_res_kind != u_results.KIND_REUSE_FIRST)
 );

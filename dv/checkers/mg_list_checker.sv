@@ -217,9 +217,13 @@ module mg_list_checker #(
 
   a_pair_lock :
   assert property (@(posedge clk) disable iff (!rst_n) lock && !au_hold |-> !(le_te_grant || le_em_grant || le_au_grant));
+  // The LINK half of a reusing INSERT is a plain LINK, so only an amend's
+  // carries the amend flag.
   a_pair_second_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lock && le_fe_grant |-> fe_op_code == LOP_LINK && fe_op_amend && !fe_op_pair);
+    lock && le_fe_grant |-> fe_op_code == LOP_LINK && !fe_op_pair);
+  a_amend_second_half :
+  assert property (@(posedge clk) disable iff (!rst_n) le_fe_grant && fe_op_amend |-> lock);
 
   // Placement bubble
   wire moves_placement = (le_te_grant && (te_op_code inside {LOP_TICK, LOP_ADVANCE, LOP_CHECKIN})) ||
