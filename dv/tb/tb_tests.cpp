@@ -2237,6 +2237,8 @@ void test_rebuild_overdue_key(Env& env);
 void test_amend_then_stale_cancel(Env& env);
 void test_session_inserts(Env& env);
 void test_overdue_pair(Env& env);
+// In tb_tests_reuse.cpp
+void test_reuse_ahead_of_unlink(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2337,6 +2339,7 @@ const std::vector<TestEntry>& test_registry() {
       {"amend_then_stale_cancel", test_amend_then_stale_cancel, false, 900000},
       {"session_inserts", test_session_inserts, false, 400000},
       {"overdue_pair", test_overdue_pair, false, 400000},
+      {"reuse_ahead_of_unlink", test_reuse_ahead_of_unlink, false, 1500000},
   };
   return tests;
 }
