@@ -156,6 +156,7 @@ class Bench {
   bool hold = false;
   bool snap = false;
   uint64_t cur = 1000;
+  int reused_slot = -1;
 
   // Observations
   std::deque<PopRecord> pops;
@@ -407,6 +408,18 @@ class Bench {
     top->fe_evt_settled = 0;
     top->le_fe_grant = 0;
     top->fe_op_arrived = 0;
+    top->fe_reuse_node = 0;
+    top->fe_reused = reused_slot >= 0;
+    top->fe_reused_slot = reused_slot >= 0 ? reused_slot : 0;
+    reused_slot = -1;
+  }
+
+  // The window's entry for an INSERT that reuses the handle, or -1
+  int reuse_lookup(int node, int& gen) {
+    top->fe_reuse_node = node;
+    top->eval();
+    gen = top->em_reuse_gen;
+    return top->em_reuse_hit ? top->em_reuse_slot : -1;
   }
 
   void clock() {
@@ -969,6 +982,50 @@ static void test_kills() {
   report(b);
 }
 
+// An accepted amended request whose UNLINK is held back by the arbiter is
+// found by its handle until the front end reports its own UNLINK for it.
+static void test_reuse_lookup() {
+  Bench b("reuse_lookup");
+  int l0 = 5 % L0_SLOTS;
+  int relink = LIST_L1_BASE + 2;
+  b.add_time(h(20), 3, l0, b.cur);
+  b.add_time(h(21), 4, l0, b.cur);
+  b.latency = 200;
+  b.push_due(l0);
+  b.run_until([&] { return b.sent.size() == 2; }, 400);
+  b.raw_event(LOP_AMEND_FE, h(20), 3, relink, 0);
+  b.raw_event(LOP_AMEND_FE, h(21), 4, relink, 0);
+  b.run(20);
+  int slot20 = -1, slot21 = -1, gen = 0;
+  for (auto& o : b.outstanding) {
+    if (o.second.first == h(20)) slot20 = o.first % WINDOW;
+    if (o.second.first == h(21)) slot21 = o.first % WINDOW;
+  }
+  b.expect(slot20 >= 0 && slot21 >= 0, "both amended requests outstanding");
+  b.expect(b.reuse_lookup(h(20), gen) < 0, "no entry before the accept");
+
+  b.grant_ok = [](uint64_t) { return false; };
+  b.answer_now(h(20), true);
+  b.answer_now(h(21), true);
+  b.run(4);
+  b.expect(b.reuse_lookup(h(20), gen) == slot20 && gen == 3, "h20 found with its slot and generation");
+  b.expect(b.reuse_lookup(h(21), gen) == slot21 && gen == 4, "h21 found with its slot and generation");
+  b.expect(b.reuse_lookup(h(22), gen) < 0, "no entry for another handle");
+
+  b.reused_slot = slot20;
+  b.run(2);
+  b.expect(b.reuse_lookup(h(20), gen) < 0, "h20 left out once the front end has unlinked it");
+  b.expect(b.reuse_lookup(h(21), gen) == slot21, "h21 still found");
+
+  b.grant_ok = [](uint64_t) { return true; };
+  b.run_until([&] { return b.quiet(); }, 2000);
+  b.expect(b.reuse_lookup(h(21), gen) < 0, "h21 left out after the emitter's UNLINK");
+  b.expect(b.nodes[h(20)].state == NODE_FREE && b.nodes[h(21)].state == NODE_FREE,
+           "the emitter still unlinks both refiled orders");
+  b.finish();
+  report(b);
+}
+
 // Replies that match no request are counted and dropped
 static void test_protocol() {
   Bench b("protocol");
@@ -1497,6 +1554,7 @@ int main(int argc, char** argv) {
   test_drain_rate("drain_rate_grant_one_in_two", true);
   for (uint64_t s = 1; s <= 3; s++) test_mismatch(s);
   test_kills();
+  test_reuse_lookup();
   test_protocol();
   for (uint64_t s = 1; s <= 2; s++) test_tag_reuse(s);
   test_fault();
