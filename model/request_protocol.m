@@ -7,8 +7,8 @@ const
   PREFETCH: 1;
   EVENTS: 2;
 
-  -- 0 lets the book reuse a handle that the block still holds, which
-  -- shows the two HANDLE_LIVE cases
+  -- 0 lets the book reuse a handle while a popped refiled order still
+  -- waits, whose gone marks the model leaves out
   REUSE_WAITS: 1;
 
 type
@@ -52,6 +52,7 @@ type
   -- amended: the book executed an AMEND of the order after its filing,
   -- so it may answer stale-reject
   -- unlink: accepted after an amend, tag busy until the UNLINK issues
+  -- reused: an INSERT of the handle has issued that UNLINK itself
   -- held: stale-reject waiting for the events ahead of it to settle
   entry_t: record
     valid: boolean;
@@ -63,6 +64,7 @@ type
     held: boolean;
     ahead: ev_count_t;
     unlink: boolean;
+    reused: boolean;
   end;
 
   event_t: record
@@ -195,20 +197,33 @@ begin
           end);
 end;
 
+-- The refiled order is LINKED and its window entry waits for the UNLINK,
+-- which an INSERT of the handle then issues itself.
+function RefiledAwaitsUnlink(h: handle_t): boolean;
+begin
+  return node[h].state = NODE_LINKED &
+         exists t: tag_t do
+           window[t].valid & window[t].unlink & !window[t].reused &
+           window[t].order.handle = h & window[t].order.gen = node[h].gen
+         end;
+end;
+
 -- After an accept of an amended request the block can still hold the old
 -- order, LINKED until the emitter's UNLINK issues or POPPED for a second
--- request that will be stale-rejected. An INSERT that reuses the handle
--- then is rejected with HANDLE_LIVE, so the book here waits for the block.
+-- request that will be stale-rejected. The model leaves out the gone marks
+-- that let an INSERT pass a POPPED copy, so the book waits for the block
+-- unless the INSERT will find the LINKED order and its UNLINK.
 function OldOrderLingers(h: handle_t): boolean;
 begin
-  return (node[h].state != NODE_FREE & node[h].doomed) |
-         (exists i: pf_index_t do
-            i < pf_len & prefetch[i].order.handle = h & prefetch[i].doomed
-          end) |
-         (exists t: tag_t do
-            window[t].valid & window[t].order.handle = h &
-            (window[t].unlink | window[t].doomed)
-          end);
+  return ((node[h].state != NODE_FREE & node[h].doomed) |
+          (exists i: pf_index_t do
+             i < pf_len & prefetch[i].order.handle = h & prefetch[i].doomed
+           end) |
+          (exists t: tag_t do
+             window[t].valid & window[t].order.handle = h &
+             (window[t].unlink | window[t].doomed)
+           end)) &
+         !RefiledAwaitsUnlink(h);
 end;
 
 -- Claims on the handle's current order: a linked node, a prefetch entry or
@@ -385,6 +400,17 @@ begin
   switch ev.code
   case EV_INSERT:
     if mode = RUN then
+      -- The front end found an entry waiting for its UNLINK and issued the
+      -- INSERT behind an UNLINK of the old generation.
+      for t: tag_t do
+        if window[t].valid & window[t].unlink & !window[t].reused &
+           window[t].order.handle = h then
+          if node[h].state = NODE_LINKED & node[h].gen = window[t].order.gen then
+            Free(h);
+          end;
+          window[t].reused := true;
+        end;
+      end;
       assert !(node[h].state = NODE_LINKED & exists t: tag_t do
                  window[t].valid & window[t].unlink & window[t].order.handle = h
                end)
@@ -603,9 +629,12 @@ end;
 
 -- A TIME order's list falls due at any time, a DAY order's once its CLOSE
 -- has taken effect.
+-- A refiled order whose handle an INSERT in flight reuses is not popped,
+-- because that is the popped case that the model leaves out.
 ruleset h: handle_t do
   rule "pop"
-    mode = RUN & node[h].state = NODE_LINKED & node[h].place != IN_BUCKET & pf_len < PREFETCH
+    mode = RUN & node[h].state = NODE_LINKED & node[h].place != IN_BUCKET & pf_len < PREFETCH &
+    !(node[h].doomed & exists g: gen_t do EventOn(EV_INSERT, h, g) end)
   ==>
   begin
     assert !node[h].day | book_closed[h] | !(rests[h] & book_gen[h] = node[h].gen)
