@@ -139,7 +139,8 @@ Operation   Requested by                      Node words written                
 LINK        insert, amend, snapshot record    old tail's next, node's prev,      target list
                                               node's info
 UNLINK      cancel, fill, amend, accept of    prev neighbour's next, next        node's list
-            an amended request                neighbour's prev, node's info
+            an amended request, insert that   neighbour's prev, node's info
+            reuses a refiled order's handle
 POP         emitter                           head's info (POPPED)               drained register
 MOVE        cascade                           destination tail's next, node's    destination and source
                                               prev and info                      register
@@ -262,7 +263,8 @@ The arbiter grants in this order:
 1. During initialization, FAULT, clearing and READY only the front end's
    CLOSE and ROLL and, behind them, the audit unit. CLOSE and ROLL change
    only the session state, which the rebuild keeps.
-2. The LINK half of an amend, in the cycle after its UNLINK.
+2. The LINK half of an amend or of a reusing INSERT, in the cycle after its
+   UNLINK.
 3. Not the front end in the cycle after a state-changing grant.
 4. Not an operation whose range check fails.
 5. The first-expiry path (TICK, the emitter's CHECKOUT and first POP) ahead of
@@ -759,8 +761,29 @@ later. The INSERT finds the node popped and no live request for it, so the
 order is filed, and the second request of the old generation leaves as
 usual.
 
-An INSERT that reaches P5 while the refiled order is still linked, because
-the UNLINK has not been granted yet, is still refused with HANDLE_LIVE.
+The refiled order can also still be linked when the INSERT comes, because
+the emitter's UNLINK waits for the drain's operation register and for a slot
+that the front end leaves free. Above the urgent level the front end takes
+every slot, so the wait has no bound. We therefore let the INSERT remove the
+old order itself. The window answers a lookup by the handle at the head of
+the skid queue with the entry whose UNLINK still waits, and an INSERT that
+hits goes out as a pair, like an AMEND. Its UNLINK half carries the entry's
+generation and removes the order if it is still linked with it, and is
+stale otherwise. Its LINK half is an ordinary INSERT, so a handle that is
+really live is still refused with HANDLE_LIVE. The UNLINK half is neither
+counted nor logged unless it meets an uncorrectable word, and the emitter's
+own UNLINK, whenever it is granted, finds a FREE node or a new generation and
+does nothing. The accept comes no later than the INSERT's last beat and the
+window has it two cycles later, long before the INSERT reaches the queue
+head. Once the pair's UNLINK is granted the window leaves the entry out of
+the lookup, so a handle matches at most one entry.
+
+For example, the first request of h=500 is accepted while its refiled copy
+is linked under a far tick and a stream of AMENDs holds the skid queue above
+the urgent level. The INSERT of h=500 with a new generation goes out as
+UNLINK of the old generation and LINK of the new one, and a CANCEL right
+behind it removes the new order. The emitter's UNLINK, granted once the
+queue has drained, finds the node FREE and changes nothing.
 
 Audit and recovery
 ------------------
