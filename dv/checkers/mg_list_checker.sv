@@ -222,8 +222,9 @@ module mg_list_checker #(
   a_pair_second_half :
   assert property (@(posedge clk) disable iff (!rst_n)
     lock && le_fe_grant |-> fe_op_code == LOP_LINK && !fe_op_pair);
-  a_amend_second_half :
-  assert property (@(posedge clk) disable iff (!rst_n) le_fe_grant && fe_op_amend |-> lock);
+  a_amend_is_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    le_fe_grant && fe_op_amend |-> fe_op_code == LOP_LINK && !fe_op_pair);
 
   // Placement bubble
   wire moves_placement = (le_te_grant && (te_op_code inside {LOP_TICK, LOP_ADVANCE, LOP_CHECKIN})) ||
