@@ -2248,6 +2248,8 @@ void test_accept_amend_behind(Env& env);
 void test_rebuild_tvalid_held(Env& env);
 void test_accept_refiled_second(Env& env);
 void test_perf_rebuild_close(Env& env);
+// In tb_tests_reuse.cpp
+void test_reuse_ahead_of_unlink(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2358,6 +2360,7 @@ const std::vector<TestEntry>& test_registry() {
       {"rebuild_tvalid_held", test_rebuild_tvalid_held, false, 400000},
       {"accept_refiled_second", test_accept_refiled_second, false, 300000},
       {"perf_rebuild_close", test_perf_rebuild_close, false, 1100000},
+      {"reuse_ahead_of_unlink", test_reuse_ahead_of_unlink, false, 1500000},
   };
   return tests;
 }
