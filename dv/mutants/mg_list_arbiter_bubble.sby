@@ -8,7 +8,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -I gold/rtl/include gold/rtl/mg_frontend.v gold/rtl/mg_fe_ingress.v gold/rtl/mg_tick_convert.v gold/rtl/mg_increment.v gold/rtl/mg_skid_queue.v gold/rtl/mg_fe_place.v gold/rtl/mg_fe_results.v gold/rtl/mg_fns.v gold/rtl/ram/sim/mg_ram_1r1w.v --top mg_frontend
+read_slang -I gold/rtl/include -f gold.f --top mg_frontend
 hierarchy -top mg_frontend
 proc
 flatten
@@ -16,12 +16,12 @@ memory_map
 opt_clean
 expose mg_frontend/fe_r_session_op mg_frontend/fe_r_valid mg_frontend/fe_r_opcode mg_frontend/fe_r_issue mg_frontend/fe_r_reject mg_frontend/fe_r_snap_begin mg_frontend/fe_r_snap_end
 design -stash front
-read_slang -I gold/rtl/include gold/rtl/mg_list_arbiter.v --top mg_list_arbiter
+read_slang -I gold/rtl/include -f gold.f --top mg_list_arbiter
 proc
 expose mg_list_arbiter/pair_lock mg_list_arbiter/bubble mg_list_arbiter/fe_last
 rename mg_list_arbiter mg_list_arbiter_gold
 design -stash gold
-read_slang -I gate/rtl/include gate/rtl/mg_list_arbiter.v --top mg_list_arbiter
+read_slang -I gate/rtl/include -f gate.f --top mg_list_arbiter
 proc
 expose mg_list_arbiter/pair_lock mg_list_arbiter/bubble mg_list_arbiter/fe_last
 rename mg_list_arbiter mg_list_arbiter_gate
@@ -33,17 +33,8 @@ read_verilog -formal mg_list_arbiter_bubble_miter.v
 prep -top mg_list_arbiter_miter
 
 [files]
-gold/rtl/include gold/rtl/include
-gold/rtl/mg_list_arbiter.v gold/rtl/mg_list_arbiter.v
-gold/rtl/mg_frontend.v gold/rtl/mg_frontend.v
-gold/rtl/mg_fe_ingress.v gold/rtl/mg_fe_ingress.v
-gold/rtl/mg_tick_convert.v gold/rtl/mg_tick_convert.v
-gold/rtl/mg_increment.v gold/rtl/mg_increment.v
-gold/rtl/mg_skid_queue.v gold/rtl/mg_skid_queue.v
-gold/rtl/mg_fe_place.v gold/rtl/mg_fe_place.v
-gold/rtl/mg_fe_results.v gold/rtl/mg_fe_results.v
-gold/rtl/mg_fns.v gold/rtl/mg_fns.v
-gold/rtl/ram/sim/mg_ram_1r1w.v gold/rtl/ram/sim/mg_ram_1r1w.v
-gate/rtl/include gate/rtl/include
-gate/rtl/mg_list_arbiter.v gate/rtl/mg_list_arbiter.v
+gold/rtl gold/rtl
+gate/rtl gate/rtl
+gold.f
+gate.f
 mg_list_arbiter_bubble_miter.v

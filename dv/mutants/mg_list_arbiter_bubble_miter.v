@@ -33,6 +33,7 @@ module mg_list_arbiter_miter (
     input au_recovering,
     input au_rebuild_ready,
     input au_snapshot,
+    input au_pipe_wait,
     input le_res_valid,
     input [1:0] le_res_src,
     input [2:0] le_res_status,
@@ -58,6 +59,7 @@ module mg_list_arbiter_miter (
   wire [25:0] fe_op_key;
   wire fe_op_pair;
   wire fe_op_amend;
+  wire [7:0] fe_op_arrived;
   wire fe_urgent;
   wire fe_near_full;
   wire fe_snap_begin;
@@ -118,6 +120,7 @@ module mg_list_arbiter_miter (
       .au_recovering(au_recovering),
       .au_rebuild_ready(au_rebuild_ready),
       .au_snapshot(au_snapshot),
+      .au_pipe_wait(au_pipe_wait),
       .le_res_valid(le_res_valid),
       .le_res_src(le_res_src),
       .le_res_status(le_res_status),
@@ -132,6 +135,7 @@ module mg_list_arbiter_miter (
       .fe_op_key(fe_op_key),
       .fe_op_pair(fe_op_pair),
       .fe_op_amend(fe_op_amend),
+      .fe_op_arrived(fe_op_arrived),
       .fe_urgent(fe_urgent),
       .fe_near_full(fe_near_full),
       .fe_snap_begin(fe_snap_begin),
