@@ -122,12 +122,15 @@ COV_TESTS ?= dv/coverage/tests.txt
 
 # Planted test bugs, each in its own copy of the RTL. Every mutant build has
 # one compile job, and the generated C++ is left ungrouped so that ccache
-# serves the files the planted line does not touch.
+# serves the files the planted line does not touch. Each eqy proof runs
+# MUTANT_PROOF_JOBS partitions at a time.
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 1
-MUTANT_TIMEOUT ?= 1800
+MUTANT_BASE_JOBS ?= 2
+MUTANT_PROOF_JOBS ?= 2
+MUTANT_TIMEOUT ?= 900
 MUTANT_VFLAGS := $(subst -j $(JOBS) ,-j $(MUTANT_BUILD_JOBS) ,$(VFLAGS)) --output-groups 0
 
 .PHONY: coverage mutants
@@ -136,8 +139,9 @@ coverage:
 	JOBS=$(JOBS) VERILATOR=$(VERILATOR) MG_COV_TESTS=$(abspath $(COV_TESTS)) dv/coverage/run.sh $(COV_BUILD)
 
 mutants:
-	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=$(MUTANT_BUILD_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
-	  MUTANT_VFLAGS="$(MUTANT_VFLAGS)" dv/mutants/run.sh $(MUTANT_BUILD) $(MUTANT_TABLE)
+	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=$(MUTANT_BUILD_JOBS) MUTANT_BASE_JOBS=$(MUTANT_BASE_JOBS) \
+	  MUTANT_PROOF_JOBS=$(MUTANT_PROOF_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_VFLAGS="$(MUTANT_VFLAGS)" \
+	  dv/mutants/run.sh $(MUTANT_BUILD) $(MUTANT_TABLE)
 
 # Netlist checks at the layout size (outside CI). They synthesize their own
 # netlist unless NETLIST names one made at NETLIST_NODE_AW.

@@ -73,7 +73,8 @@ print(text.count("\n", 0, at + same) + 1)
 }
 
 # Equivalence of the planted copy (gate) with the tree (gold), by an eqy
-# script or by a SymbiYosys miter of the two proved in prove mode
+# script or by a SymbiYosys miter of the two proved in prove mode. Both read
+# gold/ and gate/ relative to the mutant folder.
 prove() {
   local id="$1" dir="$2" where="$3" script="$4"
   if [ ! -f "$root/$script" ]; then
@@ -88,41 +89,42 @@ prove() {
   fi
   ln -s "$root" "$dir/gold"
   ln -s . "$dir/gate"
-  local rc
-  if [ "$tool" = sby ]; then
-    # The miter reads gold/ and gate/ relative to the script, so it runs from a copy in the mutant folder.
-    cp "$root/$script" "$dir/proof.sby"
-    local base="${script%.sby}"
-    if [ -f "$root/$base.args" ]; then
-      # A reset-value miter is written afresh from the module as it is now,
-      # so it follows changes to the ports and registers.
-      local read top
-      read=$(grep -m1 '^read_slang -I gold/' "$root/$script")
-      top=$(sed -n 's/.* --top \([A-Za-z0-9_]*\).*/\1/p' <<<"$read")
-      eval "set -- $(cat "$root/$base.args")"
-      if ! (cd "$dir" && yosys -q -p "$read; hierarchy -top $top; write_json miter_ports.json; proc; flatten;
-          memory_map; opt_clean; expose -dff; write_json miter_state.json" >"$dir/miter.log" 2>&1 &&
-        python3 "$root/dv/mutants/miter.py" miter_ports.json miter_state.json "$top" "$@" \
-          "$dir/$(basename "$base")_miter.v" >>"$dir/miter.log" 2>&1); then
-        echo "ERROR $id $where: the miter of $script could not be written, not proved"
-        return
-      fi
-    else
-      cp "$root/${base}_miter.v" "$dir/"
+  local side
+  for side in gold gate; do
+    grep -v -E '^\s*(#|$|[-+])' "$root/rtl/mg_sim.f" | sed "s|^|$side/|" >"$dir/$side.f"
+  done
+  local base="${script%.*}"
+
+  # A reset-value proof reads a top written afresh from the module as it is
+  # now, so it follows changes to the ports.
+  if [ -f "$root/$base.args" ]; then
+    local read top
+    read=$(grep -m1 '^read_slang -I gold/' "$root/$script")
+    top=$(sed -n 's/.* --top \([A-Za-z0-9_]*\).*/\1/p' <<<"$read")
+    eval "set -- $(cat "$root/$base.args")"
+    if ! (cd "$dir" && yosys -q -p "$read; hierarchy -top $top; write_json reset_ports.json" >"$dir/top.log" 2>&1 &&
+      python3 "$root/dv/mutants/reset_top.py" reset_ports.json "$top" "${top}_reset_top.v" "$@" >>"$dir/top.log" 2>&1); then
+      echo "ERROR $id $where: the top of $script could not be written, not proved"
+      return
     fi
+  fi
+
+  local rc status=eqy
+  if [ "$tool" = sby ]; then
+    cp "$root/$script" "$dir/proof.sby"
+    cp "$root/${base}_miter.v" "$dir/"
     (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" sby -f proof.sby -d "$dir/sby" >"$dir/sby.log" 2>&1)
     rc=$?
-    if [ "$rc" = 0 ] && [ -f "$dir/sby/PASS" ]; then
-      echo "PROVED $id $where: equivalent by $script"
-    else
-      echo "ERROR $id $where: $script ended with status $rc and no proof, not proved"
-    fi
-    return
+    status=sby
+  else
+    (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -j "${MUTANT_PROOF_JOBS:-2}" -f "$root/$script" -d "$dir/eqy" \
+      >"$dir/eqy.log" 2>&1)
+    rc=$?
   fi
-  (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "$root/$script" -d "$dir/eqy" >"$dir/eqy.log" 2>&1)
-  rc=$?
-  if [ "$rc" = 0 ] && [ -f "$dir/eqy/PASS" ]; then
+  if [ "$rc" = 0 ] && [ -f "$dir/$status/PASS" ]; then
     echo "PROVED $id $where: equivalent by $script"
+  elif [ "$rc" = 124 ]; then
+    echo "ERROR $id $where: $script timed out, not proved"
   else
     echo "ERROR $id $where: $script ended with status $rc and no proof, not proved"
   fi
@@ -137,8 +139,18 @@ one() {
   IFS=$'\t' read -r file line old new test seed verdict <<<"$(rows "$table" | sed -n "${number}p")"
   local dir="$build/$id"
   local log="$dir/run.log"
+
+  # Only rtl/ is copied, because the plant writes into it. The rest is linked.
+  case "$file" in
+    rtl/*) ;;
+    *)
+      echo "ERROR $id $file: not a file under rtl/"
+      return
+      ;;
+  esac
   rm -rf "$dir" && mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$dir/"
+  cp -r "$root/rtl" "$dir/"
+  ln -s "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$dir/"
 
   local found
   found=$(plant "$dir/$file" "$old" "$new")
@@ -157,10 +169,21 @@ one() {
       return
       ;;
     equivalent\ *)
-      prove "$id" "$dir" "$where" "${verdict#equivalent }"
+      local start=$SECONDS outcome
+      outcome=$(prove "$id" "$dir" "$where" "${verdict#equivalent }")
+      echo "$outcome ($((SECONDS - start)) s)"
       return
       ;;
   esac
+
+  # In a full run, wait for the build of the tree, which fills the cache
+  if [ -n "${MUTANT_BASE_DONE:-}" ]; then
+    while [ ! -f "$MUTANT_BASE_DONE" ]; do sleep 1; done
+    if [ "$(cat "$MUTANT_BASE_DONE")" != 0 ]; then
+      echo "ERROR $id $where: the unplanted tree does not build, not a kill"
+      return
+    fi
+  fi
 
   local start=$SECONDS
   if ! make -C "$dir" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" ${MUTANT_VFLAGS:+VFLAGS="$MUTANT_VFLAGS"} \
@@ -170,19 +193,23 @@ one() {
   fi
   local built=$((SECONDS - start))
 
-  # The test keeps its own cycle watchdog unless MUTANT_MAX_CYCLES sets one.
+  # A kill is a failed check, a failed assertion or the watchdog of the test.
+  # A stimulus error or a stray exception is a fault of the testbench.
   timeout "${MUTANT_TIMEOUT:-1800}" "$dir/build/tb/Vmg_sweeper" --test "$test" --seed "$seed" \
-    ${MUTANT_MAX_CYCLES:+--max-cycles "$MUTANT_MAX_CYCLES"} +verilator+rand+reset+2 >"$log" 2>&1
+    +verilator+rand+reset+2 >"$log" 2>&1
   local rc=$?
   local took="build ${built} s, run $((SECONDS - start - built)) s"
+  local verdict_line
+  verdict_line=$(grep -m1 -E "^(PASS|FAIL) $test $seed( |\$)" "$log" | cut -c1-160)
   if [ "$rc" = 124 ]; then
     echo "ERROR $id $where: wall-clock time-out in $test, not a kill ($took)"
-  elif [ "$rc" = 0 ] && grep -q "^PASS $test $seed" "$log"; then
+  elif [ "$rc" = 0 ] && [ "${verdict_line%% *}" = PASS ]; then
     echo "SURVIVED $id $where: $test $seed passed ($took)"
-  elif [ "$rc" = 1 ] && grep -q "^FAIL $test $seed " "$log" && ! grep -q "^FAIL $test $seed unknown test" "$log"; then
-    echo "KILLED $id $where: $(grep -m1 "^FAIL $test $seed " "$log" | cut -c1-160) ($took)"
+  elif [ "$rc" = 1 ] && [ "${verdict_line%% *}" = FAIL ] &&
+    ! grep -q -E "^FAIL $test $seed (unknown test|stimulus error|exception)" <<<"$verdict_line"; then
+    echo "KILLED $id $where: $verdict_line ($took)"
   else
-    echo "ERROR $id $where: $test ended with status $rc and no verdict, not a kill ($took)"
+    echo "ERROR $id $where: $test ended with status $rc and ${verdict_line:-no verdict}, not a kill ($took)"
   fi
 }
 
@@ -201,7 +228,10 @@ fi
 build=$(mkdir -p "${1:?usage: run.sh BUILD_DIR [TABLE]}" && cd "$1" && pwd)
 table="${2:-$root/dv/mutants/mutants.tsv}"
 results="$build/results.txt"
+start=$SECONDS
 
+# Table checks: seven fields, a verdict with its script or reason, and a
+# test of the registry for every row that must be killed
 rows "$table" >"$build/rows.tsv"
 total=$(wc -l <"$build/rows.tsv")
 if [ "$total" -eq 0 ]; then
@@ -209,20 +239,42 @@ if [ "$total" -eq 0 ]; then
   exit 1
 fi
 if awk -F'\t' 'NF != 7 || $2 !~ /^[0-9]+$/ || $6 !~ /^[0-9]+$/ ||
-  $7 !~ /^(kill|equivalent [^ ]+|waived .+)$/ {bad = 1} END {exit !bad}' "$build/rows.tsv"; then
+  $7 !~ /^(kill|equivalent [^ ]+|waived .*[^ ].*)$/ {bad = 1} END {exit !bad}' "$build/rows.tsv"; then
   echo "FAIL mutants: a row of $table does not have seven tab-separated fields ending in a verdict"
+  exit 1
+fi
+missing=$(awk -F'\t' '$7 == "kill" {print $5}' "$build/rows.tsv" | sort -u | while read -r test; do
+  grep -q "{\"$test\", " "$root/dv/tb/tb_tests.cpp" || echo "$test"
+done)
+if [ -n "$missing" ]; then
+  echo "FAIL mutants: no test named" $missing "in the registry of dv/tb/tb_tests.cpp"
   exit 1
 fi
 
 setup_cache "$build" || echo "mutants: no ccache, so every mutant is built from scratch"
 
-# Independent mutants side by side
-start=$SECONDS
-seq 1 "$total" | xargs -P "${MUTANT_JOBS:-2}" -I{} "$0" one "$build" "$build/rows.tsv" {} >"$results"
+# The unplanted tree is built once beside the proofs, so the mutant builds
+# find the testbench, the model and the Verilator runtime in the cache.
+export MUTANT_BASE_DONE="$build/base.done"
+rm -f "$MUTANT_BASE_DONE"
+rm -rf "$build/base" && mkdir -p "$build/base"
+cp -r "$root/rtl" "$build/base/"
+ln -s "$root/dv" "$root/sw" "$root/syn" "$root/Makefile" "$build/base/"
+(
+  timeout "${MUTANT_TIMEOUT:-1800}" make -C "$build/base" BUILD="$build/base/build" JOBS="${MUTANT_BASE_JOBS:-2}" ${MUTANT_VFLAGS:+VFLAGS="$(
+    sed "s/-j ${MUTANT_BUILD_JOBS:-1} /-j ${MUTANT_BASE_JOBS:-2} /" <<<"$MUTANT_VFLAGS")"} tb >"$build/base/build.log" 2>&1
+  echo $? >"$MUTANT_BASE_DONE.new"
+  mv "$MUTANT_BASE_DONE.new" "$MUTANT_BASE_DONE"
+) &
 
-# Every row marked kill must be killed and every claimed equivalence proved.
-# At most two rows are let off, each proved equivalent or waived.
-sort "$results"
+# Proofs first, because they take longest, then the mutants to be killed
+order=$(awk -F'\t' '{print ($7 ~ /^equivalent / ? 0 : 1), NR}' "$build/rows.tsv" | sort -n -s -k1,1 | cut -d' ' -f2)
+xargs -P "${MUTANT_JOBS:-4}" -I{} "$0" one "$build" "$build/rows.tsv" {} <<<"$order" >"$results"
+wait
+
+# Every row must be killed or proved equivalent, and at most two may be
+# waived, each with its reason.
+sort -k2,2 "$results"
 killed=$(grep -c '^KILLED' "$results")
 proved=$(grep -c '^PROVED' "$results")
 waived=$(grep -c '^WAIVED' "$results")
@@ -232,5 +284,10 @@ to_kill=$(awk -F'\t' '$7 == "kill"' "$build/rows.tsv" | wc -l)
 to_prove=$(awk -F'\t' '$7 ~ /^equivalent /' "$build/rows.tsv" | wc -l)
 echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived," \
   "$errors not judged, of $total, in $((SECONDS - start)) s"
-[ "$killed" -eq "$to_kill" ] && [ "$proved" -eq "$to_prove" ] && [ "$((total - killed))" -le 2 ] &&
-  [ "$((killed + proved + waived + survived + errors))" -eq "$total" ]
+if [ "$killed" -eq "$to_kill" ] && [ "$proved" -eq "$to_prove" ] && [ "$waived" -le 2 ] &&
+  [ "$((killed + proved + waived))" -eq "$total" ]; then
+  exit 0
+fi
+[ "$waived" -gt 2 ] && echo "FAIL mutants: $waived rows waived, at most 2 may be"
+echo "FAIL mutants: every row must be killed or proved equivalent"
+exit 1
