@@ -319,37 +319,80 @@ Mutants
 A mutant is a one-line change planted in a copy of the RTL under the build
 folder, never in ``rtl/`` and never through a switch in the product. The
 table ``dv/mutants/mutants.tsv`` gives per row the file, the line where the
-text was, the old and new text and the test (with its seed) that must catch
-it. ``dv/mutants/run.sh`` copies the tree for each row, finds the old text
-(which must occur exactly once in the file), builds the testbench and runs
-the test, two mutants side by side by default.
+text was, the old and new text, the test (with its seed) that must catch it
+and the verdict. ``dv/mutants/run.sh`` copies ``rtl/`` for each row, finds
+the old text (which must occur exactly once in the file) and plants the new
+text. The rest of the tree is linked, not copied.
 
 A mutant is killed when its test fails a check: a model mismatch, a failed
-assertion, a missed metric or the cycle watchdog of the test. A build error,
-a crash without a verdict and a wall-clock time-out are not kills, and the
-run reports them apart.
+check of the test, a missed metric, a failed assertion of a bound checker or
+the cycle watchdog of the test. None of the following is a kill, and the run
+reports each apart: a build error, a crash or exit without a verdict, a
+stimulus error or stray exception of the testbench, and the wall-clock
+time-out (``MUTANT_TIMEOUT``, 900 seconds). A row naming a test that is not
+in the registry stops the run before anything is built.
 
 Every row carries a verdict. A "kill" row must be killed by its test. An
-"equivalent" row names a proof that the mutant changes nothing at the ports,
-either an eqy script or a SymbiYosys miter, and the proof must close. A
-"waived" row gives its reason and is not run. ``make mutants`` fails unless
-every "kill" row is killed, every equivalence is proved and at most two rows
-are left unkilled in all.
+"equivalent" row names the script that proves the mutant changes nothing
+at the ports, and the proof must close. A "waived" row gives its
+reason and is not run. ``make mutants`` prints the number of rows killed,
+proved equivalent and waived, and it passes only when every row is killed
+or proved equivalent, except for at most two waived rows. A survivor, an
+unclosed proof, a build error and a time-out all fail it.
 
-A reset-value mutant is proved with a miter of the module and its mutated
-copy, both held in reset in the first cycle and then driven with the same
-inputs. Every register is exposed, so the proof is a k-induction on the two
-copies agreeing in every register except the mutated one, which has to
-agree only where it is read. Registers without a reset are assumed to power up the
-same in both copies. Where the one reader of a data output only looks at it
-beside a valid flag, the output is compared only while that flag is set.
-The miter is written afresh from the module for every run, so it follows
-changes to the ports.
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
 
-The placement bubble of ``mg_list_arbiter.v`` is proved the same way with
-one front end driving the arbiter and its mutated copy. The front end
-decides its next entry again in the cycle after its own CLOSE or ROLL is
-granted and offers nothing in it, so the bubble is never needed there.
+Each reset-value proof is an eqy run with the tree as gold and the planted
+copy as gate. eqy matches nets by name, cuts both designs into partitions
+at the matched nets and proves each partition on its own, with the sat
+strategy first and the sby strategy (k-induction in SymbiYosys) for
+whatever sat leaves open.
+We keep the names of register outputs and ports only, so a partition is the
+next-state logic of one register or the logic of one output. The mutated
+register (with its copies further down a pipeline) is left unmatched and
+lands in the partitions of its readers.
+
+A reset-value mutant only shows from reset, so both copies sit behind a top
+written by ``dv/mutants/reset_top.py`` from the module as it is at the time
+of the run. The top drives rst_n low in the first cycle through a register
+with an initial value. It does this in logic rather than with an
+assumption, because eqy drops assumptions when it cuts the design. Where a
+proof needs more, the top holds an input low in reset and the cycle after
+it, or shows an output only while the flag that its reader qualifies it
+with is asserted (0 otherwise). An output shown that way is grouped with
+its flag, and with the registers that take the planted value, into one
+partition, so that the flag is computed there and is not a free cut point.
+
+====================  ======================================  ============================================
+Proof                 Condition                               Reason
+====================  ======================================  ============================================
+mg_regs_reset         au_rebuild_ready low in reset and the   mg_audit resets it and sets it only once
+                      cycle after                             the clear pass has settled
+mg_tick_engine_reset  te_op_chain shown while te_op_valid     mg_list_issue reads it only on a grant to
+                                                              the tick engine, which needs te_op_valid
+mg_list_pipe_reset    le_walk_next shown while                mg_audit uses the walk notice only with its
+                      le_walk_unlink, le_st_co_entry while    unlink flag, mg_slot_table writes the entry
+                      le_st_co_we, le_res_head while          only with its write enable, mg_drain and
+                      le_res_valid                            mg_audit take a result only while it is
+                                                              valid
+====================  ======================================  ============================================
+
+The placement bubble of ``mg_list_arbiter.v`` is proved with one front end
+driving the arbiter and its mutated copy. The front end decides its next
+entry again in the cycle after its own CLOSE or ROLL is granted and offers
+nothing in it, so the bubble is never needed there. This proof stays a
+SymbiYosys miter (``mg_list_arbiter_bubble.sby``) in prove mode. Under eqy
+the grant partitions take the front-end registers as free cut points, and
+the sby strategy then finds the front end offering an operation in the
+cycle after its own CLOSE. Moving those registers into the partition
+would leave k-induction needing the invariants that tie the opcode of the
+front end to its session flag. The miter asserts them, and eqy cannot be
+given them, because it drops assertions and assumptions when it cuts the
+design.
+
+Drawing the rows
+~~~~~~~~~~~~~~~~
 
 The 30 rows were drawn once, on main at commit 0cf9109, 15 from control
 lines (conditions, case items, state, valid and handshake flags) and 15
@@ -357,12 +400,32 @@ from the rest, with ``dv/mutants/run.sh draw``. The draw uses ``shuf`` with
 a fixed random source, so it can be repeated, and its output is kept beside
 the table. A drawn line is never replaced because its mutant survives.
 
-In the last results 25 rows are killed, and the three reset-value rows
-(``mg_regs.v``, ``mg_list_pipe.v`` and ``mg_tick_engine.v``) and the
-``mg_list_arbiter.v`` row are proved equivalent. The off-by-one check of
-the prefetch queue in ``mg_drain.v`` survives. It should give a wrong
-overdue bit on a request after a rebuild, and no test shows that yet. With
-five rows not killed, ``make mutants`` fails.
+Run time
+~~~~~~~~
+
+``make mutants`` runs four rows side by side (``MUTANT_JOBS``), the proofs
+first because they take longest, each eqy proof with two partitions at a
+time (``MUTANT_PROOF_JOBS``). Beside the proofs the unplanted tree is built
+once, and the mutant builds wait for it. Where ccache is installed (CI
+installs it), every build goes through it, so a mutant build compiles only
+the generated files that its planted line changes and takes the testbench,
+the model and the Verilator runtime from the cache. Each killed row names
+the test that caught it in the fewest cycles among the candidates we ran
+against it.
+
+Last results
+~~~~~~~~~~~~
+
+In the last run ``make mutants`` at ``MUTANT_JOBS=4`` ran every row in
+712 seconds of wall time, on the shared machine and with an empty cache.
+The mutant builds took 31 to 180 seconds each and their tests 3 to 10
+seconds. 25 rows are killed, the three reset-value rows are proved
+equivalent by eqy (in 61 to 193 seconds) and the ``mg_list_arbiter.v`` row by
+its miter (35 seconds). The off-by-one check of the prefetch queue in
+``mg_drain.v`` survives overdue_pair and the 30 other short tests run
+against it. It should give a wrong overdue bit on a request after a
+rebuild, and no test shows that yet. With one survivor, ``make mutants``
+fails.
 
 Status
 ------
