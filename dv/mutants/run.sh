@@ -185,9 +185,14 @@ one() {
     fi
   fi
 
-  local start=$SECONDS
-  if ! make -C "$dir" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" ${MUTANT_VFLAGS:+VFLAGS="$MUTANT_VFLAGS"} \
-    tb >"$dir/build.log" 2>&1; then
+  local start=$SECONDS rc
+  timeout "${MUTANT_TIMEOUT:-1800}" make -C "$dir" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" \
+    ${MUTANT_VFLAGS:+VFLAGS="$MUTANT_VFLAGS"} tb >"$dir/build.log" 2>&1
+  rc=$?
+  if [ "$rc" = 124 ]; then
+    echo "ERROR $id $where: wall-clock time-out in the build, not a kill"
+    return
+  elif [ "$rc" != 0 ]; then
     echo "ERROR $id $where: build failed, not a kill"
     return
   fi
@@ -197,7 +202,7 @@ one() {
   # A stimulus error or a stray exception is a fault of the testbench.
   timeout "${MUTANT_TIMEOUT:-1800}" "$dir/build/tb/Vmg_sweeper" --test "$test" --seed "$seed" \
     +verilator+rand+reset+2 >"$log" 2>&1
-  local rc=$?
+  rc=$?
   local took="build ${built} s, run $((SECONDS - start - built)) s"
   local verdict_line
   verdict_line=$(grep -m1 -E "^(PASS|FAIL) $test $seed( |\$)" "$log" | cut -c1-160)
@@ -289,5 +294,5 @@ if [ "$killed" -eq "$to_kill" ] && [ "$proved" -eq "$to_prove" ] && [ "$waived" 
   exit 0
 fi
 [ "$waived" -gt 2 ] && echo "FAIL mutants: $waived rows waived, at most 2 may be"
-echo "FAIL mutants: every row must be killed or proved equivalent"
+[ "$((killed + proved + waived))" -ne "$total" ] && echo "FAIL mutants: every row must be killed or proved equivalent"
 exit 1
