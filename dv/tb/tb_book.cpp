@@ -13,7 +13,8 @@ void Book::reset() {
   gens_.assign(1u << 16, 0);
   free_at_.assign(1u << 16, 0);
   free_.clear();
-  for (unsigned h = 0; h < (1u << 16); ++h) free_.push_back(h);
+  // free handles below 2^node_aw
+  for (unsigned h = 0; h < (1u << model_.params().node_aw); ++h) free_.push_back(h);
   replies_.clear();
   roll_session_.clear();
   held_.clear();

@@ -86,7 +86,17 @@ void History::print() const {
   for (const auto& line : lines_) std::printf("   %s\n", line.c_str());
 }
 
-Env::Env(const Options& opts) : options(opts), rng(opts.seed), book(model, rng) {
+namespace {
+
+mg::Params model_params(const Options& options) {
+  mg::Params params;
+  params.node_aw = options.node_aw;
+  return params;
+}
+
+}  // namespace
+
+Env::Env(const Options& opts) : options(opts), rng(opts.seed), model(model_params(opts)), book(model, rng) {
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
   // A failed checker assertion ends the test through Fail, so the history is printed

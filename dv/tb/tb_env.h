@@ -31,6 +31,7 @@ struct Options {
   std::string test;
   uint64_t seed = 1;
   uint64_t max_cycles = 0;
+  int node_aw = 16;
   bool trace = false;
   bool twin = false;
   int argc = 0;

@@ -11,7 +11,7 @@
 namespace {
 
 void usage() {
-  std::fprintf(stderr, "usage: mg_tb --test NAME --seed N [--max-cycles M] [--trace] [--list]\n");
+  std::fprintf(stderr, "usage: mg_tb --test NAME --seed N [--max-cycles M] [--node-aw A] [--trace] [--list]\n");
 }
 
 std::string one_line(std::string text) {
@@ -35,6 +35,12 @@ int main(int argc, char** argv) {
       options.seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (arg == "--max-cycles" && i + 1 < argc) {
       options.max_cycles = std::strtoull(argv[++i], nullptr, 0);
+    } else if (arg == "--node-aw" && i + 1 < argc) {
+      options.node_aw = std::atoi(argv[++i]);
+      if (options.node_aw < 1 || options.node_aw > 16) {
+        usage();
+        return 1;
+      }
     } else if (arg == "--trace") {
       options.trace = true;
     } else if (arg == "--list") {
