@@ -145,12 +145,17 @@ NETLIST_NODE_AW ?= 10
 NETLIST_SYNTH = $(abspath $(BUILD))/synth/results/asap7/mg_sweeper/aw$(NETLIST_NODE_AW)/1_2_yosys.v
 NETLIST ?= $(NETLIST_SYNTH)
 NETLIST_BUILD := $(BUILD)/netlist
-NETLIST_TESTS ?= smoke:1 close_vs_tick:36
+# Tests that neither read nor plant RAM words. mix_errors is left out, because
+# at NODE_AW=10 the RTL disagrees with the model on CNT_ERRLOG_LOST too.
+NETLIST_TESTS ?= smoke:1 close_vs_tick:36 registers:2 errors:3 framing:4 protocol:6 classes:7 \
+  mix_basic:11 mix_random:14 mix_sessions:16 mix_close_ticks:19 close_roll:31 gtd_offsets:33
 IVERILOG ?= iverilog
 VVP ?= vvp
 STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 STDCELL_V = $(sort $(wildcard $(STDCELL_DIR)/*RVT*.v)) $(STDCELL_DIR)/empty.v
 NETLIST_TB_BIN := $(NETLIST_BUILD)/tb/Vmg_sweeper
+# Verilator gets the platform's table-based flops wrong, see syn/README.rst
+NETLIST_VERILATOR_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(STDCELL_V)) dv/netlist/flops.v
 
 .PHONY: netlist-check netlist-reset netlist-test
 
@@ -172,26 +177,36 @@ netlist-reset: $(NETLIST)
 
 # The top-level testbench on the netlist, with the stand-ins of
 # dv/netlist/standin.v in place of the RTL hierarchy it reaches into. The
-# netlist gives hundreds of C++ files, which Verilator would otherwise merge
-# into JOBS files too large to compile in reasonable time.
-$(NETLIST_TB_BIN): $(NETLIST) dv/netlist/standin.v $(TB_SRC) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
+# generated C++ is left ungrouped, because Verilator would otherwise merge it
+# into JOBS files too large to compile in reasonable time. Each file loads the
+# 10 MB model header precompiled rather than parsing it again. Unique X values
+# stay, because the macro models return X on a read without
+# ren_in and on a read that meets a write to the same row.
+NETLIST_VFLAGS := --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 \
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+
+# Time limit of each netlist test, in seconds
+NETLIST_TIMEOUT ?= 600
+
+$(NETLIST_TB_BIN): $(NETLIST) dv/netlist/standin.v dv/netlist/flops.v $(TB_SRC) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
 	@mkdir -p $(NETLIST_BUILD)/tb
-	$(VERILATOR) --cc --exe --build --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+	$(VERILATOR) --cc --exe --build $(NETLIST_VFLAGS) -j $(JOBS) \
 	  $(INCLUDE) +define+NETLIST_NODE_AW=$(NETLIST_NODE_AW) --top-module mg_sweeper \
 	  --Mdir $(NETLIST_BUILD)/tb -o Vmg_sweeper \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
-	  $(NETLIST) $(STDCELL_V) $(shell cat $(MACRO_F)) dv/netlist/standin.v $(TB_SRC) \
+	  $(NETLIST) $(NETLIST_VERILATOR_CELLS) $(shell cat $(MACRO_F)) dv/netlist/standin.v $(TB_SRC) \
 	  >$(NETLIST_BUILD)/tb/build.log 2>&1 || (tail -n 40 $(NETLIST_BUILD)/tb/build.log; exit 1)
 
 netlist-test: $(NETLIST_TB_BIN)
 	@status=0; \
+	[ -n "$(strip $(NETLIST_TESTS))" ] || { echo "FAIL netlist-test: NETLIST_TESTS is empty"; exit 1; }; \
 	for entry in $(NETLIST_TESTS); do \
 	  name=$${entry%%:*}; seed=$${entry##*:}; log=$(NETLIST_BUILD)/$$name-$$seed.log; \
 	  start=$$(date +%s); \
-	  $(NETLIST_TB_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 >$$log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name " $$log; then grep '^PASS' $$log; \
-	  else status=1; echo "FAIL $$name $$seed: $$(grep -m1 '^FAIL\|Assertion failed' $$log || tail -n 1 $$log)"; fi; \
+	  timeout $(NETLIST_TIMEOUT) $(NETLIST_TB_BIN) --test $$name --seed $$seed --node-aw $(NETLIST_NODE_AW) \
+	    +verilator+rand+reset+2 >$$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name $$seed " $$log && ! grep -q '^FAIL' $$log; then grep '^PASS' $$log; \
+	  else status=1; echo "FAIL $$name $$seed (exit $$rc): $$(grep -m1 '^FAIL\|Assertion failed' $$log || tail -n 1 $$log)"; fi; \
 	  echo "$$name $$seed took $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
