@@ -215,6 +215,13 @@ module mg_list_checker #(
     else if (le_fe_grant) lock <= fe_op_pair;
   end
 
+  // Pair locks met by the audit hold, read by the testbench
+  logic [31:0] pair_holds  /* verilator public_flat_rd */;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_holds <= '0;
+    else if (lock && au_hold) pair_holds <= pair_holds + 1'b1;
+  end
+
   a_pair_lock :
   assert property (@(posedge clk) disable iff (!rst_n) lock && !au_hold |-> !(le_te_grant || le_em_grant || le_au_grant));
   // The LINK half of a reusing INSERT is a plain LINK, so only an amend's

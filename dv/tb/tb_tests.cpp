@@ -2250,6 +2250,8 @@ void test_accept_refiled_second(Env& env);
 void test_perf_rebuild_close(Env& env);
 // In tb_tests_reuse.cpp
 void test_reuse_ahead_of_unlink(Env& env);
+// In tb_tests_pair.cpp
+void test_pair_fault_hold(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -2361,6 +2363,7 @@ const std::vector<TestEntry>& test_registry() {
       {"accept_refiled_second", test_accept_refiled_second, false, 300000},
       {"perf_rebuild_close", test_perf_rebuild_close, false, 1100000},
       {"reuse_ahead_of_unlink", test_reuse_ahead_of_unlink, false, 1500000},
+      {"pair_fault_hold", test_pair_fault_hold, false, 2000000},
   };
   return tests;
 }
