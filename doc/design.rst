@@ -260,11 +260,11 @@ Arbitration
 
 The arbiter grants in this order:
 
-1. During initialization, FAULT, clearing and READY only the front end's
+1. The LINK half of an amend or of a reusing INSERT, in the cycle after its
+   UNLINK.
+2. During initialization, FAULT, clearing and READY only the front end's
    CLOSE and ROLL and, behind them, the audit unit. CLOSE and ROLL change
    only the session state, which the rebuild keeps.
-2. The LINK half of an amend or of a reusing INSERT, in the cycle after its
-   UNLINK.
 3. Not the front end in the cycle after a state-changing grant.
 4. Not an operation whose range check fails.
 5. The first-expiry path (TICK, the emitter's CHECKOUT and first POP) ahead of
@@ -273,6 +273,15 @@ The arbiter grants in this order:
 7. Otherwise the front end and background work alternate. Background order is
    emitter, tick engine.
 8. The audit unit's scrubber steps take only slots that nobody else asks for.
+
+The pair lock comes first because a fault result can arrive at P5 in the
+cycle of an UNLINK half's grant, from any requestor's operation or from the
+scrubber. The hold then rises with the LINK half still to go. We grant it in
+the first hold cycle, so the pair's event takes effect like every other
+operation already issued at the fault, and the rebuild clears its lists. A
+LINK held back instead would stay in the operation register for good, with
+SNAP_BEGIN behind it. The hold never rises between two grants otherwise,
+because no pair starts under it.
 
 Below the threshold an amend stream gets two slots in three, because the
 background wins the contest after each LINK half. At the full event rate the

@@ -1,10 +1,10 @@
 // List operation arbiter.
 // We grant at most one requestor per cycle, in the same cycle as its request,
-// and the granted operation issues at P0. The audit hold, the amend pair lock,
-// the placement bubble and the range check are applied first, then the
+// and the granted operation issues at P0. The pair lock, the audit hold, the
+// placement bubble and the range check are applied first, then the
 // first-expiry path, the urgent front end and the front end and background
-// alternation. Under the audit hold only CLOSE, ROLL and the audit unit's own
-// operations are granted.
+// alternation. Under the audit hold only CLOSE, ROLL, the audit unit's own
+// operations and the LINK half of a pair begun before it are granted.
 module mg_list_arbiter (
     clk,
     rst_n,
@@ -86,16 +86,19 @@ module mg_list_arbiter (
   wire fe_session_op = (fe_op_code == LOP_CLOSE) | (fe_op_code == LOP_ROLL);
 
   // Grant selection
+  // The LINK half of a pair goes ahead of the audit hold. A fault result in
+  // the cycle of the UNLINK grant raises the hold behind the first half, and
+  // a LINK held there would keep SNAP_BEGIN from the op register for good.
   always @(*) begin
     le_fe_grant = 1'b0;
     le_te_grant = 1'b0;
     le_em_grant = 1'b0;
     le_au_grant = 1'b0;
-    if (au_hold) begin
+    if (pair_lock) begin
+      le_fe_grant = fe_op_valid;
+    end else if (au_hold) begin
       le_fe_grant = fe_ready & fe_session_op;
       le_au_grant = au_ready & ~(fe_ready & fe_session_op);
-    end else if (pair_lock) begin
-      le_fe_grant = fe_op_valid;
     end else if (first_ready & ~fe_near_full) begin
       le_em_grant = em_ready & em_op_first;
       le_te_grant = ~(em_ready & em_op_first);

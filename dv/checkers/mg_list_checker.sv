@@ -202,9 +202,6 @@ module mg_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) le_au_grant |-> au_op_valid);
   a_hold_only_audit :
   assert property (@(posedge clk) disable iff (!rst_n) au_hold |-> !(le_te_grant || le_em_grant));
-  a_hold_session_ops :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    au_hold && le_fe_grant |-> fe_op_code inside {LOP_CLOSE, LOP_ROLL});
   a_issue_matches_grant :
   assert property (@(posedge clk) disable iff (!rst_n) le_iss_valid == (grants != 4'b0000));
 
@@ -223,7 +220,11 @@ module mg_list_checker #(
   end
 
   a_pair_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) lock && !au_hold |-> !(le_te_grant || le_em_grant || le_au_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) lock |-> le_fe_grant);
+  // The LINK half of a pair is the one other front-end grant under the hold
+  a_hold_session_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    au_hold && le_fe_grant && !lock |-> fe_op_code inside {LOP_CLOSE, LOP_ROLL});
   // The LINK half of a reusing INSERT is a plain LINK, so only an amend's
   // carries the amend flag.
   a_pair_second_half :

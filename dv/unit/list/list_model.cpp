@@ -684,7 +684,7 @@ std::string ArbModel::check(uint64_t cycle, const ArbRequest& req, int grant) {
   bool session_op = req.op[SRC_FE].code == LOP_CLOSE || req.op[SRC_FE].code == LOP_ROLL;
   if (req.hold) {
     eligible[SRC_TE] = eligible[SRC_EM] = false;
-    if (!session_op) eligible[SRC_FE] = false;
+    if (!session_op && !lock) eligible[SRC_FE] = false;
   }
   if (bubble) eligible[SRC_FE] = false;
   if (lock) eligible[SRC_TE] = eligible[SRC_EM] = eligible[SRC_AU] = false;
@@ -705,10 +705,11 @@ std::string ArbModel::check(uint64_t cycle, const ArbRequest& req, int grant) {
   }
   if (range == 2) eligible[SRC_TE] = false;
 
-  // Under the hold a CLOSE or ROLL goes ahead of the audit unit.
+  // Under the hold a CLOSE or ROLL goes ahead of the audit unit, and the
+  // LINK half of a pair ahead of both.
   int rule = 0;
   std::set<int> allowed;
-  if (req.hold) allowed = {eligible[SRC_FE] ? SRC_FE : eligible[SRC_AU] ? SRC_AU : -1};
+  if (req.hold && !lock) allowed = {eligible[SRC_FE] ? SRC_FE : eligible[SRC_AU] ? SRC_AU : -1};
   else allowed = choose(req, eligible, lock, &rule);
   if (range == 1) {
     eligible[SRC_TE] = false;

@@ -2407,6 +2407,32 @@ static void test_arbiter(Bench& b, Tally& t, long cycles) {
   b.drain();
   t.close(b, "arb_pair_lock_and_bubble");
 
+  // A hold that rises right behind the UNLINK half still lets the LINK half
+  // through, that of an amend and the plain LINK of a reusing INSERT
+  t.open(b, "arb_pair_hold");
+  for (int reuse = 0; reuse < 2; reuse++) {
+    Op link = make(SRC_FE, LOP_LINK, r.f, 0x93, r.a0);
+    b.issue(link);
+    b.drain();
+    Op unlink = make(SRC_FE, LOP_UNLINK, r.f, 0x93);
+    unlink.pair = true;
+    Op second = make(SRC_FE, LOP_LINK, r.f, reuse ? 0x92 : 0x93, r.a1);
+    second.amend = !reuse;
+    b.issue(unlink);
+    for (int s = 0; s < 4; s++) b.req.valid[s] = true;
+    b.req.op[SRC_FE] = second;
+    b.req.op[SRC_TE] = make(SRC_TE, LOP_PUSH, 0, 0, r.a0);
+    b.req.op[SRC_EM] = make(SRC_EM, LOP_CHECKOUT, 0, 0, r.a0);
+    b.req.op[SRC_AU] = make(SRC_AU, LOP_CLEAR, r.reserved, 0, r.rlist);
+    b.req.hold = true;
+    if (b.step() != SRC_FE) b.fail(reuse ? "LINK half of a reusing INSERT held by the audit hold"
+                                         : "LINK half of an amend held by the audit hold");
+    b.req.hold = false;
+    b.drain();
+    cleanup(b, r);
+  }
+  t.close(b, "arb_pair_hold");
+
   // LINK to list L, then a TICK whose range holds L: refused for 15 cycles
   t.open(b, "arb_range_check");
   for (int variant = 0; variant < 3; variant++) {
