@@ -331,9 +331,11 @@ module mg_list_formal (
     end
   end
 
-  // Front end: LINK and UNLINK of any node, and amend pairs whose LINK half
-  // follows in the next cycle. Lists only matter here by identity, so three
-  // wheel lists and one pool list stand for all of them and collide more.
+  // Front end: LINK and UNLINK of any node, and pairs whose LINK half of the
+  // same node follows in the next cycle. An amend's LINK keeps the UNLINK's
+  // generation, and the plain LINK of a reusing INSERT takes any. Lists only
+  // matter here by identity, so three wheel lists and one pool list stand for
+  // all of them and collide more.
   logic last_pair;
   logic [NODE_AW-1:0] last_node;
   logic [GEN_W-1:0] last_gen;
@@ -353,8 +355,8 @@ module mg_list_formal (
     assume (fe_op_list < 3 || fe_op_list == LIST_POOL_BASE);
     assume (!fe_op_pair || fe_op_code == LOP_UNLINK);
     if (last_pair) begin
-      assume (fe_op_valid && fe_op_code == LOP_LINK && fe_op_amend && !fe_op_pair);
-      assume (fe_op_node == last_node && fe_op_gen == last_gen);
+      assume (fe_op_valid && fe_op_code == LOP_LINK && !fe_op_pair && fe_op_node == last_node);
+      assume (!fe_op_amend || fe_op_gen == last_gen);
     end else begin
       assume (!fe_op_amend);
     end
@@ -526,7 +528,7 @@ module mg_list_formal (
   end
 
   // Stages in flight carry only what the front end issues here, and the LINK
-  // half of an amend pair runs one stage behind its UNLINK
+  // half of a pair runs one stage behind its UNLINK
   function automatic logic fe_op(input logic [SRC_W-1:0] src, input logic [LOP_W-1:0] code,
                                  input logic [LIST_W-1:0] list);
     fe_op = src == SRC_FE && (code == LOP_LINK || code == LOP_UNLINK) &&
@@ -580,7 +582,8 @@ module mg_list_formal (
       if (stage_valid[s] && stage_amend[s] && !(stage_valid[s+1] && stage_pair[s+1] &&
           stage_node[s+1] == stage_node[s] && stage_gen[s+1] == stage_gen[s]))
         pairs_ok = 1'b0;
-      if (stage_valid[s+1] && stage_pair[s+1] && !(stage_valid[s] && stage_amend[s]))
+      if (stage_valid[s+1] && stage_pair[s+1] && !(stage_valid[s] && stage_code[s] == LOP_LINK &&
+          !stage_pair[s] && stage_node[s] == stage_node[s+1]))
         pairs_ok = 1'b0;
     end
     if (stage_valid[1] && stage_pair[1] && !last_pair) pairs_ok = 1'b0;
