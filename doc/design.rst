@@ -916,7 +916,10 @@ slot and delays the pass by one cycle. A CLEAR of a checked-out list frees its
 register, so the emitter's and the cascade's lists are released as well. The
 arbiter grants only the audit unit and the front end's CLOSE and ROLL through
 FAULT, CLEAR and READY, because those two change only the session registers
-and the close queue, which the rebuild keeps. In SNAP it grants the front end
+and the close queue, which the rebuild keeps. The one exception is the LINK
+half of a pair whose UNLINK half was granted in the cycle before the hold
+rose, which is granted in the first FAULT cycle so that the op register is
+freed for the events behind it. In SNAP it grants the front end
 again, so the snapshot records are linked at the normal event rate. A fault in any of these states returns to FAULT.
 
 The audit unit gives the tick engine and the emitter a separate defer signal
