@@ -12,6 +12,7 @@ import sys
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 COVER_FILE = "dv/checkers/mg_cover_checker.sv"
+PLAN_FILE = "doc/verification_plan.rst"
 MODEL_DIR = "rtl/ram/asap7/models/"
 
 
@@ -110,14 +111,59 @@ def read_rules(path, root):
     return rules, errors
 
 
-def rtl_modules(root):
+def plan_points(root):
+    """Cover point names of the plan's Cover points section.
+
+    A name may be shortened after the first of a group, as in
+    "c_insert_time, _day, _gtd".
+    """
+    with open(os.path.join(root, PLAN_FILE), encoding="utf-8") as plan:
+        text = plan.read()
+    match = re.search(r"^Cover points\n-+\n(.*?)^\S[^\n]*\n-+\n", text, re.MULTILINE | re.DOTALL)
+    if not match:
+        raise ValueError(f"no Cover points section in {PLAN_FILE}")
     names = set()
+    for group in re.finditer(r"\b(c_\w+)((?:,\s*_\w+)+)?", match.group(1)):
+        first = group.group(1)
+        names.add(first)
+        for suffix in re.findall(r"_\w+", group.group(2) or ""):
+            names.add(first[:first.rindex("_")] + suffix)
+    if not names:
+        raise ValueError(f"no cover points in the Cover points section of {PLAN_FILE}")
+    return names
+
+
+def checker_points(root):
+    """Labels of the cover checker, and those built only under a generate condition."""
+    labels = set()
+    conditional = set()
+    depth = 0
+    with open(os.path.join(root, COVER_FILE), encoding="utf-8") as checker:
+        for line in checker:
+            code = line.split("//", 1)[0]
+            if re.match(r"\s*generate\b", code):
+                depth += 1
+            elif re.match(r"\s*endgenerate\b", code):
+                depth -= 1
+            label = re.match(r"\s*(c_\w+)\s*:\s*cover\b", code)
+            if label:
+                labels.add(label.group(1))
+                if depth:
+                    conditional.add(label.group(1))
+    return labels, conditional
+
+
+def rtl_modules(root):
+    """Module names of the RTL, each with whether its source holds an always block."""
+    modules = {}
     for path in glob.glob(os.path.join(root, "rtl/**/*.v"), recursive=True):
         if os.path.relpath(path, root).startswith(MODEL_DIR):
             continue
         with open(path, encoding="utf-8", errors="replace") as source:
-            names.update(re.findall(r"^\s*module\s+(\w+)", source.read(), re.MULTILINE))
-    return names
+            text = source.read()
+        for name in re.findall(r"^\s*module\s+(\w+)", text, re.MULTILINE):
+            modules[name] = modules.get(name, False) or bool(re.search(r"\balways\b", text))
+    return modules
 
 
 def percent(hit, total):
@@ -302,6 +348,16 @@ def main():
     for module in sorted(table):
         lh, lt, bh, bt = table[module]
         print(f"{module:<24} {lh:>6}/{lt:<5} {percent(lh, lt):5.1f}% {bh:>6}/{bt:<5} {percent(bh, bt):5.1f}%")
+    # A module of assignments and instances alone has no points, and any
+    # other module without points was never built into a bench.
+    measured = {key[0] for key in code}
+    for module in sorted(measured - set(table)):
+        print(f"{module:<24} {'all excluded':>16} {'all excluded':>16}")
+    for module in sorted(set(modules) - measured):
+        if modules[module]:
+            failures.append(f"no line or branch points of {module}")
+        else:
+            print(f"{module:<24} {'no points':>16} {'no points':>16}")
     lh, lt, bh, bt = totals
     print(f"{'total':<24} {lh:>6}/{lt:<5} {percent(lh, lt):5.1f}% {bh:>6}/{bt:<5} {percent(bh, bt):5.1f}%")
     print(f"excluded: {len(excluded)} line and branch points and {len(cover_reasons)} cover points by {len(rules)} rules")
@@ -323,18 +379,35 @@ def main():
         if percent(bh, bt) < BRANCH_TARGET:
             failures.append(f"branch coverage {percent(bh, bt):.1f}% below {BRANCH_TARGET:.0f}%")
 
-    # Cover points of the plan
+    # Cover points of the plan. Every one needs a cover property, and every
+    # property must have reached the data unless a generate condition leaves
+    # it out of this build.
     if not covers:
         failures.append(f"no cover points from {COVER_FILE}")
+    try:
+        planned = plan_points(root)
+        labels, conditional = checker_points(root)
+    except (OSError, ValueError) as error:
+        failures.append(f"cover points of the plan: {error}")
+        planned, labels, conditional = set(), set(), set()
+    for name in sorted(planned - labels):
+        failures.append(f"cover point {name} of the plan has no cover property in {COVER_FILE}")
+    for name in sorted(labels - planned):
+        failures.append(f"cover property {name} is not a point of the plan")
+    for name in sorted(labels - set(covers)):
+        if name in conditional:
+            print(f"cover {name:<28} {'not built':<9} left out of this build by its generate condition")
+        else:
+            failures.append(f"cover point {name} is missing from the coverage data")
     hit = sum(1 for name, count in covers.items() if count and name not in cover_reasons)
     counted = len(covers) - len(cover_reasons)
     for name in sorted(covers):
         if name in cover_reasons:
-            print(f"cover {name:<28} {'excluded':<8} {covers[name]:<8} {cover_reasons[name]}")
+            print(f"cover {name:<28} {'excluded':<9} {covers[name]:<8} {cover_reasons[name]}")
             if covers[name]:
                 failures.append(f"excluded cover point {name} was hit")
         else:
-            print(f"cover {name:<28} {'hit' if covers[name] else 'MISSED':<8} {covers[name]}")
+            print(f"cover {name:<28} {'hit' if covers[name] else 'MISSED':<9} {covers[name]}")
     print(f"cover points: {hit} of {counted} hit, {len(cover_reasons)} excluded")
     if hit != counted:
         failures.append(f"{counted - hit} cover points missed")
@@ -349,7 +422,7 @@ def main():
     for failure in failures:
         print(f"FAIL coverage: {failure}")
     if not failures:
-        print("coverage: PASS")
+        print("coverage report: PASS")
     return 1 if failures else 0
 
 

@@ -22,6 +22,7 @@ MG_VERILATOR=$(command -v "${VERILATOR:-verilator}") || {
 }
 export MG_VERILATOR
 wrapper="$root/dv/coverage/bin/verilator"
+build_inputs=("$root/dv/coverage/bin" "$root/dv/coverage/coverage.vlt" "$root"/dv/coverage/mg_cov_dump.*)
 
 # The tick bench calls verilator by name, so the wrapper goes first on the PATH.
 export PATH="$root/dv/coverage/bin:$PATH"
@@ -46,12 +47,36 @@ run_units() {
   return $status
 }
 
+# The coverage list must name every test of the test list exactly once, with
+# the first seed the test list gives it, and nothing else.
+check_list() {
+  awk -v list="$root/dv/tests/list.txt" '
+    BEGIN {
+      while ((getline line < list) > 0) {
+        split(line, f, " ")
+        if (f[1] == "" || f[1] ~ /^#/) continue
+        if (!(f[1] in seed)) { seed[f[1]] = f[2]; count++ }
+      }
+      if (!count) { print "FAIL coverage: no tests in " list; bad = 1 }
+    }
+    /^#/ || NF == 0 { next }
+    NF != 2 || $2 !~ /^[0-9]+$/ { print "FAIL coverage: unparsed line " FNR " of " FILENAME ": " $0; bad = 1; next }
+    !($1 in seed) { print "FAIL coverage: " $1 " is not in " list; bad = 1; next }
+    $1 in seen { print "FAIL coverage: " $1 " listed twice"; bad = 1; next }
+    $2 != seed[$1] { print "FAIL coverage: " $1 " has seed " $2 ", the test list gives " seed[$1]; bad = 1 }
+    { seen[$1] = 1 }
+    END {
+      for (name in seed) if (!(name in seen)) { print "FAIL coverage: " name " is missing from " FILENAME; bad = 1 }
+      exit bad
+    }' "$tests"
+}
+
 run_tests() {
   data="$cov/data/tests"
   rm -rf "$data" && mkdir -p "$data"
   echo "coverage: top-level testbench"
-  # make does not see the coverage files, so a change there forces a new build.
-  if [ -e "$cov/tb/Vmg_sweeper" ] && [ -n "$(find "$root/dv/coverage" -newer "$cov/tb/Vmg_sweeper")" ]; then
+  # make does not see the coverage build files, so a change there forces a new build.
+  if [ -e "$cov/tb/Vmg_sweeper" ] && [ -n "$(find "${build_inputs[@]}" -newer "$cov/tb/Vmg_sweeper")" ]; then
     rm -f "$cov/tb/Vmg_sweeper"
   fi
   if ! MG_COV_JOBS="$tb_jobs" "${MAKE:-make}" -C "$root" BUILD="$cov" VERILATOR="$wrapper" JOBS="$tb_jobs" tb \
@@ -62,7 +87,21 @@ run_tests() {
     return
   fi
   echo "coverage: tests of $tests"
-  MG_COV_DIR="$data" JOBS="$jobs" "$root/dv/run_tests.sh" "$cov/tb/Vmg_sweeper" "$tests" "$cov/tests" || status=1
+  check_list || status=1
+
+  # The list is kept longest first, so the runner takes it in its own order.
+  MG_COV_DIR="$data" JOBS="$jobs" DURATIONS=/dev/null "$root/dv/run_tests.sh" "$cov/tb/Vmg_sweeper" "$tests" "$cov/tests" || status=1
+
+  # A test that passed and wrote no counts would quietly lower the figures.
+  while read -r name seed _; do
+    case "$name" in
+      "" | \#*) continue ;;
+    esac
+    if ! compgen -G "$data/cov-Vmg_sweeper-$name-$seed-*.dat" >/dev/null; then
+      echo "FAIL coverage: no coverage data from $name $seed"
+      status=1
+    fi
+  done <"$tests"
 }
 
 case "$stage" in
@@ -80,4 +119,10 @@ esac
 
 python3 "$root/dv/coverage/report.py" --root "$root" --build "$cov" \
   --exclusions "$root/dv/coverage/exclusions" "$cov"/data/*/ || status=1
+
+if [ $status -eq 0 ]; then
+  echo "coverage: PASS"
+else
+  echo "coverage: FAIL"
+fi
 exit $status
