@@ -10,9 +10,9 @@ jobs="${JOBS:-2}"
 tests="${MG_COV_TESTS:-$root/dv/coverage/tests.txt}"
 status=0
 
-# The unit benches build and run beside the testbench build, each lane with
-# half the jobs. The tests then take every job, and the unit lane's last runs
-# overlap them a little.
+# The unit benches build and run beside the testbench build, with half the
+# jobs each. The tests then take every job, and the unit benches' last runs
+# overlap them.
 unit_jobs=$(((jobs + 1) / 2))
 tb_jobs=$((jobs - unit_jobs > 0 ? jobs - unit_jobs : 1))
 
@@ -24,27 +24,27 @@ export MG_VERILATOR
 wrapper="$root/dv/coverage/bin/verilator"
 build_inputs=("$root/dv/coverage/bin" "$root/dv/coverage/coverage.vlt" "$root"/dv/coverage/mg_cov_dump.*)
 
+# Build cache. Every bench compiles the same Verilator runtime files, so
+# ccache serves all but the first build of them, and a rerun gets back
+# whatever did not change.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${MG_COV_CCACHE_DIR:-$cov/ccache}"
+  export CCACHE_BASEDIR="$cov"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=4G
+  ccache --zero-stats >/dev/null
+else
+  echo "coverage: no ccache, so every bench compiles the Verilator runtime afresh"
+fi
+
 # The tick bench calls verilator by name, so the wrapper goes first on the PATH.
 export PATH="$root/dv/coverage/bin:$PATH"
 
 run_units() {
-  for makefile in "$root"/dv/unit/*/Makefile; do
-    unit=$(basename "$(dirname "$makefile")")
-    if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$unit"; then
-      continue
-    fi
-    data="$cov/data/unit-$unit"
-    rm -rf "$data" && mkdir -p "$data" "$cov/unit/$unit"
-    echo "coverage: unit $unit"
-    if MG_COV_DIR="$data" MG_COV_JOBS="$unit_jobs" "${MAKE:-make}" -C "$root/dv/unit/$unit" \
-      BUILD="$cov/unit/$unit" VERILATOR="$wrapper" JOBS="$unit_jobs" run >"$cov/unit-$unit.log" 2>&1; then
-      echo "PASS unit $unit"
-    else
-      echo "FAIL unit $unit (log $cov/unit-$unit.log)"
-      status=1
-    fi
-  done
-  return $status
+  "${MAKE:-make}" --no-print-directory -k -j "$unit_jobs" -f "$root/dv/coverage/units.mk" \
+    COV="$cov" ${1:+UNITS="$*"}
 }
 
 # The coverage list must name every test of the test list exactly once, with
@@ -119,6 +119,8 @@ esac
 
 python3 "$root/dv/coverage/report.py" --root "$root" --build "$cov" \
   --exclusions "$root/dv/coverage/exclusions" "$cov"/data/*/ || status=1
+
+[ -n "${OBJCACHE:-}" ] && [ "$stage" != report ] && ccache --print-stats | awk '/^(direct|preprocessed)_cache_hit|^cache_miss/ {printf "%s%s %s", sep, $1, $2; sep = ", "} END {print ""}' | sed 's/^/coverage: ccache /'
 
 if [ $status -eq 0 ]; then
   echo "coverage: PASS"
