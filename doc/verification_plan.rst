@@ -105,18 +105,30 @@ parameter sets and benches, so a module's figure is the union of what every
 bench did to it. A source line counts once and is hit when any point that
 covers it is hit. Branches count one by one, both arms of every ``if`` and
 of every conditional operator. Verilator gives case items line points, not
-branch points, so a case item missed shows as missed lines. Verilator puts no line
-points on continuous assignments, so a module built of them alone (the SECDED
-encoder) shows no lines, but the conditional operators in them still count as
-branches.
+branch points, so a case item missed shows as missed lines. Verilator puts
+no line points on continuous assignments or instances, so a module built of
+them alone (mg_increment) has no points, and the report lists it with "no
+points". A module whose every point is excluded (mg_sweeper, whose only
+points are in the constant functions it includes, and the SECDED encoder) is
+listed as "all excluded". A module with an ``always`` block and no points
+was never built into a bench, and the report fails on it.
 
 The target is 90 % of lines and 90 % of branches in total. The report prints
 both figures per module and in total, lists every missed point in
 ``build/coverage/missed.txt`` and writes annotated sources to
 ``build/coverage/annotated``. It fails below either target, when a bench left
-no data, when a figure cannot be computed and when any cover point is missed.
-A failing unit bench or test fails the target as well, because its figures
-cannot be trusted.
+no data, when a data file holds a line it cannot parse, when a figure cannot
+be computed and when any cover point is missed. A failing or crashing unit
+bench or test fails the target as well, because its figures cannot be
+trusted, and so does a test that passed without writing its counts. The last
+line of the run is "coverage: PASS" or "coverage: FAIL".
+
+The report also reads the point names from the Cover points section below.
+It fails when a point there has no cover property in the checker, when a
+cover property is not a point of the section, and when a property left no
+count in the data. The one exception is a property that a generate
+condition leaves out of the build, such as c_err_handle_range at full size,
+which the report lists as "not built".
 
 Exclusions are kept in one file, ``dv/coverage/exclusions``, one rule a line
 with its reason. A rule names a file and a source text that occurs on exactly
@@ -130,26 +142,35 @@ reach by design, never a point that is merely hard to reach.
 The coverage build goes through ``dv/coverage/bin/verilator``, which adds the
 coverage options and a small module that writes the counts of every model
 just before the model is freed, because the benches create and delete their
-models without writing coverage themselves. The dump files are named after
-the program, test and seed, and the report writes ``build/coverage/runs.txt``
-with the points each run hits and the points that no other run hits. The
-configuration file ``dv/coverage/coverage.vlt`` turns line and branch
-counters off in the checkers, the bench tops and the macro models, which
-are not measured anyway. Their cover properties keep their counters.
+models without writing coverage themselves. It also splits the generated
+functions, because the function that registers the coverage points holds a
+call for each of several thousand points, and the C++ compiler took minutes
+over it in one piece. The dump files are named after the program, test and
+seed, and the report writes ``build/coverage/runs.txt`` with the points each
+run hits and the points that no other run hits. The configuration file
+``dv/coverage/coverage.vlt`` turns line and branch counters off in the
+checkers, the bench tops and the macro models, which are not measured anyway.
+Their cover properties keep their counters.
 
 The coverage run does not take ``dv/tests/list.txt``. It runs its own list,
-``dv/coverage/tests.txt``, with each top-level test once and with one seed,
-because the coverage run measures what the stimulus reaches and the further
-seeds of ``make test`` are there to find wrong behaviour. The horizon tests and the full-size
-performance and rebuild tests are left out, because each alone would take most
-of the run, and the list names them. Runs of six of them, cut short after at
-most two and a half CPU minutes each, reached no point that the rest of the
-list misses, apart from c_cascade_l3 in horizon_sparse. perf_event_rate was
-not tried. Two short tests take their place: cover_horizon_step takes the step
-of the horizon without the catch-up, and cover_cascade_l3 checks out a level 3
-slot. ``make test`` keeps the full list. The unit benches build and run beside
-the testbench build, each with half of ``JOBS``, and the tests then run
-``JOBS`` at a time.
+``dv/coverage/tests.txt``, with each top-level test once and with the first
+seed that ``dv/tests/list.txt`` gives it, because the coverage run measures
+what the stimulus reaches and the further seeds of ``make test`` are there to
+find wrong behaviour. The run checks the two lists against each other and
+fails on a test left out, a test named twice, another seed or a line that is
+not a name and a seed. The list is kept longest first, by the times of a
+coverage run, so that the horizon tests and the full-size scrub test do not
+start last.
+
+The unit benches run under one ``make`` with half of ``JOBS`` job slots,
+the list bench first because it is the longest. Each bench builds its
+configurations side by side as slots come free, each build with one compile
+job. The testbench builds beside them with the other half, and the tests
+then run ``JOBS`` at a time while the last unit benches finish. When ccache
+is installed, the builds go through it with a cache in
+``build/coverage/ccache``, because every bench compiles the same Verilator
+runtime files and a rerun needs only what changed. Without ccache the run
+says so and builds everything.
 
 Cover points
 ------------
@@ -367,18 +388,22 @@ five rows not killed, ``make mutants`` fails.
 Status
 ------
 
-The last coverage run was made with ``make coverage`` at ``JOBS=4`` on a
-shared machine, on the tree before the setup-phase APB read decode was taken
-back and before the first-request checker learned to skip tick edges met
-during an earlier cascade. It took 35 minutes. Every unit bench passed, and
-65 of the 66 tests of ``dv/coverage/tests.txt`` passed, rebuild_cascade
-failing on that checker. It counts 2,470 of 2,485 lines (99.4 %) and 747 of
-752 branches (99.3 %). The lowest unit is the simulation RAM model
-(mg_ram_1r1w, 78.1 % of lines), and every other unit is above 97 %.
-Of the 115 cover points that count, 114 were hit and 3 are excluded. The
-missed one, c_roll_in_clearing, needs a ROLL during the clear pass, which
-fault_session_stream and rebuild_close_stream produce, but neither is in the
-coverage list yet, so ``make coverage`` fails.
+The last coverage run was made with ``make coverage`` at ``JOBS=3`` on the
+shared machine, beside other work that kept its load between 8 and 14. It
+took 19 minutes of wall time and 49 minutes of CPU time, with ccache
+starting from an empty cache. Every unit bench and all 97 tests of
+``dv/coverage/tests.txt`` passed. It counts 2,467 of 2,480 lines (99.5 %)
+and 747 of 750 branches (99.6 %). The lowest unit is the simulation RAM
+model (mg_ram_1r1w, 78.1 % of lines), and every other unit is at 96 % or
+more of both. All 115 cover points that count were hit and 3 are excluded,
+so ``make coverage`` passes.
+
+Most of the time goes into the top-level tests. The testbench build took
+5 minutes on its one compile job, and the tests then took 14 minutes three
+at a time, the two horizon tests and scrub_long_list alone about 4 minutes
+each. The unit benches took 18.5 minutes beside them on two job slots, the
+list bench 12.5 minutes of it. The merge and the report take about
+10 seconds. A run at ``JOBS=8`` on an idle machine has not been measured.
 
 The bound checkers read array elements through named scalars, so the
 simulation no longer copies the node RAMs every cycle for sampled values.
