@@ -389,21 +389,26 @@ Status
 ------
 
 The last coverage run was made with ``make coverage`` at ``JOBS=3`` on the
-shared machine, beside other work that kept its load between 8 and 14. It
-took 19 minutes of wall time and 49 minutes of CPU time, with ccache
-starting from an empty cache. Every unit bench and all 97 tests of
-``dv/coverage/tests.txt`` passed. It counts 2,467 of 2,480 lines (99.5 %)
-and 747 of 750 branches (99.6 %). The lowest unit is the simulation RAM
-model (mg_ram_1r1w, 78.1 % of lines), and every other unit is at 96 % or
-more of both. All 115 cover points that count were hit and 3 are excluded,
-so ``make coverage`` passes.
+shared machine, beside other work that kept its load between 8 and 15, and
+with ccache switched off (``CCACHE_DISABLE=1``). It took 24 minutes of wall
+time and 51 minutes of CPU time. Every unit bench and all 97 tests of
+``dv/coverage/tests.txt`` passed. It counts 2,467 of 2,473 lines (99.8 %)
+and 747 of 750 branches (99.6 %). Every unit is at 96 % or more of both,
+the lowest being the branches of mg_session (27 of 28). All 115 cover points
+that count were hit and 3 are excluded, so ``make coverage`` passes.
 
 Most of the time goes into the top-level tests. The testbench build took
-5 minutes on its one compile job, and the tests then took 14 minutes three
-at a time, the two horizon tests and scrub_long_list alone about 4 minutes
-each. The unit benches took 18.5 minutes beside them on two job slots, the
-list bench 12.5 minutes of it. The merge and the report take about
-10 seconds. A run at ``JOBS=8`` on an idle machine has not been measured.
+5 minutes on its one compile job, and the tests then took 16 minutes three
+at a time, the two horizon tests and scrub_long_list alone about 5 minutes
+each. The unit benches took 23 minutes beside them on two job slots, the
+list bench 17 minutes of it. The merge and the report take about
+10 seconds. An earlier run with the same builds and tests, with ccache
+starting from an empty cache and under a lighter load, took 19 minutes and
+49 CPU minutes, and ccache served 71 of its 202 compilations. A rerun
+from a fresh build folder with that cache kept (``MG_COV_CCACHE_DIR``)
+found every compilation in it and took 9.5 minutes and 25 CPU minutes at a
+load between 6 and 10, the tests taking 9 of them. A run at ``JOBS=8`` on an
+idle machine has not been measured.
 
 The bound checkers read array elements through named scalars, so the
 simulation no longer copies the node RAMs every cycle for sampled values.
