@@ -10,9 +10,9 @@ jobs="${JOBS:-2}"
 tests="${MG_COV_TESTS:-$root/dv/coverage/tests.txt}"
 status=0
 
-# The unit benches build and run beside the testbench build, each lane with
-# half the jobs. The tests then take every job, and the unit lane's last runs
-# overlap them a little.
+# The unit benches build and run beside the testbench build, with half the
+# jobs each. The tests then take every job, and the unit benches' last runs
+# overlap them.
 unit_jobs=$(((jobs + 1) / 2))
 tb_jobs=$((jobs - unit_jobs > 0 ? jobs - unit_jobs : 1))
 
@@ -22,36 +22,61 @@ MG_VERILATOR=$(command -v "${VERILATOR:-verilator}") || {
 }
 export MG_VERILATOR
 wrapper="$root/dv/coverage/bin/verilator"
+build_inputs=("$root/dv/coverage/bin" "$root/dv/coverage/coverage.vlt" "$root"/dv/coverage/mg_cov_dump.*)
+
+# Build cache. Every bench compiles the same Verilator runtime files, so
+# ccache serves all but the first build of them, and a rerun gets back
+# whatever did not change.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${MG_COV_CCACHE_DIR:-$cov/ccache}"
+  export CCACHE_BASEDIR="$cov"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=4G
+  ccache --zero-stats >/dev/null
+else
+  echo "coverage: no ccache, so every bench compiles the Verilator runtime afresh"
+fi
 
 # The tick bench calls verilator by name, so the wrapper goes first on the PATH.
 export PATH="$root/dv/coverage/bin:$PATH"
 
 run_units() {
-  for makefile in "$root"/dv/unit/*/Makefile; do
-    unit=$(basename "$(dirname "$makefile")")
-    if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$unit"; then
-      continue
-    fi
-    data="$cov/data/unit-$unit"
-    rm -rf "$data" && mkdir -p "$data" "$cov/unit/$unit"
-    echo "coverage: unit $unit"
-    if MG_COV_DIR="$data" MG_COV_JOBS="$unit_jobs" "${MAKE:-make}" -C "$root/dv/unit/$unit" \
-      BUILD="$cov/unit/$unit" VERILATOR="$wrapper" JOBS="$unit_jobs" run >"$cov/unit-$unit.log" 2>&1; then
-      echo "PASS unit $unit"
-    else
-      echo "FAIL unit $unit (log $cov/unit-$unit.log)"
-      status=1
-    fi
-  done
-  return $status
+  "${MAKE:-make}" --no-print-directory -k -j "$unit_jobs" -f "$root/dv/coverage/units.mk" \
+    COV="$cov" ${1:+UNITS="$*"}
+}
+
+# The coverage list must name every test of the test list exactly once, with
+# the first seed the test list gives it, and nothing else.
+check_list() {
+  awk -v list="$root/dv/tests/list.txt" '
+    BEGIN {
+      while ((getline line < list) > 0) {
+        split(line, f, " ")
+        if (f[1] == "" || f[1] ~ /^#/) continue
+        if (!(f[1] in seed)) { seed[f[1]] = f[2]; count++ }
+      }
+      if (!count) { print "FAIL coverage: no tests in " list; bad = 1 }
+    }
+    /^#/ || NF == 0 { next }
+    NF != 2 || $2 !~ /^[0-9]+$/ { print "FAIL coverage: unparsed line " FNR " of " FILENAME ": " $0; bad = 1; next }
+    !($1 in seed) { print "FAIL coverage: " $1 " is not in " list; bad = 1; next }
+    $1 in seen { print "FAIL coverage: " $1 " listed twice"; bad = 1; next }
+    $2 != seed[$1] { print "FAIL coverage: " $1 " has seed " $2 ", the test list gives " seed[$1]; bad = 1 }
+    { seen[$1] = 1 }
+    END {
+      for (name in seed) if (!(name in seen)) { print "FAIL coverage: " name " is missing from " FILENAME; bad = 1 }
+      exit bad
+    }' "$tests"
 }
 
 run_tests() {
   data="$cov/data/tests"
   rm -rf "$data" && mkdir -p "$data"
   echo "coverage: top-level testbench"
-  # make does not see the coverage files, so a change there forces a new build.
-  if [ -e "$cov/tb/Vmg_sweeper" ] && [ -n "$(find "$root/dv/coverage" -newer "$cov/tb/Vmg_sweeper")" ]; then
+  # make does not see the coverage build files, so a change there forces a new build.
+  if [ -e "$cov/tb/Vmg_sweeper" ] && [ -n "$(find "${build_inputs[@]}" -newer "$cov/tb/Vmg_sweeper")" ]; then
     rm -f "$cov/tb/Vmg_sweeper"
   fi
   if ! MG_COV_JOBS="$tb_jobs" "${MAKE:-make}" -C "$root" BUILD="$cov" VERILATOR="$wrapper" JOBS="$tb_jobs" tb \
@@ -62,7 +87,21 @@ run_tests() {
     return
   fi
   echo "coverage: tests of $tests"
-  MG_COV_DIR="$data" JOBS="$jobs" "$root/dv/run_tests.sh" "$cov/tb/Vmg_sweeper" "$tests" "$cov/tests" || status=1
+  check_list || status=1
+
+  # The list is kept longest first, so the runner takes it in its own order.
+  MG_COV_DIR="$data" JOBS="$jobs" DURATIONS=/dev/null "$root/dv/run_tests.sh" "$cov/tb/Vmg_sweeper" "$tests" "$cov/tests" || status=1
+
+  # A test that passed and wrote no counts would quietly lower the figures.
+  while read -r name seed _; do
+    case "$name" in
+      "" | \#*) continue ;;
+    esac
+    if ! compgen -G "$data/cov-Vmg_sweeper-$name-$seed-*.dat" >/dev/null; then
+      echo "FAIL coverage: no coverage data from $name $seed"
+      status=1
+    fi
+  done <"$tests"
 }
 
 case "$stage" in
@@ -80,4 +119,12 @@ esac
 
 python3 "$root/dv/coverage/report.py" --root "$root" --build "$cov" \
   --exclusions "$root/dv/coverage/exclusions" "$cov"/data/*/ || status=1
+
+[ -n "${OBJCACHE:-}" ] && [ "$stage" != report ] && ccache --print-stats | awk '/^(direct|preprocessed)_cache_hit|^cache_miss/ {printf "%s%s %s", sep, $1, $2; sep = ", "} END {print ""}' | sed 's/^/coverage: ccache /'
+
+if [ $status -eq 0 ]; then
+  echo "coverage: PASS"
+else
+  echo "coverage: FAIL"
+fi
 exit $status
