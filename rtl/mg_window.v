@@ -46,6 +46,8 @@ module mg_window (
     em_unlink_gen,
     em_unlink_take,
     em_unlink_take_slot,
+    em_unlink_take_node,
+    em_unlink_take_gen,
     fe_reuse_node,
     em_reuse_hit,
     em_reuse_gen,
@@ -135,6 +137,8 @@ module mg_window (
   output [GEN_W-1:0] em_unlink_gen;
   input em_unlink_take;
   input [WIN_BITS-1:0] em_unlink_take_slot;
+  input [NODE_AW-1:0] em_unlink_take_node;
+  input [GEN_W-1:0] em_unlink_take_gen;
 
   // refiled orders still linked, for an INSERT that reuses the handle
   input [NODE_AW-1:0] fe_reuse_node;
@@ -448,10 +452,14 @@ module mg_window (
   // The accept is registered and then marks every copy in the prefetch
   // queue, the request register and the window. A POP that writes the
   // prefetch queue later is compared against the entries whose UNLINK waits
-  // or is still on its way to P5.
-  reg [WIN_BITS-1:0] em_flight_slot[1:4];
+  // and against the UNLINKs on their way to P5.
+  // A granted UNLINK frees its tag, and the next request can overwrite the
+  // entry before an older POP comes back. The UNLINK therefore takes its own
+  // handle and generation down the pipeline instead of its slot.
+  reg [NODE_AW-1:0] em_flight_node[1:4];
+  reg [GEN_W-1:0] em_flight_gen[1:4];
   reg [4:1] em_flight_valid;
-  reg [WINDOW-1:0] em_win_refiled;
+  reg [4:1] em_flight_gone_check;
   reg [WINDOW-1:0] em_win_gone_check;
   integer f;
 
@@ -470,26 +478,26 @@ module mg_window (
       em_gone_node <= em_rsp_handle[NODE_AW-1:0];
       em_gone_gen  <= em_rsp_gen;
     end
-    em_flight_slot[1] <= em_unlink_take_slot;
+    em_flight_node[1] <= em_unlink_take_node;
+    em_flight_gen[1]  <= em_unlink_take_gen;
     for (f = 2; f <= 4; f = f + 1) begin
-      em_flight_slot[f] <= em_flight_slot[f-1];
+      em_flight_node[f] <= em_flight_node[f-1];
+      em_flight_gen[f]  <= em_flight_gen[f-1];
     end
   end
 
   always @(*) begin
-    em_win_refiled = em_win_unlink;
-    for (f = 1; f <= 4; f = f + 1) begin
-      if (em_flight_valid[f]) begin
-        em_win_refiled[em_flight_slot[f]] = 1'b1;
-      end
-    end
     for (i = 0; i < WINDOW; i = i + 1) begin
-      em_win_gone_check[i] = em_win_refiled[i] && (em_win_node[i] == em_win_gone_node) &&
+      em_win_gone_check[i] = em_win_unlink[i] && (em_win_node[i] == em_win_gone_node) &&
         (em_win_gen[i] == em_win_gone_gen);
+    end
+    for (f = 1; f <= 4; f = f + 1) begin
+      em_flight_gone_check[f] = em_flight_valid[f] && (em_flight_node[f] == em_win_gone_node) &&
+        (em_flight_gen[f] == em_win_gone_gen);
     end
   end
 
-  assign em_win_gone_hit = |em_win_gone_check;
+  assign em_win_gone_hit = |em_win_gone_check || |em_flight_gone_check;
 
   // Entry data
   always @(posedge clk) begin
