@@ -398,10 +398,14 @@ module mg_emitter (
   end
 
   // Request register moves
+  // A LINK of a new order on the handle ends the exception that lets a gone
+  // copy be requested, so it drops the copy while it is still uncommitted.
+  wire em_q_reuse = le_q_valid && le_q_any_gen;
   wire em_handshake = m_exp_tvalid && m_exp_tready;
   wire em_out_kill = le_kill_valid && em_out_full && !em_out_killed && !em_out_amended &&
     (em_out_node == le_kill_node) && (em_out_gen == le_kill_gen);
-  wire em_out_drop = em_out_kill && !m_exp_tvalid;
+  wire em_out_reuse = em_q_reuse && em_out_full && em_out_gone && (em_out_node == le_q_node);
+  wire em_out_drop = (em_out_kill || em_out_reuse) && !m_exp_tvalid;
   wire em_out_mark = em_out_kill && m_exp_tvalid;
   wire em_out_abandon = fe_snap_begin && !m_exp_tvalid;
   wire em_out_gone_hit = em_gone_valid && (em_out_node == em_gone_node) &&
@@ -492,7 +496,7 @@ module mg_emitter (
       em_cnt_accept <= em_win_accept;
       em_cnt_stale_reject <= em_win_stale;
       em_cnt_protocol <= em_win_protocol;
-      em_cnt_dropped <= em_pf_killed || em_out_drop;
+      em_cnt_dropped <= em_pf_killed || (em_out_kill && !m_exp_tvalid);
     end
   end
 
@@ -624,6 +628,7 @@ module mg_emitter (
       .le_kill_node      (le_kill_node),
       .le_kill_gen       (le_kill_gen),
       .em_pf_killed      (em_pf_killed),
+      .em_pf_reuse       (em_q_reuse),
       .em_gone_valid     (em_gone_valid),
       .em_gone_node      (em_gone_node),
       .em_gone_gen       (em_gone_gen)
@@ -680,6 +685,8 @@ module mg_emitter (
       .em_unlink_gen      (em_unlink_gen),
       .em_unlink_take     (em_grant_unlink),
       .em_unlink_take_slot(em_op_slot),
+      .em_unlink_take_node(em_op_node),
+      .em_unlink_take_gen (em_op_gen),
       .fe_reuse_node      (fe_reuse_node),
       .em_reuse_hit       (em_reuse_hit),
       .em_reuse_gen       (em_reuse_gen),

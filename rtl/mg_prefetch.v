@@ -31,6 +31,7 @@ module mg_prefetch (
     le_kill_node,
     le_kill_gen,
     em_pf_killed,
+    em_pf_reuse,
     em_gone_valid,
     em_gone_node,
     em_gone_gen
@@ -92,6 +93,9 @@ module mg_prefetch (
   input [GEN_W-1:0] le_kill_gen;
   output em_pf_killed;
 
+  // LINK of a new order on the handle, which drops a gone copy
+  input em_pf_reuse;
+
   // accepted refiled order
   input em_gone_valid;
   input [NODE_AW-1:0] em_gone_node;
@@ -110,6 +114,7 @@ module mg_prefetch (
   // Lookup and kill compares
   reg [PREFETCH_DEPTH-1:0] em_pf_q_hit;
   reg [PREFETCH_DEPTH-1:0] em_pf_kill_hit;
+  reg [PREFETCH_DEPTH-1:0] em_pf_drop_hit;
   reg [PREFETCH_DEPTH-1:0] em_pf_oldest_hit;
   reg [PREFETCH_DEPTH-1:0] em_pf_gone_hit;
   integer i;
@@ -121,6 +126,8 @@ module mg_prefetch (
         (le_q_any_gen || (em_pf_gen[i] == le_q_gen));
       em_pf_kill_hit[i] = le_kill_valid && em_pf_valid[i] && (em_pf_node[i] == le_kill_node) &&
         (em_pf_gen[i] == le_kill_gen);
+      em_pf_drop_hit[i] = em_pf_kill_hit[i] ||
+        (em_pf_reuse && em_pf_valid[i] && em_pf_gone[i] && (em_pf_node[i] == le_q_node));
       em_pf_oldest_hit[i] = em_pf_valid[i] && (em_pf_index[i] == em_pf_oldest_index);
       em_pf_gone_hit[i] = em_gone_valid && (em_pf_node[i] == em_gone_node) &&
         (em_pf_gen[i] == em_gone_gen);
@@ -131,11 +138,11 @@ module mg_prefetch (
   assign em_pf_killed = |em_pf_kill_hit;
   assign em_pf_oldest = |em_pf_oldest_hit;
 
-  // Head. A killed head leaves in the same cycle so that the queue always
+  // Head. A dropped head leaves in the same cycle so that the queue always
   // moves when the request register is empty, which the credit count needs.
   wire em_pf_any = (em_pf_used != {(PF_AW + 1) {1'b0}});
-  assign em_pf_ready = em_pf_any && em_pf_valid[em_pf_rd] && !em_pf_kill_hit[em_pf_rd];
-  assign em_pf_remove = em_pf_any && (!em_pf_valid[em_pf_rd] || em_pf_kill_hit[em_pf_rd] ||
+  assign em_pf_ready = em_pf_any && em_pf_valid[em_pf_rd] && !em_pf_drop_hit[em_pf_rd];
+  assign em_pf_remove = em_pf_any && (!em_pf_valid[em_pf_rd] || em_pf_drop_hit[em_pf_rd] ||
     em_pf_take);
   assign em_pf_head_node = em_pf_node[em_pf_rd];
   assign em_pf_head_gen = em_pf_gen[em_pf_rd];
@@ -175,7 +182,7 @@ module mg_prefetch (
     end else begin
       em_pf_gone <= em_pf_gone | em_pf_gone_hit;
       for (k = 0; k < PREFETCH_DEPTH; k = k + 1) begin
-        if (em_pf_kill_hit[k] || (em_pf_remove && (em_pf_rd == k[PF_AW-1:0]))) begin
+        if (em_pf_drop_hit[k] || (em_pf_remove && (em_pf_rd == k[PF_AW-1:0]))) begin
           em_pf_valid[k] <= 1'b0;
         end
       end

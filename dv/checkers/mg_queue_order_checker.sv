@@ -186,6 +186,7 @@ module mg_prefetch_order_checker #(
     input logic [GEN_W-1:0] em_pf_write_gen,
     input logic [CLASS_W-1:0] em_pf_write_class,
     input logic [KEY_W-1:0] em_pf_write_key,
+    input logic em_pf_write_gone,
     input logic em_pf_take,
     input logic em_pf_abandon,
     input logic em_pf_ready,
@@ -193,12 +194,18 @@ module mg_prefetch_order_checker #(
     input logic [GEN_W-1:0] em_pf_head_gen,
     input logic [CLASS_W-1:0] em_pf_head_class,
     input logic [KEY_W-1:0] em_pf_head_key,
+    input logic em_pf_head_gone,
     input logic [$clog2(DEPTH):0] em_pf_used,
     input logic em_pf_remove,
     input logic le_kill_valid,
     input logic [NODE_AW-1:0] le_kill_node,
     input logic [GEN_W-1:0] le_kill_gen,
     input logic em_pf_killed,
+    input logic em_pf_reuse,
+    input logic [NODE_AW-1:0] le_q_node,
+    input logic em_gone_valid,
+    input logic [NODE_AW-1:0] em_gone_node,
+    input logic [GEN_W-1:0] em_gone_gen,
     input logic [$clog2(DEPTH)-1:0] rd_ptr,
     input logic [$clog2(DEPTH)-1:0] wr_ptr
 );
@@ -207,18 +214,27 @@ module mg_prefetch_order_checker #(
 
   logic [WORD_W-1:0] model[DEPTH];
   logic [DEPTH-1:0] model_alive;
+  logic [DEPTH-1:0] model_gone;
   logic [AW:0] model_count;
   logic [DEPTH-1:0] model_kill /* verilator public_flat_rd */;
+  logic [DEPTH-1:0] model_gone_now;
+  logic [DEPTH-1:0] model_drop;
 
+  // A kill drops the entry of its order, and a LINK on a handle drops the
+  // gone copies of that handle without counting them.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       model_kill[i] = le_kill_valid && i < int'(model_count) && model_alive[i] &&
         model[i][WORD_W-1-:NODE_AW+GEN_W] == {le_kill_node, le_kill_gen};
+      model_gone_now[i] = model_gone[i] ||
+        (em_gone_valid && model[i][WORD_W-1-:NODE_AW+GEN_W] == {em_gone_node, em_gone_gen});
+      model_drop[i] = model_kill[i] || (em_pf_reuse && i < int'(model_count) && model_alive[i] &&
+        model_gone[i] && model[i][WORD_W-1-:NODE_AW] == le_q_node);
     end
   end
 
-  wire model_ready = model_count != 0 && model_alive[0] && !model_kill[0];
-  wire model_remove = model_count != 0 && (!model_alive[0] || model_kill[0] || em_pf_take);
+  wire model_ready = model_count != 0 && model_alive[0] && !model_drop[0];
+  wire model_remove = model_count != 0 && (!model_alive[0] || model_drop[0] || em_pf_take);
   wire [AW:0] model_kept = model_count - (AW + 1)'(model_remove);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,17 +250,23 @@ module mg_prefetch_order_checker #(
         if (em_pf_write && i == int'(model_kept)) model_alive[i] <= 1'b1;
         else if (model_remove)
           model_alive[i] <= i < DEPTH - 1 && model_alive[(i+1)%DEPTH] &&
-            !model_kill[(i+1)%DEPTH] && i + 1 < int'(model_count);
-        else model_alive[i] <= model_alive[i] && !model_kill[i] && i < int'(model_count);
+            !model_drop[(i+1)%DEPTH] && i + 1 < int'(model_count);
+        else model_alive[i] <= model_alive[i] && !model_drop[i] && i < int'(model_count);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (em_pf_write && i == int'(model_kept))
+      if (em_pf_write && i == int'(model_kept)) begin
         model[i] <= {em_pf_write_node, em_pf_write_gen, em_pf_write_class, em_pf_write_key};
-      else if (model_remove && i < DEPTH - 1) model[i] <= model[i+1];
+        model_gone[i] <= em_pf_write_gone;
+      end else if (model_remove && i < DEPTH - 1) begin
+        model[i] <= model[i+1];
+        model_gone[i] <= model_gone_now[i+1];
+      end else begin
+        model_gone[i] <= model_gone_now[i];
+      end
     end
   end
 
@@ -253,6 +275,7 @@ module mg_prefetch_order_checker #(
   wire [WORD_W-1:0] head_word /* verilator public_flat_rd */ =
     {em_pf_head_node, em_pf_head_gen, em_pf_head_class, em_pf_head_key};
   wire killed /* verilator public_flat_rd */ = em_pf_killed;
+  wire model_head_gone /* verilator public_flat_rd */ = model_gone_now[0];
 
   prefetch_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n) em_pf_take |-> em_pf_ready);
@@ -270,6 +293,9 @@ module mg_prefetch_order_checker #(
   prefetch_head_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     em_pf_ready |-> head_word == model_head);
+  prefetch_head_gone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_pf_ready |-> em_pf_head_gone == model_head_gone);
   prefetch_killed :
   assert property (@(posedge clk) disable iff (!rst_n) killed == (model_kill != 0));
   prefetch_pointers :
@@ -408,6 +434,7 @@ bind mg_prefetch mg_prefetch_order_checker #(
     .em_pf_write_gen  (em_pf_write_gen),
     .em_pf_write_class(em_pf_write_class),
     .em_pf_write_key  (em_pf_write_key),
+    .em_pf_write_gone (em_pf_write_gone),
     .em_pf_take       (em_pf_take),
     .em_pf_abandon    (em_pf_abandon),
     .em_pf_ready      (em_pf_ready),
@@ -415,12 +442,18 @@ bind mg_prefetch mg_prefetch_order_checker #(
     .em_pf_head_gen   (em_pf_head_gen),
     .em_pf_head_class (em_pf_head_class),
     .em_pf_head_key   (em_pf_head_key),
+    .em_pf_head_gone  (em_pf_head_gone),
     .em_pf_used       (em_pf_used),
     .em_pf_remove     (em_pf_remove),
     .le_kill_valid    (le_kill_valid),
     .le_kill_node     (le_kill_node),
     .le_kill_gen      (le_kill_gen),
     .em_pf_killed     (em_pf_killed),
+    .em_pf_reuse      (em_pf_reuse),
+    .le_q_node        (le_q_node),
+    .em_gone_valid    (em_gone_valid),
+    .em_gone_node     (em_gone_node),
+    .em_gone_gen      (em_gone_gen),
     .rd_ptr           (em_pf_rd),
     .wr_ptr           (em_pf_wr)
 );

@@ -19,6 +19,7 @@ module mg_prefetch_formal #(
     em_pf_write_class,
     em_pf_write_key,
     em_pf_write_index,
+    em_pf_write_gone,
     em_pf_take,
     em_pf_abandon,
     em_pf_ready,
@@ -27,6 +28,7 @@ module mg_prefetch_formal #(
     em_pf_head_class,
     em_pf_head_key,
     em_pf_head_index,
+    em_pf_head_gone,
     em_pf_oldest_index,
     em_pf_oldest,
     em_pf_used,
@@ -34,7 +36,12 @@ module mg_prefetch_formal #(
     le_kill_valid,
     le_kill_node,
     le_kill_gen,
-    em_pf_killed
+    em_pf_killed,
+    em_pf_reuse,
+    le_q_node,
+    em_gone_valid,
+    em_gone_node,
+    em_gone_gen
 );
   `include "mg_defs.vh"
 
@@ -50,6 +57,7 @@ module mg_prefetch_formal #(
   input logic [CLASS_W-1:0] em_pf_write_class;
   input logic [KEY_W-1:0] em_pf_write_key;
   input logic [DUE_AW-1:0] em_pf_write_index;
+  input logic em_pf_write_gone;
   input logic em_pf_take;
   input logic em_pf_abandon;
   input logic em_pf_ready;
@@ -58,6 +66,7 @@ module mg_prefetch_formal #(
   input logic [CLASS_W-1:0] em_pf_head_class;
   input logic [KEY_W-1:0] em_pf_head_key;
   input logic [DUE_AW-1:0] em_pf_head_index;
+  input logic em_pf_head_gone;
   input logic [DUE_AW-1:0] em_pf_oldest_index;
   input logic em_pf_oldest;
   input logic [PF_AW:0] em_pf_used;
@@ -66,6 +75,11 @@ module mg_prefetch_formal #(
   input logic [NODE_AW-1:0] le_kill_node;
   input logic [GEN_W-1:0] le_kill_gen;
   input logic em_pf_killed;
+  input logic em_pf_reuse;
+  input logic [NODE_AW-1:0] le_q_node;
+  input logic em_gone_valid;
+  input logic [NODE_AW-1:0] em_gone_node;
+  input logic [GEN_W-1:0] em_gone_gen;
 
   logic past_valid = 1'b0;
 
@@ -75,18 +89,26 @@ module mg_prefetch_formal #(
   // until it reaches the front.
   logic [PF_ENTRY_W-1:0] model[0:PREFETCH_DEPTH-1];
   logic [PREFETCH_DEPTH-1:0] model_alive;
+  logic [PREFETCH_DEPTH-1:0] model_gone;
   logic [PF_AW:0] model_count;
 
+  // A LINK on a handle also drops the gone copies of that handle
   logic [PREFETCH_DEPTH-1:0] model_kill;
+  logic [PREFETCH_DEPTH-1:0] model_gone_now;
+  logic [PREFETCH_DEPTH-1:0] model_drop;
   always_comb begin
     for (int i = 0; i < PREFETCH_DEPTH; i++) begin
       model_kill[i] = le_kill_valid && i < model_count && model_alive[i] &&
         model[i][PF_ENTRY_W-1-:NODE_AW+GEN_W] == {le_kill_node, le_kill_gen};
+      model_gone_now[i] = model_gone[i] ||
+        (em_gone_valid && model[i][PF_ENTRY_W-1-:NODE_AW+GEN_W] == {em_gone_node, em_gone_gen});
+      model_drop[i] = model_kill[i] || (em_pf_reuse && i < model_count && model_alive[i] &&
+        model_gone[i] && model[i][PF_ENTRY_W-1-:NODE_AW] == le_q_node);
     end
   end
 
-  wire model_ready = model_count != 0 && model_alive[0] && !model_kill[0];
-  wire model_remove = model_count != 0 && (!model_alive[0] || model_kill[0] || em_pf_take);
+  wire model_ready = model_count != 0 && model_alive[0] && !model_drop[0];
+  wire model_remove = model_count != 0 && (!model_alive[0] || model_drop[0] || em_pf_take);
   wire [PF_AW:0] model_kept = model_count - model_remove;
   wire [PF_ENTRY_W-1:0] write_entry = {
     em_pf_write_node, em_pf_write_gen, em_pf_write_class, em_pf_write_key, em_pf_write_index
@@ -113,17 +135,24 @@ module mg_prefetch_formal #(
       for (int i = 0; i < PREFETCH_DEPTH; i++) begin
         if (em_pf_write && i == model_kept) model_alive[i] <= 1'b1;
         else if (model_remove) model_alive[i] <= (i < PREFETCH_DEPTH - 1) &&
-          model_alive[(i+1)%PREFETCH_DEPTH] && !model_kill[(i+1)%PREFETCH_DEPTH] &&
+          model_alive[(i+1)%PREFETCH_DEPTH] && !model_drop[(i+1)%PREFETCH_DEPTH] &&
           i + 1 < model_count;
-        else model_alive[i] <= model_alive[i] && !model_kill[i] && i < model_count;
+        else model_alive[i] <= model_alive[i] && !model_drop[i] && i < model_count;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < PREFETCH_DEPTH; i++) begin
-      if (em_pf_write && i == model_kept) model[i] <= write_entry;
-      else if (model_remove && i < PREFETCH_DEPTH - 1) model[i] <= model[i+1];
+      if (em_pf_write && i == model_kept) begin
+        model[i] <= write_entry;
+        model_gone[i] <= em_pf_write_gone;
+      end else if (model_remove && i < PREFETCH_DEPTH - 1) begin
+        model[i] <= model[i+1];
+        model_gone[i] <= model_gone_now[i+1];
+      end else begin
+        model_gone[i] <= model_gone_now[i];
+      end
     end
   end
 
@@ -141,6 +170,8 @@ module mg_prefetch_formal #(
                                mg_prefetch.em_pf_class[PF_AW'(rd + i)],
                                mg_prefetch.em_pf_key[PF_AW'(rd + i)],
                                mg_prefetch.em_pf_index[PF_AW'(rd + i)]} != model[i])
+          entries_match = 1'b0;
+        if (model_alive[i] && mg_prefetch.em_pf_gone[PF_AW'(rd + i)] != model_gone[i])
           entries_match = 1'b0;
       end else if (mg_prefetch.em_pf_valid[PF_AW'(rd + i)]) begin
         entries_match = 1'b0;
@@ -174,6 +205,8 @@ module mg_prefetch_formal #(
     model_front);
   a_oldest :
   assert property (@(posedge clk) !checked || em_pf_oldest == model_oldest);
+  a_head_gone :
+  assert property (@(posedge clk) !checked || !em_pf_ready || em_pf_head_gone == model_gone_now[0]);
   a_killed :
   assert property (@(posedge clk) !checked || em_pf_killed == (model_kill != 0));
 
@@ -208,6 +241,7 @@ bind mg_prefetch mg_prefetch_formal #(
     .em_pf_write_class (em_pf_write_class),
     .em_pf_write_key   (em_pf_write_key),
     .em_pf_write_index (em_pf_write_index),
+    .em_pf_write_gone  (em_pf_write_gone),
     .em_pf_take        (em_pf_take),
     .em_pf_abandon     (em_pf_abandon),
     .em_pf_ready       (em_pf_ready),
@@ -216,6 +250,7 @@ bind mg_prefetch mg_prefetch_formal #(
     .em_pf_head_class  (em_pf_head_class),
     .em_pf_head_key    (em_pf_head_key),
     .em_pf_head_index  (em_pf_head_index),
+    .em_pf_head_gone   (em_pf_head_gone),
     .em_pf_oldest_index(em_pf_oldest_index),
     .em_pf_oldest      (em_pf_oldest),
     .em_pf_used        (em_pf_used),
@@ -223,5 +258,10 @@ bind mg_prefetch mg_prefetch_formal #(
     .le_kill_valid     (le_kill_valid),
     .le_kill_node      (le_kill_node),
     .le_kill_gen       (le_kill_gen),
-    .em_pf_killed      (em_pf_killed)
+    .em_pf_killed      (em_pf_killed),
+    .em_pf_reuse       (em_pf_reuse),
+    .le_q_node         (le_q_node),
+    .em_gone_valid     (em_gone_valid),
+    .em_gone_node      (em_gone_node),
+    .em_gone_gen       (em_gone_gen)
 );
