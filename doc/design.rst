@@ -759,12 +759,28 @@ every copy of the order is marked gone and left out of the liveness lookup.
 The window registers the accept and then compares it with the prefetch
 queue, the request register and its own open entries. A POP result that
 writes the prefetch queue later is compared with the accepted entries whose
-UNLINK still waits or is on its way down to P4. For example, the first
-request of h=400 is accepted while the refiled order waits in the prefetch
-queue, and the book sends an INSERT of h=400 with a new generation two cycles
-later. The INSERT finds the node popped and no live request for it, so the
-order is filed, and the second request of the old generation leaves as
-usual.
+UNLINK still waits and with the UNLINKs granted in the last four cycles. A
+granted UNLINK frees its tag, and with every tag outstanding the next
+request is bound to that entry two cycles later, well before an older POP
+comes back. The window therefore keeps the handle and generation of each
+granted UNLINK in a record of its own that follows it down the pipeline.
+
+The second request is allowed only while the handle has not been linked
+again, because it names an order that no longer rests in the block. A LINK
+of an INSERT asks the emitter at P5 whether the POPPED node is live, and
+that same lookup drops every copy of the handle that is marked gone and
+still uncommitted, in the prefetch queue or in the request register with
+TVALID low. Such a drop is not counted in CNT_DROPPED, which counts only
+CANCEL, FILL and AMEND. A copy whose TVALID rose before the LINK reached P5
+is sent as usual.
+
+For example, the first request of h=400 is accepted while the refiled order
+waits in the prefetch queue, and the book sends an INSERT of h=400 with a new
+generation two cycles later. The INSERT finds the node popped and no live
+request for it, so the order is filed. The second request of the old
+generation leaves if it commits before the INSERT reaches P5, which is the
+usual case. With all 32 tags outstanding it waits for a tag instead, and the
+LINK drops it.
 
 The refiled order can also still be linked when the INSERT comes, because
 the emitter's UNLINK waits for the drain's operation register and for a slot
