@@ -261,6 +261,8 @@ module mg_emitter (
   wire em_due_front;
   wire em_due_retire;
   wire em_pf_ready;
+  wire em_pf_head_valid;
+  wire em_pf_head_drop;
   wire [NODE_AW-1:0] em_pf_head_node;
   wire [GEN_W-1:0] em_pf_head_gen;
   wire [CLASS_W-1:0] em_pf_head_class;
@@ -398,31 +400,41 @@ module mg_emitter (
   end
 
   // Request register moves
-  // A LINK of a new order on the handle ends the exception that lets a gone
-  // copy be requested, so it drops the copy while it is still uncommitted.
+  // A kill or a LINK at P5 compares its node with the prefetch head and the
+  // request register late in the cycle. We keep those compares off the load
+  // enables and the window check. The register loads a valid head whether or
+  // not it is dropped in this cycle, and the drop only clears em_out_full
+  // and keeps TVALID low. A register dropped while full is free one cycle
+  // later, which costs one idle cycle after such a drop.
   wire em_q_reuse = le_q_valid && le_q_any_gen;
   wire em_handshake = m_exp_tvalid && m_exp_tready;
   wire em_out_kill = le_kill_valid && em_out_full && !em_out_killed && !em_out_amended &&
     (em_out_node == le_kill_node) && (em_out_gen == le_kill_gen);
+
+  // A LINK of a new order on the handle ends the exception that lets a gone
+  // copy be requested, so it drops the copy while it is still uncommitted.
   wire em_out_reuse = em_q_reuse && em_out_full && em_out_gone && (em_out_node == le_q_node);
   wire em_out_drop = (em_out_kill || em_out_reuse) && !m_exp_tvalid;
   wire em_out_mark = em_out_kill && m_exp_tvalid;
   wire em_out_abandon = fe_snap_begin && !m_exp_tvalid;
   wire em_out_gone_hit = em_gone_valid && (em_out_node == em_gone_node) &&
     (em_out_gen == em_gone_gen);
-  wire em_out_free = !em_out_full || em_handshake || em_out_drop || em_out_abandon;
-  wire em_out_next = em_pf_take || (em_out_full && !em_out_free);
+  wire em_out_free = !em_out_full || em_handshake || em_out_abandon;
+  wire em_out_load = em_out_free && em_pf_head_valid && !fe_snap_begin;
+  wire em_out_stay = em_out_full && !em_out_free;
 
-  assign em_pf_take = em_out_free && em_pf_ready && !fe_snap_begin;
+  assign em_pf_take = em_out_load && em_pf_ready;
 
   // TVALID rises only with a free tag and no busy window entry for the order
-  wire [NODE_AW-1:0] em_next_node = em_pf_take ? em_pf_head_node : em_out_node;
-  wire [GEN_W-1:0] em_next_gen = em_pf_take ? em_pf_head_gen : em_out_gen;
+  wire [NODE_AW-1:0] em_next_node = em_out_load ? em_pf_head_node : em_out_node;
+  wire [GEN_W-1:0] em_next_gen = em_out_load ? em_pf_head_gen : em_out_gen;
   wire [WIN_BITS-1:0] em_next_slot = em_send_count[WIN_BITS-1:0] +
     {{(WIN_BITS - 1) {1'b0}}, em_handshake};
-  wire em_self_collide = em_handshake && em_pf_take && (em_pf_head_node == em_out_node) &&
+  wire em_self_collide = em_handshake && em_out_load && (em_pf_head_node == em_out_node) &&
     (em_pf_head_gen == em_out_gen);
-  wire em_rise = em_out_next && !au_hold && !em_win_tag_busy && !em_win_collide && !em_self_collide;
+  wire em_may_rise = (em_out_load || em_out_stay) && !au_hold && !em_win_tag_busy &&
+    !em_win_collide && !em_self_collide;
+  wire em_rise = em_may_rise && (em_out_load ? !em_pf_head_drop : !em_out_drop);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,15 +446,15 @@ module mg_emitter (
       em_send_count <= {TAG_W{1'b0}};
     end else begin
       m_exp_tvalid <= (m_exp_tvalid && !em_handshake) || em_rise;
-      em_out_full  <= em_out_next;
-      if (em_pf_take) begin
+      em_out_full  <= em_pf_take || (em_out_stay && !em_out_drop);
+      if (em_out_load) begin
         em_out_killed  <= 1'b0;
         em_out_amended <= 1'b0;
       end else if (em_out_mark) begin
         em_out_killed  <= !le_kill_amend;
         em_out_amended <= le_kill_amend;
       end
-      if (em_pf_take) begin
+      if (em_out_load) begin
         em_out_gone <= em_pf_head_gone;
       end else if (em_out_gone_hit) begin
         em_out_gone <= 1'b1;
@@ -454,7 +466,7 @@ module mg_emitter (
   end
 
   always @(posedge clk) begin
-    if (em_pf_take) begin
+    if (em_out_load) begin
       em_out_node <= em_pf_head_node;
       em_out_gen <= em_pf_head_gen;
       em_out_class <= em_pf_head_class;
@@ -610,6 +622,8 @@ module mg_emitter (
       .em_pf_take        (em_pf_take),
       .em_pf_abandon     (fe_snap_begin),
       .em_pf_ready       (em_pf_ready),
+      .em_pf_head_valid  (em_pf_head_valid),
+      .em_pf_head_drop   (em_pf_head_drop),
       .em_pf_head_node   (em_pf_head_node),
       .em_pf_head_gen    (em_pf_head_gen),
       .em_pf_head_class  (em_pf_head_class),

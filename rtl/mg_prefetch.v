@@ -13,6 +13,8 @@ module mg_prefetch (
     em_pf_take,
     em_pf_abandon,
     em_pf_ready,
+    em_pf_head_valid,
+    em_pf_head_drop,
     em_pf_head_node,
     em_pf_head_gen,
     em_pf_head_class,
@@ -70,6 +72,8 @@ module mg_prefetch (
   input em_pf_take;
   input em_pf_abandon;
   output em_pf_ready;
+  output em_pf_head_valid;
+  output em_pf_head_drop;
   output [NODE_AW-1:0] em_pf_head_node;
   output [GEN_W-1:0] em_pf_head_gen;
   output [CLASS_W-1:0] em_pf_head_class;
@@ -103,6 +107,9 @@ module mg_prefetch (
 
   reg [PREFETCH_DEPTH-1:0] em_pf_valid;
   reg [PREFETCH_DEPTH-1:0] em_pf_gone;
+  reg [PREFETCH_DEPTH-1:0] em_pf_gone_now;
+  reg em_pf_late_gone;
+  reg [PF_AW-1:0] em_pf_late_slot;
   reg [NODE_AW-1:0] em_pf_node[0:PREFETCH_DEPTH-1];
   reg [GEN_W-1:0] em_pf_gen[0:PREFETCH_DEPTH-1];
   reg [CLASS_W-1:0] em_pf_class[0:PREFETCH_DEPTH-1];
@@ -120,14 +127,18 @@ module mg_prefetch (
   integer i;
   integer k;
 
+  // The gone mark of a POP result comes from the window late in the cycle of
+  // the write, so it is registered and lands on its entry one cycle later.
+  // Until then em_pf_gone_now takes it from the register.
   always @(*) begin
     for (i = 0; i < PREFETCH_DEPTH; i = i + 1) begin
-      em_pf_q_hit[i] = em_pf_valid[i] && !em_pf_gone[i] && (em_pf_node[i] == le_q_node) &&
+      em_pf_gone_now[i] = em_pf_gone[i] || (em_pf_late_gone && (em_pf_late_slot == i[PF_AW-1:0]));
+      em_pf_q_hit[i] = em_pf_valid[i] && !em_pf_gone_now[i] && (em_pf_node[i] == le_q_node) &&
         (le_q_any_gen || (em_pf_gen[i] == le_q_gen));
       em_pf_kill_hit[i] = le_kill_valid && em_pf_valid[i] && (em_pf_node[i] == le_kill_node) &&
         (em_pf_gen[i] == le_kill_gen);
       em_pf_drop_hit[i] = em_pf_kill_hit[i] ||
-        (em_pf_reuse && em_pf_valid[i] && em_pf_gone[i] && (em_pf_node[i] == le_q_node));
+        (em_pf_reuse && em_pf_valid[i] && em_pf_gone_now[i] && (em_pf_node[i] == le_q_node));
       em_pf_oldest_hit[i] = em_pf_valid[i] && (em_pf_index[i] == em_pf_oldest_index);
       em_pf_gone_hit[i] = em_gone_valid && (em_pf_node[i] == em_gone_node) &&
         (em_pf_gen[i] == em_gone_gen);
@@ -141,7 +152,9 @@ module mg_prefetch (
   // Head. A dropped head leaves in the same cycle so that the queue always
   // moves when the request register is empty, which the credit count needs.
   wire em_pf_any = (em_pf_used != {(PF_AW + 1) {1'b0}});
-  assign em_pf_ready = em_pf_any && em_pf_valid[em_pf_rd] && !em_pf_drop_hit[em_pf_rd];
+  assign em_pf_head_valid = em_pf_any && em_pf_valid[em_pf_rd];
+  assign em_pf_head_drop = em_pf_drop_hit[em_pf_rd];
+  assign em_pf_ready = em_pf_head_valid && !em_pf_head_drop;
   assign em_pf_remove = em_pf_any && (!em_pf_valid[em_pf_rd] || em_pf_drop_hit[em_pf_rd] ||
     em_pf_take);
   assign em_pf_head_node = em_pf_node[em_pf_rd];
@@ -149,7 +162,7 @@ module mg_prefetch (
   assign em_pf_head_class = em_pf_class[em_pf_rd];
   assign em_pf_head_key = em_pf_key[em_pf_rd];
   assign em_pf_head_index = em_pf_index[em_pf_rd];
-  assign em_pf_head_gone = em_pf_gone[em_pf_rd] || em_pf_gone_hit[em_pf_rd];
+  assign em_pf_head_gone = em_pf_gone_now[em_pf_rd] || em_pf_gone_hit[em_pf_rd];
 
   wire [PF_AW:0] em_pf_used_up = em_pf_used + 1'b1;
   wire [PF_AW:0] em_pf_used_down = em_pf_used - 1'b1;
@@ -170,17 +183,22 @@ module mg_prefetch (
     if (!rst_n) begin
       em_pf_valid <= {PREFETCH_DEPTH{1'b0}};
       em_pf_gone <= {PREFETCH_DEPTH{1'b0}};
+      em_pf_late_gone <= 1'b0;
+      em_pf_late_slot <= {PF_AW{1'b0}};
       em_pf_rd <= {PF_AW{1'b0}};
       em_pf_wr <= {PF_AW{1'b0}};
       em_pf_used <= {(PF_AW + 1) {1'b0}};
     end else if (em_pf_abandon) begin
       em_pf_valid <= {PREFETCH_DEPTH{1'b0}};
       em_pf_gone <= {PREFETCH_DEPTH{1'b0}};
+      em_pf_late_gone <= 1'b0;
       em_pf_rd <= {PF_AW{1'b0}};
       em_pf_wr <= {PF_AW{1'b0}};
       em_pf_used <= {(PF_AW + 1) {1'b0}};
     end else begin
-      em_pf_gone <= em_pf_gone | em_pf_gone_hit;
+      em_pf_gone <= em_pf_gone_now | em_pf_gone_hit;
+      em_pf_late_gone <= em_pf_write && em_pf_write_gone;
+      em_pf_late_slot <= em_pf_wr;
       for (k = 0; k < PREFETCH_DEPTH; k = k + 1) begin
         if (em_pf_drop_hit[k] || (em_pf_remove && (em_pf_rd == k[PF_AW-1:0]))) begin
           em_pf_valid[k] <= 1'b0;
@@ -188,7 +206,7 @@ module mg_prefetch (
       end
       if (em_pf_write) begin
         em_pf_valid[em_pf_wr] <= 1'b1;
-        em_pf_gone[em_pf_wr] <= em_pf_write_gone;
+        em_pf_gone[em_pf_wr] <= 1'b0;
         em_pf_wr <= em_pf_wr + 1'b1;
       end
       if (em_pf_remove) begin

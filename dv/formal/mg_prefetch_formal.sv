@@ -171,7 +171,7 @@ module mg_prefetch_formal #(
                                mg_prefetch.em_pf_key[PF_AW'(rd + i)],
                                mg_prefetch.em_pf_index[PF_AW'(rd + i)]} != model[i])
           entries_match = 1'b0;
-        if (model_alive[i] && mg_prefetch.em_pf_gone[PF_AW'(rd + i)] != model_gone[i])
+        if (model_alive[i] && mg_prefetch.em_pf_gone_now[PF_AW'(rd + i)] != model_gone[i])
           entries_match = 1'b0;
       end else if (mg_prefetch.em_pf_valid[PF_AW'(rd + i)]) begin
         entries_match = 1'b0;
