@@ -675,6 +675,16 @@ prefetched or waiting       dropped and counted in CNT_DROPPED
 committed or sent           marked killed or amended, still sent
 ==========================  =============================================
 
+A kill arrives late in the cycle, and its node compare must stay off the
+load enables of the request register and off the window check that decides
+TVALID. The register therefore loads a valid prefetch head whether or not the
+kill drops it in the same cycle, and the drop only keeps the full flag and
+TVALID low. A request dropped from the register itself frees it one cycle
+later, so a drop there costs one idle cycle. The same holds for the gone
+copies that a LINK drops (see Replies). The gone mark of a POP result is
+also registered before it lands on its prefetch entry, and until then the
+lookups read it from that register.
+
 After the accept of an amended request the emitter issues an UNLINK between
 its POPs, and the tag stays busy through the cycle of that grant. While a
 CHECKOUT is open no UNLINK is loaded, which keeps the operation register free
