@@ -328,7 +328,9 @@ Accept of a request whose order an AMEND      The refiled order is removed by a 
 has refiled                                   operation that follows the accept. If it has
                                               been taken off its list again by then, its
                                               second request is still sent and answered with
-                                              stale-reject.
+                                              stale-reject, unless an INSERT reuses the
+                                              handle before that request is committed, which
+                                              drops it.
 Stale-reject against a CANCEL, FILL or AMEND  The event is applied first, whenever its
 of the same order whose last beat is taken    operation issues. The stale-reject then closes
 in the same cycle or earlier                  the request.
@@ -349,7 +351,9 @@ already due. The order is then due again, and once it is taken off its list
 its second request waits until the first one is answered. If the first answer
 is an accept, the block removes the refiled order when it is still on its
 list. Otherwise the second request leaves, and the book, which has deleted the
-order, answers it with stale-reject. This is the only way a request can leave
+order, answers it with stale-reject. An INSERT that reuses the handle before
+that request is committed drops it, so no request of the old generation
+follows the new order's INSERT. This is the only way a request can leave
 for an order with no CANCEL, FILL or AMEND on its way to the block.
 
 CNT_DROPPED counts the waiting requests that an event removed. Which due

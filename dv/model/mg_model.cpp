@@ -196,6 +196,7 @@ void Model::reset(uint64_t cycle) {
   live_.assign(size_t(1) << 16, -1);
   open_filings_.assign(size_t(1) << 16, {});
   filings_.clear();
+  repop_of_handle_.clear();
   seq_ = 0;
   wheel_.clear();
   buckets_.assign(params_.sessions, {});
@@ -795,6 +796,13 @@ void Model::apply(EventRecord& record) {
   unsigned handle = e.handle();
   switch (op) {
     case kInsert: {
+      // A new order on the handle drops a refiled copy not yet sent
+      auto repop = repop_of_handle_.find(handle);
+      if (repop != repop_of_handle_.end()) {
+        Filing& old = filings_[repop->second];
+        if (old.handle == handle && old.repop && old.state != kSent) old.repop_sure = false;
+        repop_of_handle_.erase(repop);
+      }
       uint32_t id = new_filing(e, e.cls(), record.index);
       Filing& f = filings_[id];
       f.maybe = record.possible != kEffect;
@@ -1388,6 +1396,7 @@ void Model::settle_repop(Filing& next, uint64_t cycle) {
     next.repop = true;
     next.repop_sure = surely_popped(next, cycle);
     next.cond_on = -1;
+    repop_of_handle_[next.handle] = next.id;
     return;
   }
   // A CLOSE list is already due, so the block may have taken the order off
@@ -1396,6 +1405,7 @@ void Model::settle_repop(Filing& next, uint64_t cycle) {
     next.repop = true;
     next.repop_sure = false;
     next.cond_on = -1;
+    repop_of_handle_[next.handle] = next.id;
     return;
   }
   if (next.state == kWheel || next.state == kBucket || next.state == kDateList) {

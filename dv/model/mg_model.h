@@ -323,6 +323,9 @@ class Model {
   bool overdue_list_ = false;
   uint64_t overdue_held_until_ = 0;
 
+  // Refiled orders that may be requested again, by handle
+  std::map<unsigned, uint32_t> repop_of_handle_;
+
   uint64_t cur_lo_ = 0;
   uint64_t cur_lo_cycle_ = 0;
   uint64_t last_request_cycle_ = 0;
