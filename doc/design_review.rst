@@ -8,6 +8,11 @@ fault below was shown with a failing case, and the plan was changed as the
 table says. The last column names the test or run that covers the case, and
 its state in the current tree is given in the README's known-issues list.
 
+Rows 20 to 26 come from later work. The request-protocol model found the case
+of row 20. The changes to the emitter's reply handling were then reviewed in
+the same way from the design and the specification (rows 21 to 25), and row
+26 was found by reading the arbiter's fault hold.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 30 24
@@ -202,3 +207,82 @@ through the design. Each is listed with the change that answers it.
        polarity, and an unlink or pop of a visited node shortens the walked
        length.
      - top-level ``scrub_long_list`` and ``scrub_traffic``, dv/unit/list
+   * - 20
+     - The book accepts a request whose order an AMEND had refiled, and an
+       INSERT reuses the handle at once. It takes effect while the emitter's
+       UNLINK of the refiled node is still held back by a drain, finds the
+       node linked and is refused with HANDLE_LIVE. The request-protocol
+       model found this case.
+     - high
+     - The window answers a lookup by the handle at the head of the skid
+       queue with the accepted, refiled entry whose UNLINK is not yet
+       granted. An INSERT that hits is issued as an UNLINK and LINK pair, the
+       UNLINK half with the old generation.
+     - top-level ``reuse_ahead_of_unlink``, ``reuse_during_drain`` and
+       ``reuse_race_random``, ``make model`` (request protocol)
+   * - 21
+     - All 32 tags are out and the oldest holds the request of a refiled order.
+       The book accepts it, the drain POPs the refiled copy and the emitter's
+       UNLINK is granted, and the freed tag is bound to the next request two
+       cycles later. The POP's result then finds another order in that window
+       entry, the copy is not marked gone, and it is sent after an INSERT has
+       reused the handle, a stale generation.
+     - high
+     - A granted UNLINK carries its own handle and generation down to P5, so
+       the gone check no longer reads them back from the window entry. The
+       LINK of a new order on the handle drops every gone copy of it that is
+       not yet committed.
+     - top-level ``accept_refiled_wrap`` and ``accept_refiled_second``
+   * - 22
+     - The book executes a second AMEND of an order whose refiled request it
+       then accepts. The AMEND takes effect a few cycles after the accept,
+       before the emitter's UNLINK, finds the refiled node linked and could
+       file it again.
+     - medium
+     - No change. The accept is applied first and the event is stale, as the
+       specification says. In the test the AMEND, CANCEL or FILL takes effect
+       up to 11 cycles after the accept in 615 rounds, is counted stale, and
+       no request for its expiry leaves.
+     - top-level ``accept_amend_behind``
+   * - 23
+     - A request is offered with TVALID high and TREADY low when a fault is
+       raised. Dropping it at SNAP_BEGIN breaks the AXI4-Stream rules, and
+       keeping it past the snapshot sends its order twice.
+     - medium
+     - The specification now says that a request offered at a fault stays
+       offered and counts as sent, and that the book takes it before it sends
+       SNAP_BEGIN. No new request is offered from the fault until SNAP_END.
+     - top-level ``rebuild_tvalid_held``
+   * - 24
+     - The specification said that the block never sends a request for an
+       order already answered with accept, while its races table allows the
+       second request of a refiled order that left its list before the
+       accept's removal. A model written from the first sentence flags that
+       request.
+     - medium
+     - The sentence names the exception, and the paragraph on refiled orders
+       says when the second request is sent.
+     - top-level ``accept_refiled_second``
+   * - 25
+     - A whole bucket of 65,536 DAY orders is deferred by a rebuild. Sending
+       every deferred request takes about 131,000 cycles after SNAP_END, so
+       REBUILD_REQ to the last request is about 327,700 cycles, against the
+       specification's 300,000 counted to the last deferred request.
+     - medium
+     - The target is stated as the requirement words it, from REBUILD_REQ to
+       leaving FAULT at SNAP_END. The deferred requests follow in order at
+       the drain rate.
+     - top-level ``perf_rebuild_close`` (196,639 cycles to leaving FAULT,
+       131,112 for the drain, 327,737 to the last request)
+   * - 26
+     - A fault result reaches P5 in the cycle the UNLINK half of an AMEND or
+       reusing INSERT pair is granted. The hold rises behind it, the arbiter
+       grants the front end only CLOSE and ROLL, and the LINK half waits in
+       the op register for good with SNAP_BEGIN behind it, so the rebuild
+       never reaches SNAP_END.
+     - high
+     - The pair lock is served ahead of the hold, so the LINK half is granted
+       in the first hold cycle and the op register is freed. The clear pass
+       empties the lists anyway.
+     - top-level ``pair_fault_hold``, dv/unit/list (``arb_pair_hold``),
+       ``make formal`` (list integrity with the reusing pair)
