@@ -235,16 +235,16 @@ module mg_list_arbiter_miter (
       // offers nothing in the next cycle because it decides its next entry again.
       if (gold_bubble != gate_bubble) assert (!fe_op_valid);
 
-      // Op register of the front end in step with its entry. Opcodes 4, 5
-      // and 6 are AMEND, CLOSE and ROLL, list operations 6 and 7 are CLOSE
-      // and ROLL.
+      // Op register of the front end in step with its entry. Opcodes 1, 4,
+      // 5 and 6 are INSERT, AMEND, CLOSE and ROLL, list operations 6 and 7
+      // are CLOSE and ROLL. A pair is an AMEND or a reusing INSERT.
       if (fe_op_valid) assert (fe_r_valid);
       assert ({2'b0, fe_r_issue} + fe_r_reject + fe_r_snap_begin + fe_r_snap_end <= 3'd1);
       if (fe_r_issue | fe_r_reject | fe_r_snap_begin | fe_r_snap_end) assert (fe_r_valid);
       if (fe_r_valid) begin
         assert (fe_r_session_op == (fe_r_opcode == 4'd5 || fe_r_opcode == 4'd6));
         if (fe_op_code == 4'd6 || fe_op_code == 4'd7) assert (fe_r_opcode == 4'd5 || fe_r_opcode == 4'd6);
-        if (fe_op_pair) assert (fe_r_opcode == 4'd4);
+        if (fe_op_pair) assert (fe_r_opcode == 4'd4 || fe_r_opcode == 4'd1);
       end
     end
   end
