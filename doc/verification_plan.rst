@@ -437,29 +437,32 @@ against it.
 Last results
 ~~~~~~~~~~~~
 
-In the last run ``make mutants`` at ``MUTANT_JOBS=4`` ran every row in
-712 seconds of wall time, on the shared machine and with an empty cache.
-The mutant builds took 31 to 180 seconds each and their tests 3 to 10
-seconds. 25 rows are killed, the three reset-value rows are proved
-equivalent by eqy (in 61 to 193 seconds) and the ``mg_list_arbiter.v`` row by
-its miter (35 seconds). The off-by-one check of the prefetch queue in
-``mg_drain.v`` survives overdue_pair and the 30 other short tests run
-against it. It should give a wrong overdue bit on a request after a
-rebuild, and no test shows that yet. With one survivor, ``make mutants``
-fails.
+The last full run was part of ``bash .ci/run`` on a clean clone, with
+``MUTANT_JOBS=4`` beside the formal proofs and the coverage run, on the
+8-core machine while other builds ran. It took 595 seconds. 26 rows are
+killed, each by the test named in its row, with mutant builds of 20 to
+113 seconds and runs of 2 to 9 seconds. The mg_drain.v prefetch row is
+killed by overdue_sparse_grant, which sends overdue and ordinary requests
+through a sparse grant. The three reset-value rows are proved equivalent by
+eqy in 60 to 169 seconds. The arbiter's miter failed its induction in that
+run, because one of its front-end invariants still said that only an AMEND
+is issued as a pair. With the reusing INSERT allowed there, ``run.sh one``
+proves that row in 13 seconds, so every row is killed or proved and
+``make mutants`` passes on the tree as it stands.
 
 Status
 ------
 
-The last coverage run was made with ``make coverage`` at ``JOBS=3`` on the
-shared machine, beside other work that kept its load between 8 and 15, and
-with ccache switched off (``CCACHE_DISABLE=1``). It took 24 minutes of wall
-time and 51 minutes of CPU time. Every unit bench and all 97 tests of
-``dv/coverage/tests.txt`` passed. It counts 2,467 of 2,473 lines (99.8 %)
-and 747 of 750 branches (99.6 %). Every unit is at 96 % or more of both,
-the lowest being the branches of mg_session (27 of 28). All 115 cover points
-that count were hit and 3 are excluded, so ``make coverage`` passes.
+The last coverage run was part of ``bash .ci/run`` on a clean clone, at
+``JOBS=4`` beside the formal proofs and the mutants on the 8-core machine
+while other builds ran, with ccache starting from an empty cache. It took
+about 13 minutes. Every unit bench and all 109 tests of
+``dv/coverage/tests.txt`` passed. It counts 2,509 of 2,515 lines (99.8 %)
+and 757 of 760 branches (99.6 %). All 115 cover points that count were hit
+and 3 are excluded, so ``make coverage`` passes.
 
+An earlier run at ``JOBS=3`` on the shared machine, with ccache switched off,
+took 24 minutes of wall time and 51 minutes of CPU time for 97 tests.
 Most of the time goes into the top-level tests. The testbench build took
 5 minutes on its one compile job, and the tests then took 16 minutes three
 at a time, the two horizon tests and scrub_long_list alone about 5 minutes

@@ -100,6 +100,7 @@ module mg_standin_list_checker #(
   reg known_prev[0:NODES-1]  /* verilator public_flat_rw */;
   reg known_info[0:NODES-1]  /* verilator public_flat_rw */;
   reg known_entry[0:LISTS-1]  /* verilator public_flat_rw */;
+  reg [31:0] pair_holds  /* verilator public_flat_rw */;
 endmodule
 
 module mg_standin_integrity_checker;
