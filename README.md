@@ -117,7 +117,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Cells, flops and macros, full size, after buffering | none | 323,100 cells, 19,360 flops, 1,028 fakeregfile_128x64, 320,912 um2 (ninth run) | `make synth` |
 | Layout at NODE_AW=10 | every net routed, no DRC, no negative slack at WC and BC | best of two attempts: placed and passed clock tree synthesis at -414.6 ps WNS (APB read outputs, since registered), stopped in global routing | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
-| Netlist at NODE_AW=10 against the model | one top-level test passes | 13 of 13 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, close_roll, gtd_offsets) on the netlist of the tree before the last emitter and arbiter changes, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
+| Netlist at NODE_AW=10 against the model | one top-level test passes | 13 of 13 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs at 16 nodes with four-slot levels | every proof passes | 11 of 11 pass: queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), list integrity by BMC at depth 9, whole-block order, generation and first-request properties by BMC at depth 40, SECDED by BMC at depth 2, in about 8 minutes with FORMAL_JOBS=2 beside coverage and mutants (dv/formal/README.rst) | `make formal` |
 | Protocol models | no error | request protocol 3,950,476 states in 217 s, list pipeline with three operations in flight 2,733,864 states in 185 s, with two on two lists 595,252 states in 57 s | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.8 % of lines (2,509 of 2,515), 99.6 % of branches (757 of 760), 115 of 115 cover points hit and 3 excluded | `make coverage` |
@@ -146,8 +146,6 @@ first item misses the layout that the requirements ask of a release.
   takes its new value one edge early after reset release, where Icarus does
   not. The logic cells are the platform's and the macro models the
   project's, and `make netlist-reset` in Icarus uses every platform model.
-  The 13 netlist tests last ran on the netlist of the tree before the last
-  emitter and arbiter changes. The reset check ran on the current RTL.
 - `reuse_race_random` fails on seeds 7050 and 7065 (listed xfail, and 7097
   fails the same way) on the window checker's `win_reply_stale` assertion,
   one or two cycles after a stale-reject of a refiled order followed by a
