@@ -441,14 +441,16 @@ The last full run was part of ``bash .ci/run`` on a clean clone, with
 ``MUTANT_JOBS=4`` beside the formal proofs and the coverage run, on the
 8-core machine while other builds ran. It took 595 seconds. 26 rows are
 killed, each by the test named in its row, with mutant builds of 20 to
-113 seconds and runs of 2 to 9 seconds. The mg_drain.v prefetch row is
+113 seconds and runs of 2 to 9 seconds. The next CI run, with the fix below,
+took 526 seconds and proved all four equivalent rows (eqy 50 to 124 seconds,
+the miter 33 seconds). The mg_drain.v prefetch row is
 killed by overdue_sparse_grant, which sends overdue and ordinary requests
 through a sparse grant. The three reset-value rows are proved equivalent by
 eqy in 60 to 169 seconds. The arbiter's miter failed its induction in that
 run, because one of its front-end invariants still said that only an AMEND
 is issued as a pair. With the reusing INSERT allowed there, ``run.sh one``
 proves that row in 13 seconds, so every row is killed or proved and
-``make mutants`` passes on the tree as it stands.
+``make mutants`` passes.
 
 Status
 ------
@@ -456,7 +458,7 @@ Status
 The last coverage run was part of ``bash .ci/run`` on a clean clone, at
 ``JOBS=4`` beside the formal proofs and the mutants on the 8-core machine
 while other builds ran, with ccache starting from an empty cache. It took
-about 13 minutes. Every unit bench and all 109 tests of
+about 13 minutes, and 12 minutes in the next CI run. Every unit bench and all 109 tests of
 ``dv/coverage/tests.txt`` passed. It counts 2,509 of 2,515 lines (99.8 %)
 and 757 of 760 branches (99.6 %). All 115 cover points that count were hit
 and 3 are excluded, so ``make coverage`` passes.

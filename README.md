@@ -118,11 +118,11 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Layout at NODE_AW=10 | every net routed, no DRC, no negative slack at WC and BC | best of two attempts: placed and passed clock tree synthesis at -414.6 ps WNS (APB read outputs, since registered), stopped in global routing | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 13 of 13 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
-| Formal proofs at 16 nodes with four-slot levels | every proof passes | 11 of 11 pass: queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), list integrity by BMC at depth 9, whole-block order, generation and first-request properties by BMC at depth 40, SECDED by BMC at depth 2, in about 8 minutes with FORMAL_JOBS=2 beside coverage and mutants (dv/formal/README.rst) | `make formal` |
+| Formal proofs at 16 nodes with four-slot levels | every proof passes | 11 of 11 pass: queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), list integrity by BMC at depth 9, whole-block order, generation and first-request properties by BMC at depth 40, SECDED by BMC at depth 2, in about 6 minutes with FORMAL_JOBS=2 beside coverage and mutants (dv/formal/README.rst) | `make formal` |
 | Protocol models | no error | request protocol 3,950,476 states in 217 s, list pipeline with three operations in flight 2,733,864 states in 185 s, with two on two lists 595,252 states in 57 s | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.8 % of lines (2,509 of 2,515), 99.6 % of branches (757 of 760), 115 of 115 cover points hit and 3 excluded | `make coverage` |
 | Mutants | 28 of 30 killed, the rest equivalent or waived | 26 killed, 3 proved equivalent by eqy and 1 by a SymbiYosys miter, none waived | `make mutants` |
-| CI, all six targets | about half an hour | 1,371 s for all six on a clean clone with an empty HOME, on the 8-core machine beside other builds, in a run whose arbiter miter then failed (fixed since) | `bash .ci/run` |
+| CI, all six targets | about half an hour | 1,145 s for all six on a clean clone with an empty HOME on this 8-core machine: lint, test and elab in 7.3 minutes (154 top-level runs passed, 4 listed known issues), then formal, coverage and mutants side by side in 11.8 minutes | `bash .ci/run` |
 
 ## Known issues
 
