@@ -437,20 +437,17 @@ against it.
 Last results
 ~~~~~~~~~~~~
 
-The last full run was part of ``bash .ci/run`` on a clean clone, with
-``MUTANT_JOBS=4`` beside the formal proofs and the coverage run, on the
-8-core machine while other builds ran. It took 595 seconds. 26 rows are
-killed, each by the test named in its row, with mutant builds of 20 to
-113 seconds and runs of 2 to 9 seconds. The next CI run, with the fix below,
-took 526 seconds and proved all four equivalent rows (eqy 50 to 124 seconds,
-the miter 33 seconds). The mg_drain.v prefetch row is
-killed by overdue_sparse_grant, which sends overdue and ordinary requests
-through a sparse grant. The three reset-value rows are proved equivalent by
-eqy in 60 to 169 seconds. The arbiter's miter failed its induction in that
-run, because one of its front-end invariants still said that only an AMEND
-is issued as a pair. With the reusing INSERT allowed there, ``run.sh one``
-proves that row in 13 seconds, so every row is killed or proved and
-``make mutants`` passes.
+The last run was part of ``bash .ci/run`` on a clean clone, with
+``MUTANT_JOBS=4`` beside the formal proofs and the coverage run on the 8-core
+machine. It took 526 seconds. 26 rows are killed, each by the test named in
+its row, with mutant builds of 20 to 113 seconds and runs of 2 to 9 seconds
+in the CI run before it. The mg_drain.v prefetch row is killed by
+overdue_sparse_grant, which sends overdue and ordinary requests through a
+sparse grant. The three reset-value rows are proved equivalent by eqy in 50
+to 124 seconds and the arbiter's placement bubble by its miter in 33 seconds,
+so ``make mutants`` passes. In the CI run before, the miter had failed its
+induction, because one of its front-end invariants still said that only an
+AMEND is issued as a pair, and the reusing INSERT is now allowed there.
 
 Status
 ------
