@@ -502,7 +502,6 @@ module mg_frontend (
   wire fe_n_ok = fe_n_place_code == ERR_NONE;
   wire fe_granted = fe_r_issue & le_fe_grant;
   wire fe_pair_step = fe_granted & fe_op_pair_q;
-  wire fe_link_wait = fe_r_issue & fe_op_second_q & ~le_fe_grant;
   wire fe_cur_steady = te_cur == fe_cur_q;
   // A reject decided with a cur that has moved since waits for a new decision.
   wire fe_reject_take = fe_r_reject & fe_cur_steady & fe_log_room;
@@ -545,8 +544,6 @@ module mg_frontend (
       fe_op_amend_q  <= ~fe_op_reuse_q;
       fe_op_reuse_q  <= 1'b0;
       fe_op_second_q <= 1'b1;
-    end else if (fe_link_wait) begin
-      fe_r_issue <= 1'b1;
     end else if (fe_next_take) begin
       fe_r_valid <= 1'b1;
       fe_r_issue <= fe_fresh & fe_n_ok & list_op(fe_n_opcode);
@@ -588,7 +585,7 @@ module mg_frontend (
       fe_op_class_q <= fe_n_place_class;
       fe_op_old_gen_q <= em_reuse_gen;
       fe_op_slot_q <= em_reuse_slot;
-    end else if (fe_r_valid & ~fe_pair_step & ~fe_link_wait & ~fe_head_done) begin
+    end else if (fe_r_valid & ~fe_pair_step & ~fe_head_done) begin
       fe_op_list_q  <= fe_r_place_list;
       fe_op_key_q   <= fe_r_place_key;
       fe_op_class_q <= fe_r_place_class;

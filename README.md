@@ -200,9 +200,7 @@ first item misses the layout that the requirements ask of a release.
   missing if it had demanded it. No test has reached that case.
 - `pair_fault_hold` forces a fault behind the first half of an AMEND pair
   only. The same hold behind a reusing INSERT pair is checked by the list
-  unit bench (`arb_pair_hold`) and not at the top level. Since the arbiter
-  serves the pair lock first, the front end's `fe_link_wait` can no longer be
-  set, and it is left in place.
+  unit bench (`arb_pair_hold`) and not at the top level.
 - `make mutants` kills 26 of the 30 drawn faults, short of the 28 asked for,
   because four drawn lines change nothing at the ports. Three of them (reset
   values) are proved equivalent by eqy. The arbiter's placement bubble is
