@@ -166,7 +166,7 @@ module mg_fe_results (
 
   // Log buffer. A result reject belongs to an older event than a head
   // reject in the same cycle, so it is written first.
-  // The rejects come late in the cycle from P5, so we register them and
+  // The rejects come late in the cycle from S5, so we register them and
   // write the buffer a cycle later. fe_log_count counts written entries for
   // the read side, and fe_log_booked also counts the registered ones for
   // the room check.

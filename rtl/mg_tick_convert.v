@@ -235,8 +235,8 @@ module mg_tick_convert (
         for (half = 0; half < 2; half = half + 1) begin : g_term_half
           localparam INDEX = (slice * 3 + piece) * 2 + half;
           localparam SHIFT = 16 * (slice + piece) + 8 * half;
-          wire [PROD_W-1:0] product = {{(PROD_W - PP_W) {1'b0}}, fe_pp_s3[INDEX*PP_W+:PP_W]};
-          assign fe_level0[INDEX*PROD_W+:PROD_W] = product << SHIFT;
+          wire [PROD_W-1:0] fe_product = {{(PROD_W - PP_W) {1'b0}}, fe_pp_s3[INDEX*PP_W+:PP_W]};
+          assign fe_level0[INDEX*PROD_W+:PROD_W] = fe_product << SHIFT;
         end
       end
     end
