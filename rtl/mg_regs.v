@@ -274,8 +274,8 @@ module mg_regs (
   );
 
   // Interrupts
-  reg au_fault_q;
-  reg au_rebuild_ready_q;
+  reg rg_au_fault_q;
+  reg rg_au_rebuild_ready_q;
   reg [IRQ_COUNT-1:0] rg_irq_status;
   reg [IRQ_COUNT-1:0] rg_irq_enable;
   reg rg_irq_q;
@@ -284,24 +284,24 @@ module mg_regs (
   wire [IRQ_COUNT-1:0] rg_irq_clear = rg_write_irq_status ? rg_pwdata_q[IRQ_COUNT-1:0] :
     {IRQ_COUNT{1'b0}};
 
-  assign rg_irq_set[IRQ_FAULT_BIT] = au_fault & ~au_fault_q;
+  assign rg_irq_set[IRQ_FAULT_BIT] = au_fault & ~rg_au_fault_q;
   assign rg_irq_set[IRQ_ERRLOG_BIT] = rg_log_stored;
   assign rg_irq_set[IRQ_ERRLOG_LOST_BIT] = rg_log_lost;
   assign rg_irq_set[IRQ_CORRECTED_BIT] = le_corrected;
-  assign rg_irq_set[IRQ_REBUILD_READY_BIT] = au_rebuild_ready & ~au_rebuild_ready_q;
+  assign rg_irq_set[IRQ_REBUILD_READY_BIT] = au_rebuild_ready & ~rg_au_rebuild_ready_q;
   assign rg_irq_set[IRQ_PROTOCOL_BIT] = em_cnt_protocol;
   assign rg_irq_set[IRQ_SCRUB_MISMATCH_BIT] = au_cnt_scrub_mismatch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      au_fault_q <= 1'b0;
-      au_rebuild_ready_q <= 1'b0;
+      rg_au_fault_q <= 1'b0;
+      rg_au_rebuild_ready_q <= 1'b0;
       rg_irq_status <= {IRQ_COUNT{1'b0}};
       rg_irq_enable <= {IRQ_COUNT{1'b0}};
       rg_irq_q <= 1'b0;
     end else begin
-      au_fault_q <= au_fault;
-      au_rebuild_ready_q <= au_rebuild_ready;
+      rg_au_fault_q <= au_fault;
+      rg_au_rebuild_ready_q <= au_rebuild_ready;
       rg_irq_status <= rg_irq_status & ~rg_irq_clear | rg_irq_set;
       if (rg_write_irq_enable) begin
         rg_irq_enable <= rg_pwdata_q[IRQ_COUNT-1:0];

@@ -1,4 +1,4 @@
-# au_rebuild_ready_q from reset, with au_rebuild_ready held low in reset and
+# rg_au_rebuild_ready_q from reset, with au_rebuild_ready held low in reset and
 # the cycle after, as mg_audit drives it
 # run.sh writes gold.f, gate.f and mg_regs_reset_top.v into the mutant folder
 
@@ -29,7 +29,7 @@ rename -hide w:* @state x:* %u %d
 # the reset of the top and the planted register stay unmatched
 [match *]
 gold-nomatch reset_*
-gold-nomatch unit.au_rebuild_ready_q
+gold-nomatch unit.rg_au_rebuild_ready_q
 
 [strategy sat]
 use sat
