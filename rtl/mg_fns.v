@@ -7,16 +7,16 @@
 module mg_fns (
     clk,
     rst_n,
-    fns_req,
-    fns_level,
-    fns_start,
-    fns_map0,
-    fns_map1,
-    fns_map2,
-    fns_map3,
-    fns_valid,
-    fns_found,
-    fns_index
+    te_st_fns_req,
+    te_st_fns_level,
+    te_st_fns_start,
+    st_fns_map0,
+    st_fns_map1,
+    st_fns_map2,
+    st_fns_map3,
+    st_fns_valid,
+    st_fns_found,
+    st_fns_index
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -42,18 +42,18 @@ module mg_fns (
   input rst_n;
 
   // request
-  input fns_req;
-  input [1:0] fns_level;
-  input [L0_BITS-1:0] fns_start;
-  input [L0_SLOTS-1:0] fns_map0;
-  input [L1_SLOTS-1:0] fns_map1;
-  input [L2_SLOTS-1:0] fns_map2;
-  input [L3_SLOTS-1:0] fns_map3;
+  input te_st_fns_req;
+  input [1:0] te_st_fns_level;
+  input [L0_BITS-1:0] te_st_fns_start;
+  input [L0_SLOTS-1:0] st_fns_map0;
+  input [L1_SLOTS-1:0] st_fns_map1;
+  input [L2_SLOTS-1:0] st_fns_map2;
+  input [L3_SLOTS-1:0] st_fns_map3;
 
   // result
-  output fns_valid;
-  output fns_found;
-  output [L0_BITS-1:0] fns_index;
+  output st_fns_valid;
+  output st_fns_found;
+  output [L0_BITS-1:0] st_fns_index;
 
   localparam [GROUP_BITS-1:0] GROUP_ONE = 1;
 
@@ -104,9 +104,9 @@ module mg_fns (
   endfunction
 
   // level select, upper levels zero-extended
-  wire [L1_SLOTS+L2_SLOTS+L3_SLOTS-1:0] upper_maps = {fns_map3, fns_map2, fns_map1};
-  wire [3*L0_SLOTS-1:0] wide_maps;
-  wire [3*L0_BITS-1:0] wide_starts;
+  wire [L1_SLOTS+L2_SLOTS+L3_SLOTS-1:0] st_upper_maps = {st_fns_map3, st_fns_map2, st_fns_map1};
+  wire [3*L0_SLOTS-1:0] st_wide_maps;
+  wire [3*L0_BITS-1:0] st_wide_starts;
 
   genvar u;
   generate
@@ -116,129 +116,129 @@ module mg_fns (
       localparam OFFSET = (u == 1) ? 0 : (u == 2) ? L1_SLOTS : L1_SLOTS + L2_SLOTS;
 
       if (BITS < L0_BITS) begin : g_widen
-        assign wide_maps[(u-1)*L0_SLOTS+:L0_SLOTS] = {
-          {(L0_SLOTS - SLOTS) {1'b0}}, upper_maps[OFFSET+:SLOTS]
+        assign st_wide_maps[(u-1)*L0_SLOTS+:L0_SLOTS] = {
+          {(L0_SLOTS - SLOTS) {1'b0}}, st_upper_maps[OFFSET+:SLOTS]
         };
-        assign wide_starts[(u-1)*L0_BITS+:L0_BITS] = {
-          {(L0_BITS - BITS) {1'b0}}, fns_start[BITS-1:0]
+        assign st_wide_starts[(u-1)*L0_BITS+:L0_BITS] = {
+          {(L0_BITS - BITS) {1'b0}}, te_st_fns_start[BITS-1:0]
         };
       end else begin : g_same
-        assign wide_maps[(u-1)*L0_SLOTS+:L0_SLOTS] = upper_maps[OFFSET+:SLOTS];
-        assign wide_starts[(u-1)*L0_BITS+:L0_BITS] = fns_start;
+        assign st_wide_maps[(u-1)*L0_SLOTS+:L0_SLOTS] = st_upper_maps[OFFSET+:SLOTS];
+        assign st_wide_starts[(u-1)*L0_BITS+:L0_BITS] = te_st_fns_start;
       end
     end
   endgenerate
 
-  reg [L0_SLOTS-1:0] map_s0;
-  reg [ L0_BITS-1:0] start_s0;
+  reg [L0_SLOTS-1:0] st_map_s0;
+  reg [ L0_BITS-1:0] st_start_s0;
 
   always @(*) begin
-    case (fns_level)
+    case (te_st_fns_level)
       FNS_LEVEL1: begin
-        map_s0   = wide_maps[0+:L0_SLOTS];
-        start_s0 = wide_starts[0+:L0_BITS];
+        st_map_s0   = st_wide_maps[0+:L0_SLOTS];
+        st_start_s0 = st_wide_starts[0+:L0_BITS];
       end
       FNS_LEVEL2: begin
-        map_s0   = wide_maps[L0_SLOTS+:L0_SLOTS];
-        start_s0 = wide_starts[L0_BITS+:L0_BITS];
+        st_map_s0   = st_wide_maps[L0_SLOTS+:L0_SLOTS];
+        st_start_s0 = st_wide_starts[L0_BITS+:L0_BITS];
       end
       FNS_LEVEL3: begin
-        map_s0   = wide_maps[2*L0_SLOTS+:L0_SLOTS];
-        start_s0 = wide_starts[2*L0_BITS+:L0_BITS];
+        st_map_s0   = st_wide_maps[2*L0_SLOTS+:L0_SLOTS];
+        st_start_s0 = st_wide_starts[2*L0_BITS+:L0_BITS];
       end
       default: begin
-        map_s0   = fns_map0;
-        start_s0 = fns_start;
+        st_map_s0   = st_fns_map0;
+        st_start_s0 = te_st_fns_start;
       end
     endcase
   end
 
   // stage 1, mask and search each group
-  wire [GROUPS-1:0] any_s0;
-  wire [GROUPS*GROUP_BITS-1:0] first_s0;
-  wire [GROUP_BITS-1:0] start_bit_s0 = start_s0[GROUP_BITS-1:0];
+  wire [GROUPS-1:0] st_any_s0;
+  wire [GROUPS*GROUP_BITS-1:0] st_first_s0;
+  wire [GROUP_BITS-1:0] st_start_bit_s0 = st_start_s0[GROUP_BITS-1:0];
 
   genvar g;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      wire [GROUP_W-1:0] group_mask;
+      wire [GROUP_W-1:0] st_group_mask;
 
       if (GROUP_SEL_BITS > 0 && g > 0) begin : g_mask
         localparam [GROUP_SEL_BITS-1:0] GROUP_ID = g;
-        wire [GROUP_SEL_BITS-1:0] start_group = start_s0[L0_BITS-1:GROUP_BITS];
-        assign group_mask = (start_group < GROUP_ID) ? {GROUP_W{1'b1}} :
-                            (start_group == GROUP_ID) ? ({GROUP_W{1'b1}} << start_bit_s0) :
+        wire [GROUP_SEL_BITS-1:0] st_start_group = st_start_s0[L0_BITS-1:GROUP_BITS];
+        assign st_group_mask = (st_start_group < GROUP_ID) ? {GROUP_W{1'b1}} :
+                            (st_start_group == GROUP_ID) ? ({GROUP_W{1'b1}} << st_start_bit_s0) :
                             {GROUP_W{1'b0}};
       end else if (GROUP_SEL_BITS > 0) begin : g_mask_first
-        wire [GROUP_SEL_BITS-1:0] start_group = start_s0[L0_BITS-1:GROUP_BITS];
-        assign group_mask = (start_group == {GROUP_SEL_BITS{1'b0}}) ?
-                            ({GROUP_W{1'b1}} << start_bit_s0) : {GROUP_W{1'b0}};
+        wire [GROUP_SEL_BITS-1:0] st_start_group = st_start_s0[L0_BITS-1:GROUP_BITS];
+        assign st_group_mask = (st_start_group == {GROUP_SEL_BITS{1'b0}}) ?
+                            ({GROUP_W{1'b1}} << st_start_bit_s0) : {GROUP_W{1'b0}};
       end else begin : g_single
-        assign group_mask = {GROUP_W{1'b1}} << start_bit_s0;
+        assign st_group_mask = {GROUP_W{1'b1}} << st_start_bit_s0;
       end
 
-      assign {any_s0[g], first_s0[g*GROUP_BITS+:GROUP_BITS]} = group_first(
-          map_s0[g*GROUP_W+:GROUP_W] & group_mask
+      assign {st_any_s0[g], st_first_s0[g*GROUP_BITS+:GROUP_BITS]} = group_first(
+          st_map_s0[g*GROUP_W+:GROUP_W] & st_group_mask
       );
     end
   endgenerate
 
-  reg valid_s1;
-  reg [GROUPS-1:0] any_s1;
-  reg [GROUPS*GROUP_BITS-1:0] first_s1;
+  reg st_valid_s1;
+  reg [GROUPS-1:0] st_any_s1;
+  reg [GROUPS*GROUP_BITS-1:0] st_first_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      any_s1   <= {GROUPS{1'b0}};
-      first_s1 <= {GROUPS * GROUP_BITS{1'b0}};
+      st_valid_s1 <= 1'b0;
+      st_any_s1   <= {GROUPS{1'b0}};
+      st_first_s1 <= {GROUPS * GROUP_BITS{1'b0}};
     end else begin
-      valid_s1 <= fns_req;
-      if (fns_req) begin
-        any_s1   <= any_s0;
-        first_s1 <= first_s0;
+      st_valid_s1 <= te_st_fns_req;
+      if (te_st_fns_req) begin
+        st_any_s1   <= st_any_s0;
+        st_first_s1 <= st_first_s0;
       end
     end
   end
 
   // stage 2, pick the group
-  wire [GROUPS*L0_BITS-1:0] leaf_s1;
-  wire found_s1;
-  wire [L0_BITS-1:0] index_s1;
+  wire [GROUPS*L0_BITS-1:0] st_leaf_s1;
+  wire st_found_s1;
+  wire [L0_BITS-1:0] st_index_s1;
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_leaf
       if (GROUP_SEL_BITS > 0) begin : g_tagged
         localparam [GROUP_SEL_BITS-1:0] GROUP_ID = g;
-        assign leaf_s1[g*L0_BITS+:L0_BITS] = {GROUP_ID, first_s1[g*GROUP_BITS+:GROUP_BITS]};
+        assign st_leaf_s1[g*L0_BITS+:L0_BITS] = {GROUP_ID, st_first_s1[g*GROUP_BITS+:GROUP_BITS]};
       end else begin : g_untagged
-        assign leaf_s1[g*L0_BITS+:L0_BITS] = first_s1[g*GROUP_BITS+:GROUP_BITS];
+        assign st_leaf_s1[g*L0_BITS+:L0_BITS] = st_first_s1[g*GROUP_BITS+:GROUP_BITS];
       end
     end
   endgenerate
 
-  assign {found_s1, index_s1} = group_pick(any_s1, leaf_s1);
+  assign {st_found_s1, st_index_s1} = group_pick(st_any_s1, st_leaf_s1);
 
-  reg valid_s2;
-  reg found_s2;
-  reg [L0_BITS-1:0] index_s2;
+  reg st_valid_s2;
+  reg st_found_s2;
+  reg [L0_BITS-1:0] st_index_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= 1'b0;
-      found_s2 <= 1'b0;
-      index_s2 <= {L0_BITS{1'b0}};
+      st_valid_s2 <= 1'b0;
+      st_found_s2 <= 1'b0;
+      st_index_s2 <= {L0_BITS{1'b0}};
     end else begin
-      valid_s2 <= valid_s1;
-      if (valid_s1) begin
-        found_s2 <= found_s1;
-        index_s2 <= found_s1 ? index_s1 : {L0_BITS{1'b0}};
+      st_valid_s2 <= st_valid_s1;
+      if (st_valid_s1) begin
+        st_found_s2 <= st_found_s1;
+        st_index_s2 <= st_found_s1 ? st_index_s1 : {L0_BITS{1'b0}};
       end
     end
   end
 
-  assign fns_valid = valid_s2;
-  assign fns_found = found_s2;
-  assign fns_index = index_s2;
+  assign st_fns_valid = st_valid_s2;
+  assign st_fns_found = st_found_s2;
+  assign st_fns_index = st_index_s2;
 
 endmodule

@@ -1,6 +1,6 @@
 // Next, prev and info words of every node, each array in its own 1R1W RAM
-// with SECDED. Writes are encoded at P6 on three independent ports. A read
-// issued at P1 gives corrected words and error flags in P2, plus the raw next
+// with SECDED. Writes are encoded at S6 on three independent ports. A read
+// issued at S1 gives corrected words and error flags in S2, plus the raw next
 // bits so that a chained POP can take its address without a decoder.
 module mg_node_store (
     clk,
@@ -44,7 +44,7 @@ module mg_node_store (
   input rst_n;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // read, address at P1, words at P2
+  // read, address at S1, words at S2
   input le_ns_rd_en;
   input [NODE_AW-1:0] le_ns_rd_node;
   output [NODE_AW-1:0] ns_raw_next;
@@ -54,7 +54,7 @@ module mg_node_store (
   output [2:0] ns_sbe;
   output [2:0] ns_dbe;
 
-  // writes at P6
+  // writes at S6
   input le_ns_next_we;
   input [NODE_AW-1:0] le_ns_next_addr;
   input [NODE_AW-1:0] le_ns_next_data;
@@ -65,19 +65,19 @@ module mg_node_store (
   input [NODE_AW-1:0] le_ns_info_addr;
   input [INFO_W-1:0] le_ns_info_data;
 
-  wire [ PTR_CODE_W-1:0] next_wr_code;
-  wire [ PTR_CODE_W-1:0] prev_wr_code;
-  wire [INFO_CODE_W-1:0] info_wr_code;
-  wire [ PTR_CODE_W-1:0] next_rd_code;
-  wire [ PTR_CODE_W-1:0] prev_rd_code;
-  wire [INFO_CODE_W-1:0] info_rd_code;
+  wire [ PTR_CODE_W-1:0] ns_next_wr_code;
+  wire [ PTR_CODE_W-1:0] ns_prev_wr_code;
+  wire [INFO_CODE_W-1:0] ns_info_wr_code;
+  wire [ PTR_CODE_W-1:0] ns_next_rd_code;
+  wire [ PTR_CODE_W-1:0] ns_prev_rd_code;
+  wire [INFO_CODE_W-1:0] ns_info_rd_code;
 
   // next array
   mg_secded_enc #(
       .DATA_W(NODE_AW)
   ) u_next_enc (
       .data(le_ns_next_data),
-      .code(next_wr_code)
+      .code(ns_next_wr_code)
   );
 
   mg_ram_1r1w #(
@@ -87,29 +87,29 @@ module mg_node_store (
       .clk(clk),
       .rd_en(le_ns_rd_en),
       .rd_addr(le_ns_rd_node),
-      .rd_data(next_rd_code),
+      .rd_data(ns_next_rd_code),
       .wr_en(le_ns_next_we),
       .wr_addr(le_ns_next_addr),
-      .wr_data(next_wr_code)
+      .wr_data(ns_next_wr_code)
   );
 
   mg_secded_dec #(
       .DATA_W(NODE_AW)
   ) u_next_dec (
-      .code(next_rd_code),
+      .code(ns_next_rd_code),
       .data(ns_next),
       .single_err(ns_sbe[NS_NEXT]),
       .double_err(ns_dbe[NS_NEXT])
   );
 
-  assign ns_raw_next = next_rd_code[NODE_AW-1:0];
+  assign ns_raw_next = ns_next_rd_code[NODE_AW-1:0];
 
   // prev array
   mg_secded_enc #(
       .DATA_W(NODE_AW)
   ) u_prev_enc (
       .data(le_ns_prev_data),
-      .code(prev_wr_code)
+      .code(ns_prev_wr_code)
   );
 
   mg_ram_1r1w #(
@@ -119,16 +119,16 @@ module mg_node_store (
       .clk(clk),
       .rd_en(le_ns_rd_en),
       .rd_addr(le_ns_rd_node),
-      .rd_data(prev_rd_code),
+      .rd_data(ns_prev_rd_code),
       .wr_en(le_ns_prev_we),
       .wr_addr(le_ns_prev_addr),
-      .wr_data(prev_wr_code)
+      .wr_data(ns_prev_wr_code)
   );
 
   mg_secded_dec #(
       .DATA_W(NODE_AW)
   ) u_prev_dec (
-      .code(prev_rd_code),
+      .code(ns_prev_rd_code),
       .data(ns_prev),
       .single_err(ns_sbe[NS_PREV]),
       .double_err(ns_dbe[NS_PREV])
@@ -139,7 +139,7 @@ module mg_node_store (
       .DATA_W(INFO_W)
   ) u_info_enc (
       .data(le_ns_info_data),
-      .code(info_wr_code)
+      .code(ns_info_wr_code)
   );
 
   mg_ram_1r1w #(
@@ -149,16 +149,16 @@ module mg_node_store (
       .clk(clk),
       .rd_en(le_ns_rd_en),
       .rd_addr(le_ns_rd_node),
-      .rd_data(info_rd_code),
+      .rd_data(ns_info_rd_code),
       .wr_en(le_ns_info_we),
       .wr_addr(le_ns_info_addr),
-      .wr_data(info_wr_code)
+      .wr_data(ns_info_wr_code)
   );
 
   mg_secded_dec #(
       .DATA_W(INFO_W)
   ) u_info_dec (
-      .code(info_rd_code),
+      .code(ns_info_rd_code),
       .data(ns_info),
       .single_err(ns_sbe[NS_INFO]),
       .double_err(ns_dbe[NS_INFO])

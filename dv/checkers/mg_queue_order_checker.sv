@@ -467,14 +467,14 @@ bind mg_fns mg_fns_order_checker #(
 ) u_fns_order_checker (
     .clk      (clk),
     .rst_n    (rst_n),
-    .fns_req  (fns_req),
-    .fns_level(fns_level),
-    .fns_start(fns_start),
-    .fns_map0 (fns_map0),
-    .fns_map1 (fns_map1),
-    .fns_map2 (fns_map2),
-    .fns_map3 (fns_map3),
-    .fns_valid(fns_valid),
-    .fns_found(fns_found),
-    .fns_index(fns_index)
+    .fns_req  (te_st_fns_req),
+    .fns_level(te_st_fns_level),
+    .fns_start(te_st_fns_start),
+    .fns_map0 (st_fns_map0),
+    .fns_map1 (st_fns_map1),
+    .fns_map2 (st_fns_map2),
+    .fns_map3 (st_fns_map3),
+    .fns_valid(st_fns_valid),
+    .fns_found(st_fns_found),
+    .fns_index(st_fns_index)
 );

@@ -175,16 +175,16 @@ module tb_storage_size #(
   ) u_fns (
       .clk(clk),
       .rst_n(rst_n),
-      .fns_req(fn_req),
-      .fns_level(fn_level),
-      .fns_start(fn_start[L0_BITS-1:0]),
-      .fns_map0(fn_map0[L0_SLOTS-1:0]),
-      .fns_map1(fn_map1[L1_SLOTS-1:0]),
-      .fns_map2(fn_map2[L2_SLOTS-1:0]),
-      .fns_map3(fn_map3[L3_SLOTS-1:0]),
-      .fns_valid(fn_valid),
-      .fns_found(fn_found),
-      .fns_index(fn_index[L0_BITS-1:0])
+      .te_st_fns_req(fn_req),
+      .te_st_fns_level(fn_level),
+      .te_st_fns_start(fn_start[L0_BITS-1:0]),
+      .st_fns_map0(fn_map0[L0_SLOTS-1:0]),
+      .st_fns_map1(fn_map1[L1_SLOTS-1:0]),
+      .st_fns_map2(fn_map2[L2_SLOTS-1:0]),
+      .st_fns_map3(fn_map3[L3_SLOTS-1:0]),
+      .st_fns_valid(fn_valid),
+      .st_fns_found(fn_found),
+      .st_fns_index(fn_index[L0_BITS-1:0])
   );
 
   if (L0_BITS < 8) begin : g_index_pad
