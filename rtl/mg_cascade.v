@@ -113,258 +113,258 @@ module mg_cascade (
   output te_casc_withdraw;
   output [1:0] te_casc_level;
 
-  reg [CS_W-1:0] state;
-  reg [1:0] level;
-  reg [LIST_W-1:0] src;
-  reg [L0_BITS-1:0] slot;
-  reg [AGE_W-1:0] age;
-  reg pending;
-  reg checkout_wait;
-  reg [FLIGHT_W-1:0] moves_out;
-  reg [COUNT_W-1:0] uncovered;
-  reg resync;
-  reg chain_ok;
-  reg [NODE_AW-1:0] next_head;
-  reg [NODE_AW-1:0] last_head;
-  reg [COUNT_W-1:0] last_count;
-  reg [WAIT_W-1:0] checkin_wait;
-  reg held_occupied;
+  reg [CS_W-1:0] te_state;
+  reg [1:0] te_level;
+  reg [LIST_W-1:0] te_src;
+  reg [L0_BITS-1:0] te_slot;
+  reg [AGE_W-1:0] te_age;
+  reg te_pending;
+  reg te_checkout_wait;
+  reg [FLIGHT_W-1:0] te_moves_out;
+  reg [COUNT_W-1:0] te_uncovered;
+  reg te_resync;
+  reg te_chain_ok;
+  reg [NODE_AW-1:0] te_next_head;
+  reg [NODE_AW-1:0] te_last_head;
+  reg [COUNT_W-1:0] te_last_count;
+  reg [WAIT_W-1:0] te_checkin_wait;
+  reg te_held_occupied;
 
   // Results of our own operations
-  wire in_move = (state == CS_MOVE);
-  wire checkout_result = te_res_valid & in_move & checkout_wait & (le_res_code == LOP_CHECKOUT);
-  wire move_result = te_res_valid & in_move & (moves_out != 0) & (le_res_code == LOP_MOVE);
-  wire move_ok = (le_res_status == RES_OK);
-  wire move_grant = te_casc_granted & in_move;
+  wire te_in_move = (te_state == CS_MOVE);
+  wire te_checkout_result = te_res_valid & te_in_move & te_checkout_wait & (le_res_code == LOP_CHECKOUT);
+  wire te_move_result = te_res_valid & te_in_move & (te_moves_out != 0) & (le_res_code == LOP_MOVE);
+  wire te_move_ok = (le_res_status == RES_OK);
+  wire te_move_grant = te_casc_granted & te_in_move;
 
   // Nodes left after a MOVE result, less the MOVEs still in flight behind it
-  wire [FLIGHT_W-1:0] flight_after = moves_out - FLIGHT_ONE + {{(FLIGHT_W - 1) {1'b0}}, move_grant};
-  wire [COUNT_W:0] left_after = {1'b0, le_res_count} -
-    {{(COUNT_W + 1 - FLIGHT_W) {1'b0}}, flight_after};
-  wire [COUNT_W-1:0] uncovered_after = left_after[COUNT_W] ? {COUNT_W{1'b0}} :
-    left_after[COUNT_W-1:0];
-  wire chain_now = chain_ok | move_grant;
+  wire [FLIGHT_W-1:0] te_flight_after = te_moves_out - FLIGHT_ONE + {{(FLIGHT_W - 1) {1'b0}}, te_move_grant};
+  wire [COUNT_W:0] te_left_after = {1'b0, le_res_count} -
+    {{(COUNT_W + 1 - FLIGHT_W) {1'b0}}, te_flight_after};
+  wire [COUNT_W-1:0] te_uncovered_after = te_left_after[COUNT_W] ? {COUNT_W{1'b0}} :
+    te_left_after[COUNT_W-1:0];
+  wire te_chain_now = te_chain_ok | te_move_grant;
 
   // Whether a node is left uncovered after this cycle, without the subtract
-  wire result_left = (|le_res_count[COUNT_W-1:FLIGHT_W]) |
-    (le_res_count[FLIGHT_W-1:0] > flight_after);
-  wire taken_left = (uncovered != 0) & ~(move_grant & (uncovered == COUNT_ONE));
-  wire left_now = (move_result & move_ok & ~resync) ? result_left : taken_left;
+  wire te_result_left = (|le_res_count[COUNT_W-1:FLIGHT_W]) |
+    (le_res_count[FLIGHT_W-1:0] > te_flight_after);
+  wire te_taken_left = (te_uncovered != 0) & ~(te_move_grant & (te_uncovered == COUNT_ONE));
+  wire te_left_now = (te_move_result & te_move_ok & ~te_resync) ? te_result_left : te_taken_left;
 
   // Source occupancy from the find-next-set
-  wire occupied = st_fns_found & (st_fns_index == slot);
-  wire check_result = (state == CS_CHECK) & te_casc_fns_valid;
+  wire te_occupied = st_fns_found & (st_fns_index == te_slot);
+  wire te_check_result = (te_state == CS_CHECK) & te_casc_fns_valid;
 
   // Operation loads
-  wire can_load = ~(pending & ~te_casc_granted) & ~te_tick_busy & ~te_abandon;
-  wire move_phase_ready = in_move & ~checkout_wait & ~resync & ~move_result & ~move_grant;
-  wire load_move = in_move & ~checkout_wait & ~resync & can_load & left_now &
-    ~(move_result & ~move_ok);
-  wire load_checkin_from_move = move_phase_ready & can_load & (uncovered == 0) & (moves_out == 0);
-  wire load_checkin_again = (state == CS_CHECKIN) & can_load & ~te_casc_granted;
+  wire te_can_load = ~(te_pending & ~te_casc_granted) & ~te_tick_busy & ~te_abandon;
+  wire te_move_phase_ready = te_in_move & ~te_checkout_wait & ~te_resync & ~te_move_result & ~te_move_grant;
+  wire te_load_move = te_in_move & ~te_checkout_wait & ~te_resync & te_can_load & te_left_now &
+    ~(te_move_result & ~te_move_ok);
+  wire te_load_checkin_from_move = te_move_phase_ready & te_can_load & (te_uncovered == 0) & (te_moves_out == 0);
+  wire te_load_checkin_again = (te_state == CS_CHECKIN) & te_can_load & ~te_casc_granted;
   // A source check that cannot go on at once is held until the frontier
   // behind it is needed and the port is free, for as long as it is fresh.
-  wire held = (state == CS_HELD);
-  wire held_stale = held & (age >= AGE_FRESH);
-  wire start_ok = can_load & te_casc_go;
-  wire load_advance = start_ok & ((check_result & ~occupied) | (held & ~held_stale & ~held_occupied));
-  wire load_checkout = start_ok & ((check_result & occupied) | (held & ~held_stale & held_occupied));
-  wire load_checkin = load_checkin_from_move | load_checkin_again;
+  wire te_held = (te_state == CS_HELD);
+  wire te_held_stale = te_held & (te_age >= AGE_FRESH);
+  wire te_start_ok = te_can_load & te_casc_go;
+  wire te_load_advance = te_start_ok & ((te_check_result & ~te_occupied) | (te_held & ~te_held_stale & ~te_held_occupied));
+  wire te_load_checkout = te_start_ok & ((te_check_result & te_occupied) | (te_held & ~te_held_stale & te_held_occupied));
+  wire te_load_checkin = te_load_checkin_from_move | te_load_checkin_again;
 
   // Withdrawals: a stale ADVANCE, or a CHECKIN that a late LINK or a
   // waiting TICK keeps from its grant
-  wire advance_stale = (state == CS_ADVANCE) & pending & ~te_casc_granted & (age >= AGE_FRESH);
-  wire checkin_blocked = (state == CS_CHECKIN) & pending & ~te_casc_granted &
-    (checkin_wait == CHECKIN_SETTLE);
-  wire checkin_resume = checkin_blocked & (te_co_count != 0);
-  wire checkin_yield = checkin_blocked & ~checkin_resume & te_tick_want;
+  wire te_advance_stale = (te_state == CS_ADVANCE) & te_pending & ~te_casc_granted & (te_age >= AGE_FRESH);
+  wire te_checkin_blocked = (te_state == CS_CHECKIN) & te_pending & ~te_casc_granted &
+    (te_checkin_wait == CHECKIN_SETTLE);
+  wire te_checkin_resume = te_checkin_blocked & (te_co_count != 0);
+  wire te_checkin_yield = te_checkin_blocked & ~te_checkin_resume & te_tick_want;
 
-  reg [LOP_W-1:0] load_code;
+  reg [LOP_W-1:0] te_load_code;
   always @(*) begin
-    if (load_advance) begin
-      load_code = LOP_ADVANCE;
-    end else if (load_checkout) begin
-      load_code = LOP_CHECKOUT;
-    end else if (load_checkin) begin
-      load_code = LOP_CHECKIN;
+    if (te_load_advance) begin
+      te_load_code = LOP_ADVANCE;
+    end else if (te_load_checkout) begin
+      te_load_code = LOP_CHECKOUT;
+    end else if (te_load_checkin) begin
+      te_load_code = LOP_CHECKIN;
     end else begin
-      load_code = LOP_MOVE;
+      te_load_code = LOP_MOVE;
     end
   end
 
   // Sequencer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= CS_IDLE;
-      level <= 2'd0;
-      src <= {LIST_W{1'b0}};
-      slot <= {L0_BITS{1'b0}};
-      age <= {AGE_W{1'b0}};
-      pending <= 1'b0;
-      checkout_wait <= 1'b0;
-      moves_out <= {FLIGHT_W{1'b0}};
-      uncovered <= {COUNT_W{1'b0}};
-      resync <= 1'b0;
-      chain_ok <= 1'b0;
-      next_head <= {NODE_AW{1'b0}};
-      last_head <= {NODE_AW{1'b0}};
-      last_count <= {COUNT_W{1'b0}};
-      checkin_wait <= {WAIT_W{1'b0}};
-      held_occupied <= 1'b0;
+      te_state <= CS_IDLE;
+      te_level <= 2'd0;
+      te_src <= {LIST_W{1'b0}};
+      te_slot <= {L0_BITS{1'b0}};
+      te_age <= {AGE_W{1'b0}};
+      te_pending <= 1'b0;
+      te_checkout_wait <= 1'b0;
+      te_moves_out <= {FLIGHT_W{1'b0}};
+      te_uncovered <= {COUNT_W{1'b0}};
+      te_resync <= 1'b0;
+      te_chain_ok <= 1'b0;
+      te_next_head <= {NODE_AW{1'b0}};
+      te_last_head <= {NODE_AW{1'b0}};
+      te_last_count <= {COUNT_W{1'b0}};
+      te_checkin_wait <= {WAIT_W{1'b0}};
+      te_held_occupied <= 1'b0;
     end else if (te_abandon) begin
-      state <= CS_IDLE;
-      pending <= 1'b0;
-      checkout_wait <= 1'b0;
-      moves_out <= {FLIGHT_W{1'b0}};
-      uncovered <= {COUNT_W{1'b0}};
-      resync <= 1'b0;
-      chain_ok <= 1'b0;
-      checkin_wait <= {WAIT_W{1'b0}};
+      te_state <= CS_IDLE;
+      te_pending <= 1'b0;
+      te_checkout_wait <= 1'b0;
+      te_moves_out <= {FLIGHT_W{1'b0}};
+      te_uncovered <= {COUNT_W{1'b0}};
+      te_resync <= 1'b0;
+      te_chain_ok <= 1'b0;
+      te_checkin_wait <= {WAIT_W{1'b0}};
     end else begin
-      if (age != {AGE_W{1'b1}}) begin
-        age <= age + 1'b1;
+      if (te_age != {AGE_W{1'b1}}) begin
+        te_age <= te_age + 1'b1;
       end
 
-      case (state)
+      case (te_state)
         CS_IDLE: begin
           if (te_casc_start) begin
-            state <= CS_CHECK;
-            level <= te_casc_start_level;
-            src   <= te_casc_start_src;
-            slot  <= te_casc_start_slot;
-            age   <= {AGE_W{1'b0}};
+            te_state <= CS_CHECK;
+            te_level <= te_casc_start_level;
+            te_src   <= te_casc_start_src;
+            te_slot  <= te_casc_start_slot;
+            te_age   <= {AGE_W{1'b0}};
           end
         end
 
         CS_CHECK: begin
-          if (load_advance) begin
-            state   <= CS_ADVANCE;
-            pending <= 1'b1;
-          end else if (load_checkout) begin
-            state   <= CS_CHECKOUT;
-            pending <= 1'b1;
-          end else if (check_result) begin
-            state <= CS_HELD;
-            held_occupied <= occupied;
+          if (te_load_advance) begin
+            te_state   <= CS_ADVANCE;
+            te_pending <= 1'b1;
+          end else if (te_load_checkout) begin
+            te_state   <= CS_CHECKOUT;
+            te_pending <= 1'b1;
+          end else if (te_check_result) begin
+            te_state <= CS_HELD;
+            te_held_occupied <= te_occupied;
           end
         end
 
         CS_HELD: begin
-          if (load_advance) begin
-            state   <= CS_ADVANCE;
-            pending <= 1'b1;
-          end else if (load_checkout) begin
-            state   <= CS_CHECKOUT;
-            pending <= 1'b1;
-          end else if (held_stale) begin
-            state <= CS_IDLE;
+          if (te_load_advance) begin
+            te_state   <= CS_ADVANCE;
+            te_pending <= 1'b1;
+          end else if (te_load_checkout) begin
+            te_state   <= CS_CHECKOUT;
+            te_pending <= 1'b1;
+          end else if (te_held_stale) begin
+            te_state <= CS_IDLE;
           end
         end
 
         CS_ADVANCE: begin
-          if (te_casc_granted | advance_stale) begin
-            state   <= CS_IDLE;
-            pending <= 1'b0;
+          if (te_casc_granted | te_advance_stale) begin
+            te_state   <= CS_IDLE;
+            te_pending <= 1'b0;
           end
         end
 
         CS_CHECKOUT: begin
           if (te_casc_granted) begin
-            state <= CS_MOVE;
-            pending <= 1'b0;
-            checkout_wait <= 1'b1;
-            moves_out <= {FLIGHT_W{1'b0}};
-            resync <= 1'b0;
-            chain_ok <= 1'b0;
+            te_state <= CS_MOVE;
+            te_pending <= 1'b0;
+            te_checkout_wait <= 1'b1;
+            te_moves_out <= {FLIGHT_W{1'b0}};
+            te_resync <= 1'b0;
+            te_chain_ok <= 1'b0;
           end
         end
 
         CS_MOVE: begin
-          if (checkout_result) begin
-            checkout_wait <= 1'b0;
-            next_head <= le_res_head;
-            uncovered <= le_res_count;
+          if (te_checkout_result) begin
+            te_checkout_wait <= 1'b0;
+            te_next_head <= le_res_head;
+            te_uncovered <= le_res_count;
           end
 
-          if (move_result) begin
-            last_head  <= le_res_head;
-            last_count <= le_res_count;
+          if (te_move_result) begin
+            te_last_head  <= le_res_head;
+            te_last_count <= le_res_count;
           end
 
           // Count bookkeeping
-          if (move_result & ~move_ok) begin
-            resync <= 1'b1;
-          end else if (move_result & ~resync) begin
-            uncovered <= uncovered_after;
-          end else if (move_grant & (uncovered != 0)) begin
-            uncovered <= uncovered - COUNT_ONE;
+          if (te_move_result & ~te_move_ok) begin
+            te_resync <= 1'b1;
+          end else if (te_move_result & ~te_resync) begin
+            te_uncovered <= te_uncovered_after;
+          end else if (te_move_grant & (te_uncovered != 0)) begin
+            te_uncovered <= te_uncovered - COUNT_ONE;
           end
 
-          if (move_grant & ~move_result) begin
-            moves_out <= moves_out + FLIGHT_ONE;
-          end else if (move_result & ~move_grant) begin
-            moves_out <= moves_out - FLIGHT_ONE;
+          if (te_move_grant & ~te_move_result) begin
+            te_moves_out <= te_moves_out + FLIGHT_ONE;
+          end else if (te_move_result & ~te_move_grant) begin
+            te_moves_out <= te_moves_out - FLIGHT_ONE;
           end
 
           // Restart without chain once every MOVE behind a mismatch is back
-          if (resync & ~move_result & ~pending & (moves_out == 0)) begin
-            resync <= 1'b0;
-            chain_ok <= 1'b0;
-            next_head <= last_head;
-            uncovered <= last_count;
+          if (te_resync & ~te_move_result & ~te_pending & (te_moves_out == 0)) begin
+            te_resync <= 1'b0;
+            te_chain_ok <= 1'b0;
+            te_next_head <= te_last_head;
+            te_uncovered <= te_last_count;
           end
 
-          if (load_move) begin
-            pending  <= 1'b1;
-            chain_ok <= chain_now;
-          end else if (move_grant) begin
-            pending  <= 1'b0;
-            chain_ok <= 1'b1;
-          end else if (load_checkin_from_move) begin
-            state <= CS_CHECKIN;
-            pending <= 1'b1;
-            checkin_wait <= {WAIT_W{1'b0}};
+          if (te_load_move) begin
+            te_pending  <= 1'b1;
+            te_chain_ok <= te_chain_now;
+          end else if (te_move_grant) begin
+            te_pending  <= 1'b0;
+            te_chain_ok <= 1'b1;
+          end else if (te_load_checkin_from_move) begin
+            te_state <= CS_CHECKIN;
+            te_pending <= 1'b1;
+            te_checkin_wait <= {WAIT_W{1'b0}};
           end
         end
 
         CS_CHECKIN: begin
-          if (pending & (checkin_wait != CHECKIN_SETTLE)) begin
-            checkin_wait <= checkin_wait + 1'b1;
+          if (te_pending & (te_checkin_wait != CHECKIN_SETTLE)) begin
+            te_checkin_wait <= te_checkin_wait + 1'b1;
           end
 
           if (te_casc_granted) begin
-            state   <= CS_IDLE;
-            pending <= 1'b0;
-          end else if (checkin_resume) begin
-            state <= CS_MOVE;
-            pending <= 1'b0;
-            chain_ok <= 1'b0;
-            next_head <= te_co_head;
-            uncovered <= te_co_count;
-          end else if (checkin_yield) begin
-            pending <= 1'b0;
-          end else if (load_checkin_again) begin
-            pending <= 1'b1;
-            checkin_wait <= {WAIT_W{1'b0}};
+            te_state   <= CS_IDLE;
+            te_pending <= 1'b0;
+          end else if (te_checkin_resume) begin
+            te_state <= CS_MOVE;
+            te_pending <= 1'b0;
+            te_chain_ok <= 1'b0;
+            te_next_head <= te_co_head;
+            te_uncovered <= te_co_count;
+          end else if (te_checkin_yield) begin
+            te_pending <= 1'b0;
+          end else if (te_load_checkin_again) begin
+            te_pending <= 1'b1;
+            te_checkin_wait <= {WAIT_W{1'b0}};
           end
         end
 
         default: begin
-          state <= CS_IDLE;
+          te_state <= CS_IDLE;
         end
       endcase
     end
   end
 
-  assign te_casc_idle = (state == CS_IDLE);
-  assign te_casc_reserve = (state == CS_CHECK);
-  assign te_casc_load = load_advance | load_checkout | load_checkin | load_move;
-  assign te_casc_code = load_code;
-  assign te_casc_node = chain_now ? {NODE_AW{1'b0}} : next_head;
-  assign te_casc_chain = chain_now;
-  assign te_casc_chk = load_advance | load_checkin;
-  assign te_casc_src = src;
-  assign te_casc_withdraw = advance_stale | checkin_resume | checkin_yield;
-  assign te_casc_level = level;
+  assign te_casc_idle = (te_state == CS_IDLE);
+  assign te_casc_reserve = (te_state == CS_CHECK);
+  assign te_casc_load = te_load_advance | te_load_checkout | te_load_checkin | te_load_move;
+  assign te_casc_code = te_load_code;
+  assign te_casc_node = te_chain_now ? {NODE_AW{1'b0}} : te_next_head;
+  assign te_casc_chain = te_chain_now;
+  assign te_casc_chk = te_load_advance | te_load_checkin;
+  assign te_casc_src = te_src;
+  assign te_casc_withdraw = te_advance_stale | te_checkin_resume | te_checkin_yield;
+  assign te_casc_level = te_level;
 
 endmodule

@@ -84,28 +84,28 @@ module mg_close_queue (
   output [L0_BITS-1:0] te_close_slot;
 
   // Issue bus, registered as it comes
-  reg iss_valid_q;
-  reg [SRC_W-1:0] iss_src_q;
-  reg [LOP_W-1:0] iss_code_q;
-  reg [SESS_BITS-1:0] iss_bucket_q;
-  reg [WHEEL_BITS-1:0] iss_key_q;
-  reg [CLASS_W-1:0] iss_class_q;
+  reg te_iss_valid_q;
+  reg [SRC_W-1:0] te_iss_src_q;
+  reg [LOP_W-1:0] te_iss_code_q;
+  reg [SESS_BITS-1:0] te_iss_bucket_q;
+  reg [WHEEL_BITS-1:0] te_iss_key_q;
+  reg [CLASS_W-1:0] te_iss_class_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_valid_q <= 1'b0;
-      iss_src_q <= SRC_FE;
-      iss_code_q <= LOP_NOP;
-      iss_bucket_q <= {SESS_BITS{1'b0}};
-      iss_key_q <= {WHEEL_BITS{1'b0}};
-      iss_class_q <= CLASS_TIME;
+      te_iss_valid_q <= 1'b0;
+      te_iss_src_q <= SRC_FE;
+      te_iss_code_q <= LOP_NOP;
+      te_iss_bucket_q <= {SESS_BITS{1'b0}};
+      te_iss_key_q <= {WHEEL_BITS{1'b0}};
+      te_iss_class_q <= CLASS_TIME;
     end else begin
-      iss_valid_q <= le_iss_valid;
-      iss_src_q <= le_iss_src;
-      iss_code_q <= le_iss_code;
-      iss_bucket_q <= le_iss_list[SESS_BITS-1:0];
-      iss_key_q <= le_iss_key[WHEEL_BITS-1:0];
-      iss_class_q <= le_iss_class;
+      te_iss_valid_q <= le_iss_valid;
+      te_iss_src_q <= le_iss_src;
+      te_iss_code_q <= le_iss_code;
+      te_iss_bucket_q <= le_iss_list[SESS_BITS-1:0];
+      te_iss_key_q <= le_iss_key[WHEEL_BITS-1:0];
+      te_iss_class_q <= le_iss_class;
     end
   end
 
@@ -113,90 +113,90 @@ module mg_close_queue (
   // A CLOSE issues in a cycle without a TICK grant and the front end is never
   // granted right after it, so cur and the bucket binding still hold the
   // values the CLOSE was placed against.
-  wire take = iss_valid_q & (iss_src_q == SRC_FE) & (iss_code_q == LOP_CLOSE);
-  wire take_late = (iss_class_q != CLASS_TIME);
-  wire take_wrap = (iss_key_q <= te_cur[WHEEL_BITS-1:0]);
-  wire [CLOSE_T_W-1:0] take_tick = {te_cur[WHEEL_BITS] ^ take_wrap, iss_key_q};
-  wire [LIST_W-1:0] take_list = ss_bucket_list[iss_bucket_q*LIST_W+:LIST_W];
+  wire te_take = te_iss_valid_q & (te_iss_src_q == SRC_FE) & (te_iss_code_q == LOP_CLOSE);
+  wire te_take_late = (te_iss_class_q != CLASS_TIME);
+  wire te_take_wrap = (te_iss_key_q <= te_cur[WHEEL_BITS-1:0]);
+  wire [CLOSE_T_W-1:0] te_take_tick = {te_cur[WHEEL_BITS] ^ te_take_wrap, te_iss_key_q};
+  wire [LIST_W-1:0] te_take_list = ss_bucket_list[te_iss_bucket_q*LIST_W+:LIST_W];
 
   // Queue
-  reg [CLOSE_E_W-1:0] entries[0:CLOSE_DEPTH-1];
-  reg [CLOSE_AW-1:0] head;
-  reg [CLOSE_AW-1:0] tail;
-  reg [CLOSE_AW:0] count;
+  reg [CLOSE_E_W-1:0] te_entries[0:CLOSE_DEPTH-1];
+  reg [CLOSE_AW-1:0] te_head;
+  reg [CLOSE_AW-1:0] te_tail;
+  reg [CLOSE_AW:0] te_count;
 
   always @(posedge clk) begin
-    if (take) begin
-      entries[tail] <= {take_late, take_tick, take_list};
+    if (te_take) begin
+      te_entries[te_tail] <= {te_take_late, te_take_tick, te_take_list};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head  <= {CLOSE_AW{1'b0}};
-      tail  <= {CLOSE_AW{1'b0}};
-      count <= {(CLOSE_AW + 1) {1'b0}};
+      te_head  <= {CLOSE_AW{1'b0}};
+      te_tail  <= {CLOSE_AW{1'b0}};
+      te_count <= {(CLOSE_AW + 1) {1'b0}};
     end else begin
-      if (take) begin
-        tail <= tail + PTR_ONE;
+      if (te_take) begin
+        te_tail <= te_tail + PTR_ONE;
       end
       if (te_push_grant) begin
-        head <= head + PTR_ONE;
+        te_head <= te_head + PTR_ONE;
       end
-      if (take & ~te_push_grant) begin
-        count <= count + COUNT_ONE;
-      end else if (te_push_grant & ~take) begin
-        count <= count - COUNT_ONE;
+      if (te_take & ~te_push_grant) begin
+        te_count <= te_count + COUNT_ONE;
+      end else if (te_push_grant & ~te_take) begin
+        te_count <= te_count - COUNT_ONE;
       end
     end
   end
 
   // Head copy and its flags
-  reg head_valid_q;
-  reg head_late_q;
-  reg [CLOSE_T_W-1:0] head_tick_q;
-  reg [LIST_W-1:0] head_list_q;
-  reg due_q;
-  reg clip_q;
-  reg [L0_BITS-1:0] slot_q;
-  reg [SETTLE_W-1:0] settle;
+  reg te_head_valid_q;
+  reg te_head_late_q;
+  reg [CLOSE_T_W-1:0] te_head_tick_q;
+  reg [LIST_W-1:0] te_head_list_q;
+  reg te_due_q;
+  reg te_clip_q;
+  reg [L0_BITS-1:0] te_slot_q;
+  reg [SETTLE_W-1:0] te_settle;
 
-  wire [CLOSE_E_W-1:0] head_entry = entries[head];
-  wire [CLOSE_T_W-1:0] head_behind = te_cur[CLOSE_T_W-1:0] - head_tick_q;
-  wire head_reached = ~head_behind[CLOSE_T_W-1];
-  wire head_in_page = (head_tick_q[CLOSE_T_W-1:PAGE_SHIFT] == te_cur_next[CLOSE_T_W-1:PAGE_SHIFT]);
+  wire [CLOSE_E_W-1:0] te_head_entry = te_entries[te_head];
+  wire [CLOSE_T_W-1:0] te_head_behind = te_cur[CLOSE_T_W-1:0] - te_head_tick_q;
+  wire te_head_reached = ~te_head_behind[CLOSE_T_W-1];
+  wire te_head_in_page = (te_head_tick_q[CLOSE_T_W-1:PAGE_SHIFT] == te_cur_next[CLOSE_T_W-1:PAGE_SHIFT]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q <= 1'b0;
-      head_late_q <= 1'b0;
-      head_tick_q <= {CLOSE_T_W{1'b0}};
-      head_list_q <= {LIST_W{1'b0}};
-      due_q <= 1'b0;
-      clip_q <= 1'b0;
-      slot_q <= {L0_BITS{1'b0}};
-      settle <= {SETTLE_W{1'b0}};
+      te_head_valid_q <= 1'b0;
+      te_head_late_q <= 1'b0;
+      te_head_tick_q <= {CLOSE_T_W{1'b0}};
+      te_head_list_q <= {LIST_W{1'b0}};
+      te_due_q <= 1'b0;
+      te_clip_q <= 1'b0;
+      te_slot_q <= {L0_BITS{1'b0}};
+      te_settle <= {SETTLE_W{1'b0}};
     end else begin
-      head_valid_q <= (count != {(CLOSE_AW + 1) {1'b0}});
-      head_late_q <= head_entry[CLOSE_E_W-1] | (count > CLOSE_LATE_COUNT);
-      head_tick_q <= head_entry[LIST_W+:CLOSE_T_W];
-      head_list_q <= head_entry[LIST_W-1:0];
-      due_q <= head_valid_q & (head_late_q | head_reached);
-      clip_q <= head_valid_q & ~head_late_q & head_in_page;
-      slot_q <= head_tick_q[L0_BITS-1:0];
-      if (take | te_push_grant) begin
-        settle <= HEAD_SETTLE;
-      end else if (settle != {SETTLE_W{1'b0}}) begin
-        settle <= settle - 1'b1;
+      te_head_valid_q <= (te_count != {(CLOSE_AW + 1) {1'b0}});
+      te_head_late_q <= te_head_entry[CLOSE_E_W-1] | (te_count > CLOSE_LATE_COUNT);
+      te_head_tick_q <= te_head_entry[LIST_W+:CLOSE_T_W];
+      te_head_list_q <= te_head_entry[LIST_W-1:0];
+      te_due_q <= te_head_valid_q & (te_head_late_q | te_head_reached);
+      te_clip_q <= te_head_valid_q & ~te_head_late_q & te_head_in_page;
+      te_slot_q <= te_head_tick_q[L0_BITS-1:0];
+      if (te_take | te_push_grant) begin
+        te_settle <= HEAD_SETTLE;
+      end else if (te_settle != {SETTLE_W{1'b0}}) begin
+        te_settle <= te_settle - 1'b1;
       end
     end
   end
 
-  assign te_close_take  = take;
-  assign te_close_hold  = take | (settle != {SETTLE_W{1'b0}}) | due_q;
-  assign te_close_ready = due_q & (settle == {SETTLE_W{1'b0}});
-  assign te_close_list  = head_list_q;
-  assign te_close_clip  = clip_q;
-  assign te_close_slot  = slot_q;
+  assign te_close_take  = te_take;
+  assign te_close_hold  = te_take | (te_settle != {SETTLE_W{1'b0}}) | te_due_q;
+  assign te_close_ready = te_due_q & (te_settle == {SETTLE_W{1'b0}});
+  assign te_close_list  = te_head_list_q;
+  assign te_close_clip  = te_clip_q;
+  assign te_close_slot  = te_slot_q;
 
 endmodule

@@ -7,8 +7,8 @@
 module mg_registered_increment (
     clk,
     rst_n,
-    value,
-    sum
+    te_value,
+    te_sum
 );
   parameter WIDTH = 45;
 
@@ -18,40 +18,40 @@ module mg_registered_increment (
 
   input clk;
   input rst_n;
-  input [WIDTH-1:0] value;
-  output reg [WIDTH-1:0] sum;
+  input [WIDTH-1:0] te_value;
+  output reg [WIDTH-1:0] te_sum;
 
-  reg [WIDTH-1:PART_W] value_q;
-  reg [WIDTH-1:0] plus_q;
-  reg [PARTS-2:0] ones_q;
-  reg carry;
+  reg [WIDTH-1:PART_W] te_value_q;
+  reg [WIDTH-1:0] te_plus_q;
+  reg [PARTS-2:0] te_ones_q;
+  reg te_carry;
   integer part;
 
   // Parts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      value_q <= {(WIDTH - PART_W) {1'b0}};
-      plus_q  <= {{(WIDTH - 1) {1'b0}}, 1'b1};
-      ones_q  <= {(PARTS - 1) {1'b0}};
+      te_value_q <= {(WIDTH - PART_W) {1'b0}};
+      te_plus_q  <= {{(WIDTH - 1) {1'b0}}, 1'b1};
+      te_ones_q  <= {(PARTS - 1) {1'b0}};
     end else begin
-      value_q <= value[WIDTH-1:PART_W];
+      te_value_q <= te_value[WIDTH-1:PART_W];
       for (part = 0; part < PARTS - 1; part = part + 1) begin
-        plus_q[part*PART_W+:PART_W] <= value[part*PART_W+:PART_W] + 1'b1;
-        ones_q[part] <= &value[part*PART_W+:PART_W];
+        te_plus_q[part*PART_W+:PART_W] <= te_value[part*PART_W+:PART_W] + 1'b1;
+        te_ones_q[part] <= &te_value[part*PART_W+:PART_W];
       end
-      plus_q[WIDTH-1:LAST_LSB] <= value[WIDTH-1:LAST_LSB] + 1'b1;
+      te_plus_q[WIDTH-1:LAST_LSB] <= te_value[WIDTH-1:LAST_LSB] + 1'b1;
     end
   end
 
   // Carries
   always @(*) begin
-    sum[PART_W-1:0] = plus_q[PART_W-1:0];
-    carry = ones_q[0];
+    te_sum[PART_W-1:0] = te_plus_q[PART_W-1:0];
+    te_carry = te_ones_q[0];
     for (part = 1; part < PARTS - 1; part = part + 1) begin
-      sum[part*PART_W+:PART_W] = carry ? plus_q[part*PART_W+:PART_W] : value_q[part*PART_W+:PART_W];
-      carry = carry & ones_q[part];
+      te_sum[part*PART_W+:PART_W] = te_carry ? te_plus_q[part*PART_W+:PART_W] : te_value_q[part*PART_W+:PART_W];
+      te_carry = te_carry & te_ones_q[part];
     end
-    sum[WIDTH-1:LAST_LSB] = carry ? plus_q[WIDTH-1:LAST_LSB] : value_q[WIDTH-1:LAST_LSB];
+    te_sum[WIDTH-1:LAST_LSB] = te_carry ? te_plus_q[WIDTH-1:LAST_LSB] : te_value_q[WIDTH-1:LAST_LSB];
   end
 
 endmodule

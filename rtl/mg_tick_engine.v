@@ -156,7 +156,7 @@ module mg_tick_engine (
   localparam AGE_W = 4;
   localparam [AGE_W-1:0] AGE_FRESH = FNS_FRESH;
 
-  // A TICK pushes its slot at P5, the emitter shows it on em_l0_pending a
+  // A TICK pushes its slot at S5, the emitter shows it on em_l0_pending a
   // cycle later and we register that, so a level 1 cascade waits this long
   // after the registered grant of a TICK that can push.
   localparam SETTLE_W = 3;
@@ -536,10 +536,10 @@ module mg_tick_engine (
   mg_registered_increment #(
       .WIDTH(TICK_W)
   ) u_now_increment (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .value(te_now_tick),
-      .sum  (te_now_plus)
+      .te_value(te_now_tick),
+      .te_sum(te_now_plus)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -830,37 +830,37 @@ module mg_tick_engine (
   mg_registered_increment #(
       .WIDTH(PAGE_W)
   ) u_page_increment (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .value(te_next_page),
-      .sum  (te_page_plus)
+      .te_value(te_next_page),
+      .te_sum(te_page_plus)
   );
 
   mg_registered_increment #(
       .WIDTH(PAGE_W)
   ) u_f0_increment (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .value(te_f0_q),
-      .sum  (te_f0_plus)
+      .te_value(te_f0_q),
+      .te_sum(te_f0_plus)
   );
 
   mg_registered_increment #(
       .WIDTH(SUPER_W)
   ) u_f1_increment (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .value(te_f1_q),
-      .sum  (te_f1_plus)
+      .te_value(te_f1_q),
+      .te_sum(te_f1_plus)
   );
 
   mg_registered_increment #(
       .WIDTH(HYPER_W)
   ) u_f2_increment (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .value(te_f2_q),
-      .sum  (te_f2_plus)
+      .te_value(te_f2_q),
+      .te_sum(te_f2_plus)
   );
 
   // cur follows now_tick late before the first enable

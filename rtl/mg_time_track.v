@@ -40,7 +40,7 @@ module mg_time_track (
   localparam PART_W = 8;
   localparam PARTS = TIME_W / PART_W;
 
-  // Times past the last tick that TICK_W holds are clamped, so now_tick
+  // Times past the last tick that TICK_W holds are clamped, so te_now_tick_q
   // saturates instead of wrapping. With TICK_W of 45 every 64-bit time fits.
   localparam [WIDE_W-1:0] TICK_LIMIT_NS = ({{(WIDE_W - 1) {1'b0}}, 1'b1} << TICK_W) *
     NS_PER_TICK - 1;
@@ -90,67 +90,67 @@ module mg_time_track (
     end
   endfunction
 
-  reg [TIME_W-1:0] time_s0;
-  reg [TIME_W-1:0] edge_ns;
-  reg [TICK_W-1:0] now_tick;
+  reg [TIME_W-1:0] te_time_s0;
+  reg [TIME_W-1:0] te_edge_ns_q;
+  reg [TICK_W-1:0] te_now_tick_q;
 
-  reg valid_s1;
-  reg down_s1;
-  reg [TIME_W-1:0] mag_s1;
-  reg [PARTS*(PART_W+1)-1:0] edge_plain_s1;
-  reg [PARTS*(PART_W+1)-1:0] edge_carry_s1;
-  wire [TICK_W-1:0] tick_up_s1;
+  reg te_valid_s1;
+  reg te_down_s1;
+  reg [TIME_W-1:0] te_mag_s1;
+  reg [PARTS*(PART_W+1)-1:0] te_edge_plain_s1;
+  reg [PARTS*(PART_W+1)-1:0] te_edge_carry_s1;
+  wire [TICK_W-1:0] te_tick_up_s1;
 
-  reg valid_s2;
-  reg down_s2;
-  reg [STEPS-1:0] high_gt_s2;
-  reg [STEPS-1:0] high_eq_s2;
-  reg [STEPS-1:0] low_ge_s2;
+  reg te_valid_s2;
+  reg te_down_s2;
+  reg [STEPS-1:0] te_high_gt_s2;
+  reg [STEPS-1:0] te_high_eq_s2;
+  reg [STEPS-1:0] te_low_ge_s2;
 
-  reg valid_s3;
-  reg down_s3;
-  reg [TIME_W-1:0] step_ns_s3;
-  reg [TICK_W-1:0] step_tick_s3;
+  reg te_valid_s3;
+  reg te_down_s3;
+  reg [TIME_W-1:0] te_step_ns_s3;
+  reg [TICK_W-1:0] te_step_tick_s3;
 
   // Sampled time
-  wire [TIME_W-1:0] time_clamped;
+  wire [TIME_W-1:0] te_time_clamped;
 
   generate
     if (CLAMP) begin : g_clamp
-      assign time_clamped = (time_ns > TIME_LIMIT) ? TIME_LIMIT : time_ns;
+      assign te_time_clamped = (time_ns > TIME_LIMIT) ? TIME_LIMIT : time_ns;
     end else begin : g_no_clamp
-      assign time_clamped = time_ns;
+      assign te_time_clamped = time_ns;
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_s0 <= {TIME_W{1'b0}};
+      te_time_s0 <= {TIME_W{1'b0}};
     end else begin
-      time_s0 <= time_clamped;
+      te_time_s0 <= te_time_clamped;
     end
   end
 
   // Difference to the edge, as a magnitude
-  wire [HALF_W:0] diff_low = {1'b0, time_s0[HALF_W-1:0]} - {1'b0, edge_ns[HALF_W-1:0]};
-  wire [HALF_W:0] diff_high_plain = {1'b0, time_s0[TIME_W-1:HALF_W]} -
-    {1'b0, edge_ns[TIME_W-1:HALF_W]};
-  wire [HALF_W:0] diff_high_borrow = {1'b0, time_s0[TIME_W-1:HALF_W]} -
-    {1'b0, edge_ns[TIME_W-1:HALF_W]} - 1'b1;
-  wire [HALF_W:0] diff_high = diff_low[HALF_W] ? diff_high_borrow : diff_high_plain;
-  wire diff_down = diff_high[HALF_W];
-  wire [TIME_W-1:0] diff = {diff_high[HALF_W-1:0], diff_low[HALF_W-1:0]};
+  wire [HALF_W:0] te_diff_low = {1'b0, te_time_s0[HALF_W-1:0]} - {1'b0, te_edge_ns_q[HALF_W-1:0]};
+  wire [HALF_W:0] te_diff_high_plain = {1'b0, te_time_s0[TIME_W-1:HALF_W]} -
+    {1'b0, te_edge_ns_q[TIME_W-1:HALF_W]};
+  wire [HALF_W:0] te_diff_high_borrow = {1'b0, te_time_s0[TIME_W-1:HALF_W]} -
+    {1'b0, te_edge_ns_q[TIME_W-1:HALF_W]} - 1'b1;
+  wire [HALF_W:0] te_diff_high = te_diff_low[HALF_W] ? te_diff_high_borrow : te_diff_high_plain;
+  wire te_diff_down = te_diff_high[HALF_W];
+  wire [TIME_W-1:0] te_diff = {te_diff_high[HALF_W-1:0], te_diff_low[HALF_W-1:0]};
 
   // Below the edge we step on edge - 1 - time, which is the complement of the
   // difference. Its last step is always a single tick down.
-  wire [TIME_W-1:0] diff_mag = diff_down ? ~diff : diff;
+  wire [TIME_W-1:0] te_diff_mag = te_diff_down ? ~te_diff : te_diff;
 
   // Step constants and their compare halves
-  wire [STEPS*TIME_W-1:0] step_ns;
-  wire [STEPS*TICK_W-1:0] step_tick;
-  wire [STEPS-1:0] high_gt;
-  wire [STEPS-1:0] high_eq;
-  wire [STEPS-1:0] low_ge;
+  wire [STEPS*TIME_W-1:0] te_step_ns;
+  wire [STEPS*TICK_W-1:0] te_step_tick;
+  wire [STEPS-1:0] te_high_gt;
+  wire [STEPS-1:0] te_high_eq;
+  wire [STEPS-1:0] te_low_ge;
 
   genvar digit;
   genvar multiple;
@@ -164,46 +164,46 @@ module mg_time_track (
         localparam [TIME_W-1:0] NS = NS_WIDE[TIME_W-1:0];
         localparam REACHABLE = (NS_WIDE <= TIME_LIMIT_WIDE);
 
-        assign step_ns[INDEX*TIME_W+:TIME_W]   = NS;
-        assign step_tick[INDEX*TICK_W+:TICK_W] = TICKS[TICK_W-1:0];
+        assign te_step_ns[INDEX*TIME_W+:TIME_W]   = NS;
+        assign te_step_tick[INDEX*TICK_W+:TICK_W] = TICKS[TICK_W-1:0];
         if (REACHABLE) begin : g_reachable
-          assign high_gt[INDEX] = mag_s1[TIME_W-1:HALF_W] > NS[TIME_W-1:HALF_W];
-          assign high_eq[INDEX] = mag_s1[TIME_W-1:HALF_W] == NS[TIME_W-1:HALF_W];
+          assign te_high_gt[INDEX] = te_mag_s1[TIME_W-1:HALF_W] > NS[TIME_W-1:HALF_W];
+          assign te_high_eq[INDEX] = te_mag_s1[TIME_W-1:HALF_W] == NS[TIME_W-1:HALF_W];
           if (NS[HALF_W-1:0] == {HALF_W{1'b0}}) begin : g_low_zero
-            assign low_ge[INDEX] = 1'b1;
+            assign te_low_ge[INDEX] = 1'b1;
           end else begin : g_low
-            assign low_ge[INDEX] = mag_s1[HALF_W-1:0] >= NS[HALF_W-1:0];
+            assign te_low_ge[INDEX] = te_mag_s1[HALF_W-1:0] >= NS[HALF_W-1:0];
           end
         end else begin : g_unreachable
-          assign high_gt[INDEX] = 1'b0;
-          assign high_eq[INDEX] = 1'b0;
-          assign low_ge[INDEX]  = 1'b0;
+          assign te_high_gt[INDEX] = 1'b0;
+          assign te_high_eq[INDEX] = 1'b0;
+          assign te_low_ge[INDEX]  = 1'b0;
         end
       end
     end
   endgenerate
 
   // Single tick up, decided one pass stage early
-  wire one_up = high_gt[0] | (high_eq[0] & low_ge[0]);
-  wire two_up = high_gt[1] | (high_eq[1] & low_ge[1]);
-  wire fast_up = valid_s1 & ~down_s1 & one_up & ~two_up;
-  wire general_s1 = valid_s1 & (down_s1 | two_up);
+  wire te_one_up = te_high_gt[0] | (te_high_eq[0] & te_low_ge[0]);
+  wire te_two_up = te_high_gt[1] | (te_high_eq[1] & te_low_ge[1]);
+  wire te_fast_up = te_valid_s1 & ~te_down_s1 & te_one_up & ~te_two_up;
+  wire te_general_s1 = te_valid_s1 & (te_down_s1 | te_two_up);
 
   // Largest step that fits
-  wire [STEPS-1:0] fits = high_gt_s2 | (high_eq_s2 & low_ge_s2);
-  wire [STEPS-1:0] largest = fits & ~{1'b0, fits[STEPS-1:1]};
-  wire [STEPS-1:0] pick = (down_s2 & ~fits[0]) ? {{(STEPS - 1) {1'b0}}, 1'b1} : largest;
+  wire [STEPS-1:0] te_fits = te_high_gt_s2 | (te_high_eq_s2 & te_low_ge_s2);
+  wire [STEPS-1:0] te_largest = te_fits & ~{1'b0, te_fits[STEPS-1:1]};
+  wire [STEPS-1:0] te_pick = (te_down_s2 & ~te_fits[0]) ? {{(STEPS - 1) {1'b0}}, 1'b1} : te_largest;
 
-  reg [TIME_W-1:0] pick_ns;
-  reg [TICK_W-1:0] pick_tick;
+  reg [TIME_W-1:0] te_pick_ns;
+  reg [TICK_W-1:0] te_pick_tick;
   integer step;
   always @(*) begin
-    pick_ns   = {TIME_W{1'b0}};
-    pick_tick = {TICK_W{1'b0}};
+    te_pick_ns   = {TIME_W{1'b0}};
+    te_pick_tick = {TICK_W{1'b0}};
     for (step = 0; step < STEPS; step = step + 1) begin
-      if (pick[step]) begin
-        pick_ns   = pick_ns | step_ns[step*TIME_W+:TIME_W];
-        pick_tick = pick_tick | step_tick[step*TICK_W+:TICK_W];
+      if (te_pick[step]) begin
+        te_pick_ns   = te_pick_ns | te_step_ns[step*TIME_W+:TIME_W];
+        te_pick_tick = te_pick_tick | te_step_tick[step*TICK_W+:TICK_W];
       end
     end
   end
@@ -211,28 +211,28 @@ module mg_time_track (
   // Single tick edge. The 64-bit add of one tick does not fit in a cycle, so
   // we register the sum of each 8-bit part for both carry-ins and resolve the
   // carries after the register.
-  reg [PARTS*(PART_W+1)-1:0] edge_part_plain;
-  reg [PARTS*(PART_W+1)-1:0] edge_part_carry;
-  reg [TIME_W-1:0] edge_up_s1;
-  reg edge_up_carry;
+  reg [PARTS*(PART_W+1)-1:0] te_edge_part_plain;
+  reg [PARTS*(PART_W+1)-1:0] te_edge_part_carry;
+  reg [TIME_W-1:0] te_edge_up_s1;
+  reg te_edge_up_carry;
   integer part;
 
   always @(*) begin
     for (part = 0; part < PARTS; part = part + 1) begin
-      edge_part_plain[part*(PART_W+1)+:PART_W+1] = {1'b0, edge_ns[part*PART_W+:PART_W]} +
+      te_edge_part_plain[part*(PART_W+1)+:PART_W+1] = {1'b0, te_edge_ns_q[part*PART_W+:PART_W]} +
         {1'b0, TICK_NS[part*PART_W+:PART_W]};
-      edge_part_carry[part*(PART_W+1)+:PART_W+1] = {1'b0, edge_ns[part*PART_W+:PART_W]} +
+      te_edge_part_carry[part*(PART_W+1)+:PART_W+1] = {1'b0, te_edge_ns_q[part*PART_W+:PART_W]} +
         {1'b0, TICK_NS[part*PART_W+:PART_W]} + {{PART_W{1'b0}}, 1'b1};
     end
   end
 
   always @(*) begin
-    edge_up_carry = 1'b0;
+    te_edge_up_carry = 1'b0;
     for (part = 0; part < PARTS; part = part + 1) begin
-      edge_up_s1[part*PART_W+:PART_W] = edge_up_carry ?
-        edge_carry_s1[part*(PART_W+1)+:PART_W] : edge_plain_s1[part*(PART_W+1)+:PART_W];
-      edge_up_carry = edge_up_carry ? edge_carry_s1[part*(PART_W+1)+PART_W] :
-        edge_plain_s1[part*(PART_W+1)+PART_W];
+      te_edge_up_s1[part*PART_W+:PART_W] = te_edge_up_carry ?
+        te_edge_carry_s1[part*(PART_W+1)+:PART_W] : te_edge_plain_s1[part*(PART_W+1)+:PART_W];
+      te_edge_up_carry = te_edge_up_carry ? te_edge_carry_s1[part*(PART_W+1)+PART_W] :
+        te_edge_plain_s1[part*(PART_W+1)+PART_W];
     end
   end
 
@@ -240,60 +240,60 @@ module mg_time_track (
   mg_registered_increment #(
       .WIDTH(TICK_W)
   ) u_tick_increment (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .value(now_tick),
-      .sum  (tick_up_s1)
+      .te_value(te_now_tick_q),
+      .te_sum(te_tick_up_s1)
   );
 
   // Pass pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      down_s1 <= 1'b0;
-      mag_s1 <= {TIME_W{1'b0}};
-      edge_plain_s1 <= {PARTS * (PART_W + 1) {1'b0}};
-      edge_carry_s1 <= {PARTS * (PART_W + 1) {1'b0}};
-      valid_s2 <= 1'b0;
-      down_s2 <= 1'b0;
-      high_gt_s2 <= {STEPS{1'b0}};
-      high_eq_s2 <= {STEPS{1'b0}};
-      low_ge_s2 <= {STEPS{1'b0}};
-      valid_s3 <= 1'b0;
-      down_s3 <= 1'b0;
-      step_ns_s3 <= {TIME_W{1'b0}};
-      step_tick_s3 <= {TICK_W{1'b0}};
+      te_valid_s1 <= 1'b0;
+      te_down_s1 <= 1'b0;
+      te_mag_s1 <= {TIME_W{1'b0}};
+      te_edge_plain_s1 <= {PARTS * (PART_W + 1) {1'b0}};
+      te_edge_carry_s1 <= {PARTS * (PART_W + 1) {1'b0}};
+      te_valid_s2 <= 1'b0;
+      te_down_s2 <= 1'b0;
+      te_high_gt_s2 <= {STEPS{1'b0}};
+      te_high_eq_s2 <= {STEPS{1'b0}};
+      te_low_ge_s2 <= {STEPS{1'b0}};
+      te_valid_s3 <= 1'b0;
+      te_down_s3 <= 1'b0;
+      te_step_ns_s3 <= {TIME_W{1'b0}};
+      te_step_tick_s3 <= {TICK_W{1'b0}};
     end else begin
-      valid_s1 <= ~(fast_up | general_s1 | valid_s2 | valid_s3);
-      down_s1 <= diff_down;
-      mag_s1 <= diff_mag;
-      edge_plain_s1 <= edge_part_plain;
-      edge_carry_s1 <= edge_part_carry;
+      te_valid_s1 <= ~(te_fast_up | te_general_s1 | te_valid_s2 | te_valid_s3);
+      te_down_s1 <= te_diff_down;
+      te_mag_s1 <= te_diff_mag;
+      te_edge_plain_s1 <= te_edge_part_plain;
+      te_edge_carry_s1 <= te_edge_part_carry;
 
-      valid_s2 <= general_s1;
-      down_s2 <= down_s1;
-      high_gt_s2 <= high_gt;
-      high_eq_s2 <= high_eq;
-      low_ge_s2 <= low_ge;
+      te_valid_s2 <= te_general_s1;
+      te_down_s2 <= te_down_s1;
+      te_high_gt_s2 <= te_high_gt;
+      te_high_eq_s2 <= te_high_eq;
+      te_low_ge_s2 <= te_low_ge;
 
-      valid_s3 <= valid_s2;
-      down_s3 <= down_s2;
-      step_ns_s3 <= down_s2 ? ~pick_ns : pick_ns;
-      step_tick_s3 <= down_s2 ? ~pick_tick : pick_tick;
+      te_valid_s3 <= te_valid_s2;
+      te_down_s3 <= te_down_s2;
+      te_step_ns_s3 <= te_down_s2 ? ~te_pick_ns : te_pick_ns;
+      te_step_tick_s3 <= te_down_s2 ? ~te_pick_tick : te_pick_tick;
     end
   end
 
   // Tick and edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edge_ns  <= {TIME_W{1'b0}};
-      now_tick <= {TICK_W{1'b0}};
-    end else if (valid_s3) begin
-      edge_ns  <= time_add(edge_ns, step_ns_s3, down_s3);
-      now_tick <= tick_add(now_tick, step_tick_s3, down_s3);
-    end else if (fast_up) begin
-      edge_ns  <= edge_up_s1;
-      now_tick <= tick_up_s1;
+      te_edge_ns_q  <= {TIME_W{1'b0}};
+      te_now_tick_q <= {TICK_W{1'b0}};
+    end else if (te_valid_s3) begin
+      te_edge_ns_q  <= time_add(te_edge_ns_q, te_step_ns_s3, te_down_s3);
+      te_now_tick_q <= tick_add(te_now_tick_q, te_step_tick_s3, te_down_s3);
+    end else if (te_fast_up) begin
+      te_edge_ns_q  <= te_edge_up_s1;
+      te_now_tick_q <= te_tick_up_s1;
     end
   end
 
@@ -301,13 +301,13 @@ module mg_time_track (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_time_locked <= 1'b0;
-    end else if (valid_s1) begin
-      te_time_locked <= ~(fast_up | general_s1);
+    end else if (te_valid_s1) begin
+      te_time_locked <= ~(te_fast_up | te_general_s1);
     end
   end
 
-  assign te_now_tick  = now_tick;
-  assign te_edge_ns   = edge_ns;
-  assign te_now_lower = valid_s3 & down_s3;
+  assign te_now_tick  = te_now_tick_q;
+  assign te_edge_ns   = te_edge_ns_q;
+  assign te_now_lower = te_valid_s3 & te_down_s3;
 
 endmodule

@@ -280,10 +280,10 @@ bind mg_tick_engine mg_tick_checker #(
     .te_abandon      (te_abandon),
     .te_tick_target  (te_tick_target),
     .te_close_take   (te_close_take),
-    .close_take_late (u_close_queue.take_late),
-    .close_take_key  (u_close_queue.iss_key_q),
-    .close_count     (u_close_queue.count),
+    .close_take_late (u_close_queue.te_take_late),
+    .close_take_key  (u_close_queue.te_iss_key_q),
+    .close_count     (u_close_queue.te_count),
     .close_pop       (u_close_queue.te_push_grant),
-    .close_head_entry(u_close_queue.head_entry)
+    .close_head_entry(u_close_queue.te_head_entry)
 );
 
