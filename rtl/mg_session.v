@@ -158,8 +158,8 @@ module mg_session (
   generate
     for (offset = 0; offset < SESSIONS; offset = offset + 1) begin : g_window
       localparam [POOL_BITS-1:0] OFFSET = offset;
-      wire [POOL_BITS-1:0] index = ss_free_head + OFFSET;
-      assign ss_window[offset*LIST_W+:LIST_W] = ss_free_list[index*LIST_W+:LIST_W];
+      wire [POOL_BITS-1:0] ss_index = ss_free_head + OFFSET;
+      assign ss_window[offset*LIST_W+:LIST_W] = ss_free_list[ss_index*LIST_W+:LIST_W];
     end
   endgenerate
 
@@ -168,8 +168,8 @@ module mg_session (
 
   generate
     for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_fresh
-      wire [SESS_BITS-1:0] rank = ss_rank[bucket*RANK_W+:SESS_BITS];
-      assign ss_fresh[bucket*LIST_W+:LIST_W] = ss_window[rank*LIST_W+:LIST_W];
+      wire [SESS_BITS-1:0] ss_bucket_rank = ss_rank[bucket*RANK_W+:SESS_BITS];
+      assign ss_fresh[bucket*LIST_W+:LIST_W] = ss_window[ss_bucket_rank*LIST_W+:LIST_W];
     end
   endgenerate
 
@@ -272,14 +272,14 @@ module mg_session (
   // orders any more, so a snapshot record for it goes to the overdue list.
   generate
     for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_drained
-      wire returned = em_pool_ret_valid & ss_closed[bucket] &
+      wire ss_returned = em_pool_ret_valid & ss_closed[bucket] &
         (em_pool_ret_list == ss_bucket_list[bucket*LIST_W+:LIST_W]);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ss_bucket_drained[bucket] <= 1'b0;
         end else if (ss_roll) begin
           ss_bucket_drained[bucket] <= 1'b0;
-        end else if (returned) begin
+        end else if (ss_returned) begin
           ss_bucket_drained[bucket] <= 1'b1;
         end
       end
@@ -332,30 +332,30 @@ module mg_session (
   // is written only before the first enable, so every age steps by one.
   generate
     for (bucket = 0; bucket < SESSIONS; bucket = bucket + 1) begin : g_history
-      wire [LIST_W-1:0] current = ss_bucket_list[bucket*LIST_W+:LIST_W];
-      wire [LIST_W-1:0] previous = ss_prev_list[bucket*LIST_W+:LIST_W];
-      wire current_back = em_pool_ret_valid & (em_pool_ret_list == current);
-      wire previous_back = em_pool_ret_valid & (em_pool_ret_list == previous);
-      wire reopen = ss_roll & ss_closed[bucket];
+      wire [LIST_W-1:0] ss_current = ss_bucket_list[bucket*LIST_W+:LIST_W];
+      wire [LIST_W-1:0] ss_previous = ss_prev_list[bucket*LIST_W+:LIST_W];
+      wire ss_current_back = em_pool_ret_valid & (em_pool_ret_list == ss_current);
+      wire ss_previous_back = em_pool_ret_valid & (em_pool_ret_list == ss_previous);
+      wire ss_reopen = ss_roll & ss_closed[bucket];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ss_reopen_valid[bucket] <= 1'b0;
           ss_prev_valid[bucket]   <= 1'b0;
           ss_prev_dated[bucket]   <= 1'b0;
-        end else if (reopen) begin
+        end else if (ss_reopen) begin
           ss_reopen_valid[bucket] <= 1'b1;
-          ss_prev_valid[bucket]   <= ~ss_bucket_drained[bucket] & ~current_back;
+          ss_prev_valid[bucket]   <= ~ss_bucket_drained[bucket] & ~ss_current_back;
           ss_prev_dated[bucket]   <= ss_reopen_valid[bucket];
-        end else if (previous_back) begin
+        end else if (ss_previous_back) begin
           ss_prev_valid[bucket] <= 1'b0;
         end
       end
 
       always @(posedge clk) begin
-        if (reopen) begin
+        if (ss_reopen) begin
           ss_reopen_age[bucket*DATE_W+:DATE_W] <= {DATE_W{1'b0}};
-          ss_prev_list[bucket*LIST_W+:LIST_W]  <= current;
+          ss_prev_list[bucket*LIST_W+:LIST_W]  <= ss_current;
           ss_prev_age[bucket*DATE_W+:DATE_W]   <= ss_reopen_age[bucket*DATE_W+:DATE_W] + 1'b1;
         end else if (ss_roll) begin
           ss_reopen_age[bucket*DATE_W+:DATE_W] <= ss_reopen_age[bucket*DATE_W+:DATE_W] + 1'b1;
