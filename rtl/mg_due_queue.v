@@ -40,7 +40,7 @@ module mg_due_queue (
   input clk;
   input rst_n;
 
-  // back push at P5, front push of the overdue list
+  // back push at S5, front push of the overdue list
   input le_due_push;
   input [LIST_W-1:0] le_due_list;
   input em_due_front;
@@ -73,7 +73,7 @@ module mg_due_queue (
   wire em_due_empty = (em_due_count == {(DUE_AW + 1) {1'b0}});
   wire [DUE_AW-1:0] em_due_before = em_due_ret - 1'b1;
 
-  // An empty queue passes a push straight to the head, so a list pushed at P5
+  // An empty queue passes a push straight to the head, so a list pushed at S5
   // can be checked out in the same cycle.
   assign em_due_stored_head = em_due_mem[em_due_rd];
   assign em_due_head = em_due_empty ? le_due_list : em_due_stored_head;

@@ -400,7 +400,7 @@ module mg_emitter (
   end
 
   // Request register moves
-  // A kill or a LINK at P5 compares its node with the prefetch head and the
+  // A kill or a LINK at S5 compares its node with the prefetch head and the
   // request register late in the cycle. We keep those compares off the load
   // enables and the window check. The register loads a valid head whether or
   // not it is dropped in this cycle, and the drop only clears em_out_full

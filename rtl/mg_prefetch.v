@@ -58,7 +58,7 @@ module mg_prefetch (
   input clk;
   input rst_n;
 
-  // popped order at P5, written on every POP result and kept on a good one
+  // popped order at S5, written on every POP result and kept on a good one
   input em_pf_fill;
   input em_pf_write;
   input [NODE_AW-1:0] em_pf_write_node;

@@ -307,11 +307,11 @@ module mg_window (
     end
   end
 
-  // Held replies ahead of the front-end operation at P5
-  // An event after the reply can reach P5 before the events ahead of the
+  // Held replies ahead of the front-end operation at S5
+  // An event after the reply can reach S5 before the events ahead of the
   // reply have settled, so every held entry keeps its target and the lookup
   // skips the entries that the operation's arrival count has reached. The
-  // pipeline never stalls, so we follow the grant to P4 and register the
+  // pipeline never stalls, so we follow the grant to S4 and register the
   // compare there. A hold that an operation comes after is made at least 12
   // cycles before its grant.
   reg [EVT_COUNT_W-1:0] em_win_target[0:WINDOW-1];
@@ -383,7 +383,7 @@ module mg_window (
     for (i = 0; i < WINDOW; i = i + 1) begin
       em_win_close[i] = (em_rsp_close && (em_rsp_slot == i[WIN_BITS-1:0])) || em_release_entry[i];
 
-      // The liveness lookup feeds the list engine's P5, so each entry repeats
+      // The liveness lookup feeds the list engine's S5, so each entry repeats
       // the reply match on its own fields instead of waiting for the muxed
       // em_rsp_hit. In an open entry it equals em_win_close.
       em_win_close_local[i] = (em_rsp_valid && (em_rsp_slot == i[WIN_BITS-1:0]) &&
@@ -447,12 +447,12 @@ module mg_window (
   // Accepted refiled orders
   // An accept of an amended entry deletes the order at the book, but its
   // refiled copy may already be popped, or be popped before the UNLINK gets
-  // to P5. Such a second request is still sent, so we only mark it gone and
+  // to S5. Such a second request is still sent, so we only mark it gone and
   // keep it out of the liveness lookup, which lets an INSERT reuse the handle.
   // The accept is registered and then marks every copy in the prefetch
   // queue, the request register and the window. A POP that writes the
   // prefetch queue later is compared against the entries whose UNLINK waits
-  // and against the UNLINKs on their way to P5.
+  // and against the UNLINKs on their way to S5.
   // A granted UNLINK frees its tag, and the next request can overwrite the
   // entry before an older POP comes back. The UNLINK therefore takes its own
   // handle and generation down the pipeline instead of its slot.

@@ -342,7 +342,7 @@ module mg_emitter_checker (
   ));
 
   // The window follows each front-end grant down the list pipeline by its
-  // fixed depth, so every liveness lookup at P5 comes from a grant five
+  // fixed depth, so every liveness lookup at S5 comes from a grant five
   // cycles earlier.
   logic [4:0] fe_grant_stage;
   always_ff @(posedge clk or negedge rst_n) begin
