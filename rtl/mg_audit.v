@@ -1,13 +1,10 @@
-// Audit unit.
-// After reset we hold the list engine and issue one CLEAR per grant, each
-// writing a free node word and an empty list entry, until every node and every
-// list has been written. When the pipeline has drained and now_tick has
-// converged we report INIT_DONE and release the hold. A FAULT result from any operation holds the lists until
-// software asks for a rebuild, which runs the same clear pass, waits for the
-// snapshot and keeps ticks and drains deferred until SNAP_END. In between,
-// the scrubber walks one list at a time with SCRUB steps in idle slots. Nodes
-// that the walk has visited carry the walk's mark, so the UNLINK notices from
-// P5 keep the walk's count, last node and next node right under any traffic.
+// Audit unit. After reset we hold the list engine and issue one CLEAR per
+// grant until every node word and list entry has been written, and we report
+// INIT_DONE once the pipeline has drained and the tick has converged. A FAULT
+// result holds the lists until software asks for a rebuild, which repeats the
+// clear pass and defers ticks and drains until SNAP_END. In idle slots the
+// scrubber walks one list at a time, and the mark it leaves on visited nodes
+// lets the UNLINK notices from S5 keep its count and neighbours right.
 module mg_audit (
     clk,
     rst_n,
@@ -157,9 +154,9 @@ module mg_audit (
   localparam [LIST_W-1:0] LIST_LAST = LIST_COUNT - 1;
 
   reg [AU_STATE_W-1:0] au_state;
-  reg clear_valid;
-  reg [NODE_AW-1:0] clear_node;
-  reg [LIST_W-1:0] clear_list;
+  reg au_clear_valid;
+  reg [NODE_AW-1:0] au_clear_node;
+  reg [LIST_W-1:0] au_clear_list;
   reg au_init_done;
   reg au_hold;
   reg au_defer;
@@ -172,93 +169,93 @@ module mg_audit (
   reg [31:0] au_fault_info;
 
   // Walk state
-  reg [LIST_W-1:0] walk_list;
-  reg walk_fresh;
-  reg [CLASS_W-1:0] walk_step;
-  reg walk_mark;
-  reg [NODE_AW-1:0] walk_next;
-  reg [NODE_AW-1:0] walk_prev;
-  reg walk_prev_valid;
-  reg [COUNT_W-1:0] walk_count;
-  reg [LIST_W-1:0] walk_list_next;
-  reg walk_fresh_next;
-  reg [CLASS_W-1:0] walk_step_next;
-  reg walk_mark_next;
-  reg [NODE_AW-1:0] walk_next_next;
-  reg [NODE_AW-1:0] walk_prev_next;
-  reg walk_prev_valid_next;
-  reg [COUNT_W-1:0] walk_count_next;
-  wire [NODE_AW-1:0] walk_node_next = (walk_step_next == SCRUB_REVISIT) ? walk_prev_next :
-    walk_next_next;
+  reg [LIST_W-1:0] au_walk_list;
+  reg au_walk_fresh;
+  reg [CLASS_W-1:0] au_walk_step;
+  reg au_walk_mark_q;
+  reg [NODE_AW-1:0] au_walk_next;
+  reg [NODE_AW-1:0] au_walk_prev_q;
+  reg au_walk_prev_valid_q;
+  reg [COUNT_W-1:0] au_walk_count;
+  reg [LIST_W-1:0] au_walk_list_next;
+  reg au_walk_fresh_next;
+  reg [CLASS_W-1:0] au_walk_step_next;
+  reg au_walk_mark_next;
+  reg [NODE_AW-1:0] au_walk_next_next;
+  reg [NODE_AW-1:0] au_walk_prev_next;
+  reg au_walk_prev_valid_next;
+  reg [COUNT_W-1:0] au_walk_count_next;
+  wire [NODE_AW-1:0] au_walk_node_next = (au_walk_step_next == SCRUB_REVISIT) ? au_walk_prev_next :
+    au_walk_next_next;
 
   // The step in flight, as it was issued
-  reg step_busy;
-  reg [LIST_W-1:0] step_list;
-  reg [CLASS_W-1:0] step_kind;
-  reg [NODE_AW-1:0] step_node;
-  reg [NODE_AW-1:0] step_prev;
-  reg step_prev_valid;
-  reg [15:0] step_wait;
+  reg au_step_busy;
+  reg [LIST_W-1:0] au_step_list;
+  reg [CLASS_W-1:0] au_step_kind;
+  reg [NODE_AW-1:0] au_step_node;
+  reg [NODE_AW-1:0] au_step_prev;
+  reg au_step_prev_valid;
+  reg [15:0] au_step_wait;
   reg au_cnt_scrub_list;
   reg au_cnt_scrub_mismatch;
 
-  // Results and notices from P5, taken one cycle late so that nothing of the
+  // Results and notices from S5, taken one cycle late so that nothing of the
   // execute stage reaches the walk registers in the same cycle
-  reg res_valid_q;
-  reg [SRC_W-1:0] res_src_q;
-  reg [LOP_W-1:0] res_code_q;
-  reg [RES_W-1:0] res_status_q;
-  reg [NODE_AW-1:0] res_node_q;
-  reg [LIST_W-1:0] res_list_q;
-  reg [NODE_AW-1:0] res_head_q;
-  reg [COUNT_W-1:0] res_count_q;
-  reg res_last_q;
-  reg res_mark_q;
-  reg notice_unlink_q;
-  reg notice_checkout_q;
-  reg notice_mark_q;
-  reg [NODE_AW-1:0] notice_prev_q;
-  reg [NODE_AW-1:0] notice_next_q;
-  reg notice_head_q;
-  reg notice_tail_q;
+  reg au_res_valid_q;
+  reg [SRC_W-1:0] au_res_src_q;
+  reg [LOP_W-1:0] au_res_code_q;
+  reg [RES_W-1:0] au_res_status_q;
+  reg [NODE_AW-1:0] au_res_node_q;
+  reg [LIST_W-1:0] au_res_list_q;
+  reg [NODE_AW-1:0] au_res_head_q;
+  reg [COUNT_W-1:0] au_res_count_q;
+  reg au_res_last_q;
+  reg au_res_mark_q;
+  reg au_notice_unlink_q;
+  reg au_notice_checkout_q;
+  reg au_notice_mark_q;
+  reg [NODE_AW-1:0] au_notice_prev_q;
+  reg [NODE_AW-1:0] au_notice_next_q;
+  reg au_notice_head_q;
+  reg au_notice_tail_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_valid_q <= 1'b0;
-      res_src_q <= SRC_FE;
-      res_code_q <= LOP_NOP;
-      res_status_q <= RES_OK;
-      res_node_q <= {NODE_AW{1'b0}};
-      res_list_q <= {LIST_W{1'b0}};
-      res_head_q <= {NODE_AW{1'b0}};
-      res_count_q <= {COUNT_W{1'b0}};
-      res_last_q <= 1'b0;
-      res_mark_q <= 1'b0;
-      notice_unlink_q <= 1'b0;
-      notice_checkout_q <= 1'b0;
-      notice_mark_q <= 1'b0;
-      notice_prev_q <= {NODE_AW{1'b0}};
-      notice_next_q <= {NODE_AW{1'b0}};
-      notice_head_q <= 1'b0;
-      notice_tail_q <= 1'b0;
+      au_res_valid_q <= 1'b0;
+      au_res_src_q <= SRC_FE;
+      au_res_code_q <= LOP_NOP;
+      au_res_status_q <= RES_OK;
+      au_res_node_q <= {NODE_AW{1'b0}};
+      au_res_list_q <= {LIST_W{1'b0}};
+      au_res_head_q <= {NODE_AW{1'b0}};
+      au_res_count_q <= {COUNT_W{1'b0}};
+      au_res_last_q <= 1'b0;
+      au_res_mark_q <= 1'b0;
+      au_notice_unlink_q <= 1'b0;
+      au_notice_checkout_q <= 1'b0;
+      au_notice_mark_q <= 1'b0;
+      au_notice_prev_q <= {NODE_AW{1'b0}};
+      au_notice_next_q <= {NODE_AW{1'b0}};
+      au_notice_head_q <= 1'b0;
+      au_notice_tail_q <= 1'b0;
     end else begin
-      res_valid_q <= le_res_valid;
-      res_src_q <= le_res_src;
-      res_code_q <= le_res_code;
-      res_status_q <= le_res_status;
-      res_node_q <= le_res_node;
-      res_list_q <= le_res_list;
-      res_head_q <= le_res_head;
-      res_count_q <= le_res_count;
-      res_last_q <= le_res_last;
-      res_mark_q <= le_res_mark;
-      notice_unlink_q <= le_walk_unlink;
-      notice_checkout_q <= le_walk_checkout;
-      notice_mark_q <= le_walk_mark;
-      notice_prev_q <= le_walk_prev;
-      notice_next_q <= le_walk_next;
-      notice_head_q <= le_walk_head;
-      notice_tail_q <= le_walk_tail;
+      au_res_valid_q <= le_res_valid;
+      au_res_src_q <= le_res_src;
+      au_res_code_q <= le_res_code;
+      au_res_status_q <= le_res_status;
+      au_res_node_q <= le_res_node;
+      au_res_list_q <= le_res_list;
+      au_res_head_q <= le_res_head;
+      au_res_count_q <= le_res_count;
+      au_res_last_q <= le_res_last;
+      au_res_mark_q <= le_res_mark;
+      au_notice_unlink_q <= le_walk_unlink;
+      au_notice_checkout_q <= le_walk_checkout;
+      au_notice_mark_q <= le_walk_mark;
+      au_notice_prev_q <= le_walk_prev;
+      au_notice_next_q <= le_walk_next;
+      au_notice_head_q <= le_walk_head;
+      au_notice_tail_q <= le_walk_tail;
     end
   end
 
@@ -266,80 +263,80 @@ module mg_audit (
   // A node step visits the walk's next node, a revisit the last visited node
   // when the node after it has gone. The request follows the walk with the
   // result or notice of the last cycle applied.
-  wire scrub_request = (au_state == AU_RUN) & rg_scrub_en & ~step_busy &
-    (step_wait == 16'd0);
+  wire au_scrub_request = (au_state == AU_RUN) & rg_scrub_en & ~au_step_busy &
+    (au_step_wait == 16'd0);
 
-  assign au_op_valid = clear_valid | scrub_request;
-  assign au_op_code = clear_valid ? LOP_CLEAR : LOP_SCRUB;
-  assign au_op_node = clear_valid ? clear_node : walk_node_next;
-  assign au_op_list = clear_valid ? clear_list : walk_list_next;
-  assign au_op_step = walk_step_next;
-  assign au_walk_prev = walk_prev_next;
-  assign au_walk_prev_valid = walk_prev_valid_next;
-  assign au_walk_mark = walk_mark_next;
+  assign au_op_valid = au_clear_valid | au_scrub_request;
+  assign au_op_code = au_clear_valid ? LOP_CLEAR : LOP_SCRUB;
+  assign au_op_node = au_clear_valid ? au_clear_node : au_walk_node_next;
+  assign au_op_list = au_clear_valid ? au_clear_list : au_walk_list_next;
+  assign au_op_step = au_walk_step_next;
+  assign au_walk_prev = au_walk_prev_next;
+  assign au_walk_prev_valid = au_walk_prev_valid_next;
+  assign au_walk_mark = au_walk_mark_next;
 
 
   // Clear pass progress
-  wire au_issue = clear_valid & le_au_grant;
-  wire scrub_issue = ~clear_valid & scrub_request & le_au_grant;
-  wire au_node_last = clear_node == NODE_LAST;
-  wire au_list_last = clear_list == LIST_LAST;
+  wire au_issue = au_clear_valid & le_au_grant;
+  wire au_scrub_issue = ~au_clear_valid & au_scrub_request & le_au_grant;
+  wire au_node_last = au_clear_node == NODE_LAST;
+  wire au_list_last = au_clear_list == LIST_LAST;
   wire au_pass_last = NODES_LEAD ? au_node_last : au_list_last;
 
   // Stepped counter values
   // The kept nets stop the mapper from folding the grant into the carry
   // chain as a carry-in, so the grant only selects the next value.
-  (* keep *) wire [NODE_AW-1:0] clear_node_plus;
-  wire [LIST_W-1:0] clear_list_plus;
+  (* keep *) wire [NODE_AW-1:0] au_clear_node_plus;
+  wire [LIST_W-1:0] au_clear_list_plus;
 
   mg_increment #(
       .WIDTH(NODE_AW)
   ) u_node_increment (
-      .value(clear_node),
-      .sum  (clear_node_plus)
+      .value(au_clear_node),
+      .sum  (au_clear_node_plus)
   );
 
   mg_increment #(
       .WIDTH(LIST_W)
   ) u_list_increment (
-      .value(clear_list),
-      .sum  (clear_list_plus)
+      .value(au_clear_list),
+      .sum  (au_clear_list_plus)
   );
 
-  (* keep *) wire [LIST_W-1:0] clear_list_after = au_list_last ? {LIST_W{1'b0}} :
-    clear_list_plus;
+  (* keep *) wire [LIST_W-1:0] au_clear_list_after = au_list_last ? {LIST_W{1'b0}} :
+    au_clear_list_plus;
 
   // Scrubber results and notices
-  wire scrub_result = res_valid_q & (res_src_q == SRC_AU) & (res_code_q == LOP_SCRUB) &
+  wire au_scrub_result = au_res_valid_q & (au_res_src_q == SRC_AU) & (au_res_code_q == LOP_SCRUB) &
     (au_state == AU_RUN);
-  wire scrub_ok = scrub_result & (res_status_q == RES_OK);
-  wire scrub_returned = res_valid_q & (res_src_q == SRC_AU) & (res_code_q == LOP_SCRUB);
-  wire [COUNT_W-1:0] count_one = {{(COUNT_W - 1) {1'b0}}, 1'b1};
-  wire [COUNT_W-1:0] walk_count_up = walk_count + count_one;
-  wire [COUNT_W-1:0] walk_count_down = walk_count - count_one;
-  wire [COUNT_W-1:0] walk_expect = (walk_step == SCRUB_NODE) ? walk_count_up : walk_count;
-  wire walk_end = scrub_ok & res_last_q;
-  wire walk_count_bad = walk_end & (res_count_q != walk_expect);
-  wire walk_pass = walk_end & ~walk_count_bad;
-  wire walk_skip = scrub_result & (res_status_q == RES_SKIP);
-  wire scrub_mismatch = (scrub_result & (res_status_q == RES_MISMATCH)) | walk_count_bad;
+  wire au_scrub_ok = au_scrub_result & (au_res_status_q == RES_OK);
+  wire au_scrub_returned = au_res_valid_q & (au_res_src_q == SRC_AU) & (au_res_code_q == LOP_SCRUB);
+  wire [COUNT_W-1:0] au_count_one = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] au_walk_count_up = au_walk_count + au_count_one;
+  wire [COUNT_W-1:0] au_walk_count_down = au_walk_count - au_count_one;
+  wire [COUNT_W-1:0] au_walk_expect = (au_walk_step == SCRUB_NODE) ? au_walk_count_up : au_walk_count;
+  wire au_walk_end = au_scrub_ok & au_res_last_q;
+  wire au_walk_count_bad = au_walk_end & (au_res_count_q != au_walk_expect);
+  wire au_walk_pass = au_walk_end & ~au_walk_count_bad;
+  wire au_walk_skip = au_scrub_result & (au_res_status_q == RES_SKIP);
+  wire au_scrub_mismatch = (au_scrub_result & (au_res_status_q == RES_MISMATCH)) | au_walk_count_bad;
 
-  wire notice_on = (au_state == AU_RUN) & res_valid_q & ~walk_fresh & (res_list_q == walk_list);
-  wire notice_checkout = notice_on & notice_checkout_q;
-  wire notice_unlink = notice_on & notice_unlink_q;
-  wire notice_visited = notice_mark_q == walk_mark;
-  wire notice_prev = notice_unlink & notice_visited & walk_prev_valid &
-    (res_node_q == walk_prev);
-  wire notice_next = notice_unlink & ~notice_visited & (walk_step == SCRUB_NODE) &
-    (res_node_q == walk_next);
-  wire walk_done = walk_pass | walk_skip | notice_checkout;
-  wire [LIST_W-1:0] list_after = (walk_list == LIST_LAST) ? {LIST_W{1'b0}} :
-    walk_list + 1'b1;
+  wire au_notice_on = (au_state == AU_RUN) & au_res_valid_q & ~au_walk_fresh & (au_res_list_q == au_walk_list);
+  wire au_notice_checkout = au_notice_on & au_notice_checkout_q;
+  wire au_notice_unlink = au_notice_on & au_notice_unlink_q;
+  wire au_notice_visited = au_notice_mark_q == au_walk_mark_q;
+  wire au_notice_prev = au_notice_unlink & au_notice_visited & au_walk_prev_valid_q &
+    (au_res_node_q == au_walk_prev_q);
+  wire au_notice_next = au_notice_unlink & ~au_notice_visited & (au_walk_step == SCRUB_NODE) &
+    (au_res_node_q == au_walk_next);
+  wire au_walk_done = au_walk_pass | au_walk_skip | au_notice_checkout;
+  wire [LIST_W-1:0] au_list_after = (au_walk_list == LIST_LAST) ? {LIST_W{1'b0}} :
+    au_walk_list + 1'b1;
 
   // Fault detection
   // Operations issued before a rebuild have left the pipeline by the time the
   // clear pass starts, so a fault result in CLEAR, READY or SNAP is a new one.
-  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | scrub_mismatch;
+  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | au_scrub_mismatch;
   wire au_watching = au_state == AU_RUN || au_state == AU_CLEAR || au_state == AU_SETTLE ||
     au_state == AU_READY || au_state == AU_SNAP;
 
@@ -357,7 +354,7 @@ module mg_audit (
     if (!rst_n) begin
       au_state <= AU_INIT;
       au_pipe_wait <= 1'b0;
-      clear_valid <= 1'b1;
+      au_clear_valid <= 1'b1;
       au_init_done <= 1'b0;
       au_hold <= 1'b1;
       au_defer <= 1'b0;
@@ -368,7 +365,7 @@ module mg_audit (
       au_recovering <= 1'b0;
       au_fault_info <= 32'd0;
     end else if (au_watching && au_fault_hit) begin
-      clear_valid <= 1'b0;
+      au_clear_valid <= 1'b0;
       au_fault <= 1'b1;
       au_hold <= 1'b1;
       au_defer <= 1'b1;
@@ -377,16 +374,16 @@ module mg_audit (
       au_rebuild_ready <= 1'b0;
       au_snapshot <= 1'b0;
       au_pipe_wait <= 1'b0;
-      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= scrub_mismatch ? FAULT_CAUSE_MISMATCH :
+      au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= au_scrub_mismatch ? FAULT_CAUSE_MISMATCH :
         FAULT_CAUSE_UNCORRECTABLE;
-      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= scrub_mismatch ? SRC_AU : le_res_src;
+      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= au_scrub_mismatch ? SRC_AU : le_res_src;
       au_state <= AU_FAULT;
     end else begin
       case (au_state)
         AU_INIT, AU_CLEAR: begin
           if (au_issue) begin
             if (au_pass_last) begin
-              clear_valid <= 1'b0;
+              au_clear_valid <= 1'b0;
               au_pipe_wait <= au_state == AU_CLEAR;
               au_state <= (au_state == AU_INIT) ? AU_DRAIN : AU_SETTLE;
             end
@@ -411,7 +408,7 @@ module mg_audit (
 
         AU_FLUSH: begin
           if (le_idle) begin
-            clear_valid <= 1'b1;
+            au_clear_valid <= 1'b1;
             au_pipe_wait <= 1'b0;
             au_state <= AU_CLEAR;
           end
@@ -453,55 +450,55 @@ module mg_audit (
 
   // Walk after the result or notice of the last cycle
   always @(*) begin
-    walk_list_next = walk_list;
-    walk_fresh_next = walk_fresh;
-    walk_step_next = walk_step;
-    walk_mark_next = walk_mark;
-    walk_next_next = walk_next;
-    walk_prev_next = walk_prev;
-    walk_prev_valid_next = walk_prev_valid;
-    walk_count_next = walk_count;
-    if (walk_done) begin
-      walk_list_next = list_after;
-      walk_fresh_next = 1'b1;
-      walk_step_next = SCRUB_ENTRY;
-      walk_prev_valid_next = 1'b0;
-      walk_count_next = {COUNT_W{1'b0}};
-    end else if (scrub_ok) begin
-      if (walk_step == SCRUB_ENTRY) begin
-        if (walk_fresh) begin
-          walk_mark_next = ~res_mark_q;
+    au_walk_list_next = au_walk_list;
+    au_walk_fresh_next = au_walk_fresh;
+    au_walk_step_next = au_walk_step;
+    au_walk_mark_next = au_walk_mark_q;
+    au_walk_next_next = au_walk_next;
+    au_walk_prev_next = au_walk_prev_q;
+    au_walk_prev_valid_next = au_walk_prev_valid_q;
+    au_walk_count_next = au_walk_count;
+    if (au_walk_done) begin
+      au_walk_list_next = au_list_after;
+      au_walk_fresh_next = 1'b1;
+      au_walk_step_next = SCRUB_ENTRY;
+      au_walk_prev_valid_next = 1'b0;
+      au_walk_count_next = {COUNT_W{1'b0}};
+    end else if (au_scrub_ok) begin
+      if (au_walk_step == SCRUB_ENTRY) begin
+        if (au_walk_fresh) begin
+          au_walk_mark_next = ~au_res_mark_q;
         end
-        walk_fresh_next = 1'b0;
-        walk_step_next = SCRUB_NODE;
-        walk_next_next = res_head_q;
-        walk_prev_valid_next = 1'b0;
-      end else if (walk_step == SCRUB_NODE) begin
-        walk_prev_next = walk_next;
-        walk_prev_valid_next = 1'b1;
-        walk_next_next = res_head_q;
-        walk_count_next = walk_count_up;
+        au_walk_fresh_next = 1'b0;
+        au_walk_step_next = SCRUB_NODE;
+        au_walk_next_next = au_res_head_q;
+        au_walk_prev_valid_next = 1'b0;
+      end else if (au_walk_step == SCRUB_NODE) begin
+        au_walk_prev_next = au_walk_next;
+        au_walk_prev_valid_next = 1'b1;
+        au_walk_next_next = au_res_head_q;
+        au_walk_count_next = au_walk_count_up;
       end else begin
-        walk_step_next = SCRUB_NODE;
-        walk_next_next = res_head_q;
+        au_walk_step_next = SCRUB_NODE;
+        au_walk_next_next = au_res_head_q;
       end
-    end else if (notice_unlink) begin
+    end else if (au_notice_unlink) begin
       // A visited node leaves the walked part. When it was the last visited
       // node, its predecessor takes its place.
-      if (notice_visited) begin
-        walk_count_next = walk_count_down;
+      if (au_notice_visited) begin
+        au_walk_count_next = au_walk_count_down;
       end
-      if (notice_prev) begin
-        walk_prev_next = notice_prev_q;
-        walk_prev_valid_next = ~notice_head_q;
-        if ((walk_step == SCRUB_REVISIT) && notice_head_q) begin
-          walk_step_next = SCRUB_ENTRY;
+      if (au_notice_prev) begin
+        au_walk_prev_next = au_notice_prev_q;
+        au_walk_prev_valid_next = ~au_notice_head_q;
+        if ((au_walk_step == SCRUB_REVISIT) && au_notice_head_q) begin
+          au_walk_step_next = SCRUB_ENTRY;
         end
       end
-      if (notice_next) begin
-        walk_next_next = notice_next_q;
-        if (notice_tail_q) begin
-          walk_step_next = walk_prev_valid ? SCRUB_REVISIT : SCRUB_ENTRY;
+      if (au_notice_next) begin
+        au_walk_next_next = au_notice_next_q;
+        if (au_notice_tail_q) begin
+          au_walk_step_next = au_walk_prev_valid_q ? SCRUB_REVISIT : SCRUB_ENTRY;
         end
       end
     end
@@ -510,12 +507,12 @@ module mg_audit (
   // A step is live while the walk would still issue it, the result or
   // notice of the last cycle included. Any notice that moved the walk since
   // the step issued makes the pipeline drop it.
-  wire step_same_node = (walk_step_next == SCRUB_ENTRY) | (step_node == walk_node_next);
-  wire step_same_prev = (walk_step_next != SCRUB_NODE) |
-    ((step_prev_valid == walk_prev_valid_next) &
-    (~walk_prev_valid_next | (step_prev == walk_prev_next)));
-  assign au_scrub_live = step_busy & ~scrub_returned & (step_list == walk_list_next) &
-    (step_kind == walk_step_next) & step_same_node & step_same_prev;
+  wire au_step_same_node = (au_walk_step_next == SCRUB_ENTRY) | (au_step_node == au_walk_node_next);
+  wire au_step_same_prev = (au_walk_step_next != SCRUB_NODE) |
+    ((au_step_prev_valid == au_walk_prev_valid_next) &
+    (~au_walk_prev_valid_next | (au_step_prev == au_walk_prev_next)));
+  assign au_scrub_live = au_step_busy & ~au_scrub_returned & (au_step_list == au_walk_list_next) &
+    (au_step_kind == au_walk_step_next) & au_step_same_node & au_step_same_prev;
 
   // Clear pass counters
   // They step on every CLEAR grant, also in the cycle of a fault, which a
@@ -523,14 +520,14 @@ module mg_audit (
   // fault branch keeps the execute result off their enables.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_node <= {NODE_AW{1'b0}};
-      clear_list <= {LIST_W{1'b0}};
+      au_clear_node <= {NODE_AW{1'b0}};
+      au_clear_list <= {LIST_W{1'b0}};
     end else if ((au_state == AU_FLUSH) && le_idle) begin
-      clear_node <= {NODE_AW{1'b0}};
-      clear_list <= {LIST_W{1'b0}};
+      au_clear_node <= {NODE_AW{1'b0}};
+      au_clear_list <= {LIST_W{1'b0}};
     end else if (au_issue) begin
-      clear_node <= clear_node_plus;
-      clear_list <= clear_list_after;
+      au_clear_node <= au_clear_node_plus;
+      au_clear_list <= au_clear_list_after;
     end
   end
 
@@ -540,61 +537,61 @@ module mg_audit (
   // as the opposite of the list's polarity.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_list <= {LIST_W{1'b0}};
-      walk_fresh <= 1'b1;
-      walk_step <= SCRUB_ENTRY;
-      walk_mark <= 1'b0;
-      walk_next <= {NODE_AW{1'b0}};
-      walk_prev <= {NODE_AW{1'b0}};
-      walk_prev_valid <= 1'b0;
-      walk_count <= {COUNT_W{1'b0}};
-      step_busy <= 1'b0;
-      step_list <= {LIST_W{1'b0}};
-      step_kind <= SCRUB_ENTRY;
-      step_node <= {NODE_AW{1'b0}};
-      step_prev <= {NODE_AW{1'b0}};
-      step_prev_valid <= 1'b0;
-      step_wait <= 16'd0;
+      au_walk_list <= {LIST_W{1'b0}};
+      au_walk_fresh <= 1'b1;
+      au_walk_step <= SCRUB_ENTRY;
+      au_walk_mark_q <= 1'b0;
+      au_walk_next <= {NODE_AW{1'b0}};
+      au_walk_prev_q <= {NODE_AW{1'b0}};
+      au_walk_prev_valid_q <= 1'b0;
+      au_walk_count <= {COUNT_W{1'b0}};
+      au_step_busy <= 1'b0;
+      au_step_list <= {LIST_W{1'b0}};
+      au_step_kind <= SCRUB_ENTRY;
+      au_step_node <= {NODE_AW{1'b0}};
+      au_step_prev <= {NODE_AW{1'b0}};
+      au_step_prev_valid <= 1'b0;
+      au_step_wait <= 16'd0;
       au_cnt_scrub_list <= 1'b0;
       au_cnt_scrub_mismatch <= 1'b0;
     end else begin
-      au_cnt_scrub_list <= walk_pass;
-      au_cnt_scrub_mismatch <= scrub_mismatch;
+      au_cnt_scrub_list <= au_walk_pass;
+      au_cnt_scrub_mismatch <= au_scrub_mismatch;
 
-      if (step_wait != 16'd0) begin
-        step_wait <= step_wait - 1'b1;
+      if (au_step_wait != 16'd0) begin
+        au_step_wait <= au_step_wait - 1'b1;
       end
 
       if (au_state != AU_RUN) begin
-        walk_list <= {LIST_W{1'b0}};
-        walk_fresh <= 1'b1;
-        walk_step <= SCRUB_ENTRY;
-        walk_prev_valid <= 1'b0;
-        walk_count <= {COUNT_W{1'b0}};
-        step_busy <= 1'b0;
+        au_walk_list <= {LIST_W{1'b0}};
+        au_walk_fresh <= 1'b1;
+        au_walk_step <= SCRUB_ENTRY;
+        au_walk_prev_valid_q <= 1'b0;
+        au_walk_count <= {COUNT_W{1'b0}};
+        au_step_busy <= 1'b0;
       end else begin
         // Issue
-        if (scrub_issue) begin
-          step_busy <= 1'b1;
-          step_list <= walk_list_next;
-          step_kind <= walk_step_next;
-          step_node <= walk_node_next;
-          step_prev <= walk_prev_next;
-          step_prev_valid <= walk_prev_valid_next;
-          step_wait <= rg_scrub_interval;
+        if (au_scrub_issue) begin
+          au_step_busy <= 1'b1;
+          au_step_list <= au_walk_list_next;
+          au_step_kind <= au_walk_step_next;
+          au_step_node <= au_walk_node_next;
+          au_step_prev <= au_walk_prev_next;
+          au_step_prev_valid <= au_walk_prev_valid_next;
+          au_step_wait <= rg_scrub_interval;
         end
-        if (scrub_result) begin
-          step_busy <= 1'b0;
+        if (au_scrub_result) begin
+          au_step_busy <= 1'b0;
         end
 
-        walk_list <= walk_list_next;
-        walk_fresh <= walk_fresh_next;
-        walk_step <= walk_step_next;
-        walk_mark <= walk_mark_next;
-        walk_next <= walk_next_next;
-        walk_prev <= walk_prev_next;
-        walk_prev_valid <= walk_prev_valid_next;
-        walk_count <= walk_count_next;
+        au_walk_list <= au_walk_list_next;
+        au_walk_fresh <= au_walk_fresh_next;
+        au_walk_step <= au_walk_step_next;
+        au_walk_mark_q <= au_walk_mark_next;
+        au_walk_next <= au_walk_next_next;
+        au_walk_prev_q <= au_walk_prev_next;
+        au_walk_prev_valid_q <= au_walk_prev_valid_next;
+        au_walk_count <= au_walk_count_next;
       end
     end
   end

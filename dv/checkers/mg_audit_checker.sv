@@ -402,7 +402,7 @@ bind mg_audit mg_audit_checker #(
     .au_cnt_scrub_list    (au_cnt_scrub_list),
     .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch),
     .au_scrub_live        (au_scrub_live),
-    .scrub_mismatch_q     (scrub_mismatch),
-    .walk_count           (walk_count),
-    .walk_list            (walk_list)
+    .scrub_mismatch_q     (au_scrub_mismatch),
+    .walk_count           (au_walk_count),
+    .walk_list            (au_walk_list)
 );
