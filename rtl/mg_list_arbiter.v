@@ -1,6 +1,6 @@
 // List operation arbiter.
 // We grant at most one requestor per cycle, in the same cycle as its request,
-// and the granted operation issues at P0. The pair lock, the audit hold, the
+// and the granted operation issues at S0. The pair lock, the audit hold, the
 // placement bubble and the range check are applied first, then the
 // first-expiry path, the urgent front end and the front end and background
 // alternation. Under the audit hold only CLOSE, ROLL, the audit unit's own
@@ -22,7 +22,7 @@ module mg_list_arbiter (
     au_op_valid,
     au_hold,
     le_sb_hit,
-    casc_empty,
+    le_casc_empty,
     le_fe_grant,
     le_te_grant,
     le_em_grant,
@@ -60,30 +60,30 @@ module mg_list_arbiter (
   input au_op_valid;
   input au_hold;
   input le_sb_hit;
-  input casc_empty;
+  input le_casc_empty;
   output reg le_fe_grant;
   output reg le_te_grant;
   output reg le_em_grant;
   output reg le_au_grant;
 
-  reg  pair_lock;
-  reg  bubble;
-  reg  fe_last;
+  reg  le_pair_lock;
+  reg  le_bubble;
+  reg  le_fe_last;
 
   // Eligible requestors
-  wire fe_ready = fe_op_valid & ~bubble;
-  wire te_ready = te_op_valid & ~(te_op_chk & le_sb_hit) &
-    ~((te_op_code == LOP_CHECKIN) & ~casc_empty);
-  wire em_ready = em_op_valid;
-  wire au_ready = au_op_valid;
-  wire first_ready = (te_ready & te_op_first) | (em_ready & em_op_first);
+  wire le_fe_ready = fe_op_valid & ~le_bubble;
+  wire le_te_ready = te_op_valid & ~(te_op_chk & le_sb_hit) &
+    ~((te_op_code == LOP_CHECKIN) & ~le_casc_empty);
+  wire le_em_ready = em_op_valid;
+  wire le_au_ready = au_op_valid;
+  wire le_first_ready = (le_te_ready & te_op_first) | (le_em_ready & em_op_first);
   // Outside the hold the audit unit asks only for scrubber steps, which take
   // slots that nobody else wants, so it never wins a turn from the front end.
-  wire background_ready = em_ready | te_ready;
+  wire le_background_ready = le_em_ready | le_te_ready;
 
   // CLOSE and ROLL change only the session state, so they go ahead in every
   // audit state, the clear pass included.
-  wire fe_session_op = (fe_op_code == LOP_CLOSE) | (fe_op_code == LOP_ROLL);
+  wire le_fe_session_op = (fe_op_code == LOP_CLOSE) | (fe_op_code == LOP_ROLL);
 
   // Grant selection
   // The LINK half of a pair goes ahead of the audit hold. A fault result in
@@ -94,42 +94,42 @@ module mg_list_arbiter (
     le_te_grant = 1'b0;
     le_em_grant = 1'b0;
     le_au_grant = 1'b0;
-    if (pair_lock) begin
+    if (le_pair_lock) begin
       le_fe_grant = fe_op_valid;
     end else if (au_hold) begin
-      le_fe_grant = fe_ready & fe_session_op;
-      le_au_grant = au_ready & ~(fe_ready & fe_session_op);
-    end else if (first_ready & ~fe_near_full) begin
-      le_em_grant = em_ready & em_op_first;
-      le_te_grant = ~(em_ready & em_op_first);
-    end else if (fe_ready & (fe_urgent | ~(fe_last & background_ready))) begin
+      le_fe_grant = le_fe_ready & le_fe_session_op;
+      le_au_grant = le_au_ready & ~(le_fe_ready & le_fe_session_op);
+    end else if (le_first_ready & ~fe_near_full) begin
+      le_em_grant = le_em_ready & em_op_first;
+      le_te_grant = ~(le_em_ready & em_op_first);
+    end else if (le_fe_ready & (fe_urgent | ~(le_fe_last & le_background_ready))) begin
       le_fe_grant = 1'b1;
-    end else if (em_ready) begin
+    end else if (le_em_ready) begin
       le_em_grant = 1'b1;
-    end else if (te_ready) begin
+    end else if (le_te_ready) begin
       le_te_grant = 1'b1;
     end else begin
-      le_au_grant = au_ready;
+      le_au_grant = le_au_ready;
     end
   end
 
   // Operations that move a placement boundary
-  wire te_moves_placement = (te_op_code == LOP_TICK) | (te_op_code == LOP_ADVANCE) |
+  wire le_te_moves_placement = (te_op_code == LOP_TICK) | (te_op_code == LOP_ADVANCE) |
     (te_op_code == LOP_CHECKIN);
-  wire fe_moves_placement = fe_session_op;
+  wire le_fe_moves_placement = le_fe_session_op;
 
   // Lock, bubble and alternation state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_lock <= 1'b0;
-      bubble <= 1'b0;
-      fe_last <= 1'b0;
+      le_pair_lock <= 1'b0;
+      le_bubble <= 1'b0;
+      le_fe_last <= 1'b0;
     end else begin
       if (le_fe_grant) begin
-        pair_lock <= fe_op_pair;
+        le_pair_lock <= fe_op_pair;
       end
-      bubble  <= (le_te_grant & te_moves_placement) | (le_fe_grant & fe_moves_placement);
-      fe_last <= le_fe_grant;
+      le_bubble  <= (le_te_grant & le_te_moves_placement) | (le_fe_grant & le_fe_moves_placement);
+      le_fe_last <= le_fe_grant;
     end
   end
 

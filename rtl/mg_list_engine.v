@@ -191,7 +191,7 @@ module mg_list_engine (
   input au_walk_prev_valid;
   input au_walk_mark;
 
-  // issue bus at P0
+  // issue bus at S0
   output le_iss_valid;
   output [SRC_W-1:0] le_iss_src;
   output [LOP_W-1:0] le_iss_code;
@@ -199,7 +199,7 @@ module mg_list_engine (
   output [KEY_W-1:0] le_iss_key;
   output [CLASS_W-1:0] le_iss_class;
 
-  // result bus at P5
+  // result bus at S5
   output le_res_valid;
   output [SRC_W-1:0] le_res_src;
   output [LOP_W-1:0] le_res_code;
@@ -214,7 +214,7 @@ module mg_list_engine (
   output le_res_last;
   output le_res_mark;
 
-  // walk notices at P5
+  // walk notices at S5
   output le_walk_unlink;
   output le_walk_checkout;
   output le_walk_mark;
@@ -223,11 +223,11 @@ module mg_list_engine (
   output le_walk_head;
   output le_walk_tail;
 
-  // due queue push at P5
+  // due queue push at S5
   output le_due_push;
   output [LIST_W-1:0] le_due_list;
 
-  // emitter lookup and kill at P5
+  // emitter lookup and kill at S5
   output le_q_valid;
   output [NODE_AW-1:0] le_q_node;
   output [GEN_W-1:0] le_q_gen;
@@ -285,10 +285,10 @@ module mg_list_engine (
   // A cascade CHECKIN waits until its register is empty. A link that landed
   // after the last MOVE result shows here, and the scoreboard covers the
   // links still in flight.
-  wire casc_empty = ~st_co_valid[CO_CASC] |
+  wire le_casc_empty = ~st_co_valid[CO_CASC] |
     (st_co_entry[CO_CASC*ENTRY_W+ENTRY_COUNT_LSB+:COUNT_W] == {COUNT_W{1'b0}});
-  wire le_move_valid_p2;
-  wire [LIST_W-1:0] le_move_list_p2;
+  wire le_move_valid_s2;
+  wire [LIST_W-1:0] le_move_list_s2;
 
   // Arbitration
   mg_list_arbiter #(
@@ -318,7 +318,7 @@ module mg_list_engine (
       .au_op_valid(au_op_valid),
       .au_hold(au_hold),
       .le_sb_hit(le_sb_hit),
-      .casc_empty(casc_empty),
+      .le_casc_empty(le_casc_empty),
       .le_fe_grant(le_fe_grant),
       .le_te_grant(le_te_grant),
       .le_em_grant(le_em_grant),
@@ -347,8 +347,8 @@ module mg_list_engine (
       .te_op_list(te_op_list),
       .te_op_chk_lo(te_op_chk_lo),
       .te_op_chk_hi(te_op_chk_hi),
-      .le_move_valid_p2(le_move_valid_p2),
-      .le_move_list_p2(le_move_list_p2),
+      .le_move_valid_s2(le_move_valid_s2),
+      .le_move_list_s2(le_move_list_s2),
       .le_sb_hit(le_sb_hit)
   );
 
@@ -401,8 +401,8 @@ module mg_list_engine (
       .le_iss_list(le_iss_list),
       .le_iss_key(le_iss_key),
       .le_iss_class(le_iss_class),
-      .le_move_valid_p2(le_move_valid_p2),
-      .le_move_list_p2(le_move_list_p2),
+      .le_move_valid_s2(le_move_valid_s2),
+      .le_move_list_s2(le_move_list_s2),
       .le_res_valid(le_res_valid),
       .le_res_src(le_res_src),
       .le_res_code(le_res_code),

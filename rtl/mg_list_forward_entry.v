@@ -1,19 +1,19 @@
 // List-entry forwarding from one write record
 module mg_list_forward_entry (
-    list,
-    entry_in,
-    sbe_in,
-    dbe_in,
-    wr_en,
-    wr_list,
-    wr_entry,
-    co_we,
-    co_list,
-    co_entry,
-    entry_out,
-    sbe_out,
-    dbe_out,
-    hit_out
+    le_list,
+    le_entry_in,
+    le_sbe_in,
+    le_dbe_in,
+    le_wr_en,
+    le_wr_list,
+    le_wr_entry,
+    le_co_we,
+    le_co_list,
+    le_co_entry,
+    le_entry_out,
+    le_sbe_out,
+    le_dbe_out,
+    le_hit_out
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -30,29 +30,29 @@ module mg_list_forward_entry (
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  input [LIST_W-1:0] list;
-  input [ENTRY_W-1:0] entry_in;
-  input sbe_in;
-  input dbe_in;
-  input wr_en;
-  input [LIST_W-1:0] wr_list;
-  input [ENTRY_W-1:0] wr_entry;
-  input co_we;
-  input [LIST_W-1:0] co_list;
-  input [ENTRY_W-1:0] co_entry;
-  output [ENTRY_W-1:0] entry_out;
-  output sbe_out;
-  output dbe_out;
-  output hit_out;
+  input [LIST_W-1:0] le_list;
+  input [ENTRY_W-1:0] le_entry_in;
+  input le_sbe_in;
+  input le_dbe_in;
+  input le_wr_en;
+  input [LIST_W-1:0] le_wr_list;
+  input [ENTRY_W-1:0] le_wr_entry;
+  input le_co_we;
+  input [LIST_W-1:0] le_co_list;
+  input [ENTRY_W-1:0] le_co_entry;
+  output [ENTRY_W-1:0] le_entry_out;
+  output le_sbe_out;
+  output le_dbe_out;
+  output le_hit_out;
 
   // Every write kind sets the value of its list, in RAM or in a register.
   // One operation never writes the same list through both ports.
-  wire wr_hit = wr_en & (wr_list == list);
-  wire co_hit = co_we & (co_list == list);
+  wire le_wr_hit = le_wr_en & (le_wr_list == le_list);
+  wire le_co_hit = le_co_we & (le_co_list == le_list);
 
-  assign hit_out   = wr_hit | co_hit;
-  assign entry_out = wr_hit ? wr_entry : co_hit ? co_entry : entry_in;
-  assign sbe_out   = sbe_in & ~hit_out;
-  assign dbe_out   = dbe_in & ~hit_out;
+  assign le_hit_out   = le_wr_hit | le_co_hit;
+  assign le_entry_out = le_wr_hit ? le_wr_entry : le_co_hit ? le_co_entry : le_entry_in;
+  assign le_sbe_out   = le_sbe_in & ~le_hit_out;
+  assign le_dbe_out   = le_dbe_in & ~le_hit_out;
 
 endmodule

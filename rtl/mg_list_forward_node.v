@@ -1,26 +1,26 @@
 // Node-word forwarding from one write record
 module mg_list_forward_node (
-    node,
-    next_in,
-    prev_in,
-    info_in,
-    sbe_in,
-    dbe_in,
-    wr_next_we,
-    wr_next_addr,
-    wr_next_data,
-    wr_prev_we,
-    wr_prev_addr,
-    wr_prev_data,
-    wr_info_we,
-    wr_info_addr,
-    wr_info_data,
-    next_out,
-    prev_out,
-    info_out,
-    sbe_out,
-    dbe_out,
-    hit_out
+    le_node,
+    le_next_in,
+    le_prev_in,
+    le_info_in,
+    le_sbe_in,
+    le_dbe_in,
+    le_wr_next_we,
+    le_wr_next_addr,
+    le_wr_next_data,
+    le_wr_prev_we,
+    le_wr_prev_addr,
+    le_wr_prev_data,
+    le_wr_info_we,
+    le_wr_info_addr,
+    le_wr_info_data,
+    le_next_out,
+    le_prev_out,
+    le_info_out,
+    le_sbe_out,
+    le_dbe_out,
+    le_hit_out
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -37,38 +37,38 @@ module mg_list_forward_node (
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  input [NODE_AW-1:0] node;
-  input [NODE_AW-1:0] next_in;
-  input [NODE_AW-1:0] prev_in;
-  input [INFO_W-1:0] info_in;
-  input [2:0] sbe_in;
-  input [2:0] dbe_in;
-  input wr_next_we;
-  input [NODE_AW-1:0] wr_next_addr;
-  input [NODE_AW-1:0] wr_next_data;
-  input wr_prev_we;
-  input [NODE_AW-1:0] wr_prev_addr;
-  input [NODE_AW-1:0] wr_prev_data;
-  input wr_info_we;
-  input [NODE_AW-1:0] wr_info_addr;
-  input [INFO_W-1:0] wr_info_data;
-  output [NODE_AW-1:0] next_out;
-  output [NODE_AW-1:0] prev_out;
-  output [INFO_W-1:0] info_out;
-  output [2:0] sbe_out;
-  output [2:0] dbe_out;
-  output [2:0] hit_out;
+  input [NODE_AW-1:0] le_node;
+  input [NODE_AW-1:0] le_next_in;
+  input [NODE_AW-1:0] le_prev_in;
+  input [INFO_W-1:0] le_info_in;
+  input [2:0] le_sbe_in;
+  input [2:0] le_dbe_in;
+  input le_wr_next_we;
+  input [NODE_AW-1:0] le_wr_next_addr;
+  input [NODE_AW-1:0] le_wr_next_data;
+  input le_wr_prev_we;
+  input [NODE_AW-1:0] le_wr_prev_addr;
+  input [NODE_AW-1:0] le_wr_prev_data;
+  input le_wr_info_we;
+  input [NODE_AW-1:0] le_wr_info_addr;
+  input [INFO_W-1:0] le_wr_info_data;
+  output [NODE_AW-1:0] le_next_out;
+  output [NODE_AW-1:0] le_prev_out;
+  output [INFO_W-1:0] le_info_out;
+  output [2:0] le_sbe_out;
+  output [2:0] le_dbe_out;
+  output [2:0] le_hit_out;
 
   // Address match per array
-  assign hit_out[NS_NEXT] = wr_next_we & (wr_next_addr == node);
-  assign hit_out[NS_PREV] = wr_prev_we & (wr_prev_addr == node);
-  assign hit_out[NS_INFO] = wr_info_we & (wr_info_addr == node);
+  assign le_hit_out[NS_NEXT] = le_wr_next_we & (le_wr_next_addr == le_node);
+  assign le_hit_out[NS_PREV] = le_wr_prev_we & (le_wr_prev_addr == le_node);
+  assign le_hit_out[NS_INFO] = le_wr_info_we & (le_wr_info_addr == le_node);
 
   // A forwarded word replaces the stored one, error flags included
-  assign next_out = hit_out[NS_NEXT] ? wr_next_data : next_in;
-  assign prev_out = hit_out[NS_PREV] ? wr_prev_data : prev_in;
-  assign info_out = hit_out[NS_INFO] ? wr_info_data : info_in;
-  assign sbe_out = sbe_in & ~hit_out;
-  assign dbe_out = dbe_in & ~hit_out;
+  assign le_next_out = le_hit_out[NS_NEXT] ? le_wr_next_data : le_next_in;
+  assign le_prev_out = le_hit_out[NS_PREV] ? le_wr_prev_data : le_prev_in;
+  assign le_info_out = le_hit_out[NS_INFO] ? le_wr_info_data : le_info_in;
+  assign le_sbe_out = le_sbe_in & ~le_hit_out;
+  assign le_dbe_out = le_dbe_in & ~le_hit_out;
 
 endmodule

@@ -1,8 +1,8 @@
-// List pipeline, P0 issue to P6 write.
-// The granted operation reads its node words at P1 and its list entry at P3,
+// List pipeline, S0 issue to S6 write.
+// The granted operation reads its node words at S1 and its list entry at S3,
 // and every read is corrected with the writes of all older operations still
 // in flight, including a write that lands at the edge of the read. Node words
-// are forwarded at P2 to P5, entries at P4 and P5, and P5 executes on final
+// are forwarded at S2 to S5, entries at S4 and S5, and S5 executes on final
 // values. Nothing stalls, so every stage advances every cycle. This module
 // keeps the issue mux and the stage registers, and the correction stages,
 // execute and the write record are modules of their own.
@@ -44,8 +44,8 @@ module mg_list_pipe (
     le_iss_list,
     le_iss_key,
     le_iss_class,
-    le_move_valid_p2,
-    le_move_list_p2,
+    le_move_valid_s2,
+    le_move_list_s2,
     le_res_valid,
     le_res_src,
     le_res_code,
@@ -174,8 +174,8 @@ module mg_list_pipe (
   output [CLASS_W-1:0] le_iss_class;
 
   // MOVE destination for the scoreboard
-  output le_move_valid_p2;
-  output [LIST_W-1:0] le_move_list_p2;
+  output le_move_valid_s2;
+  output [LIST_W-1:0] le_move_list_s2;
 
   // result bus
   output le_res_valid;
@@ -258,136 +258,136 @@ module mg_list_pipe (
 
   // Stage registers
 
-  reg valid_p1;
-  reg [SRC_W-1:0] src_p1;
-  reg [LOP_W-1:0] code_p1;
-  reg [NODE_AW-1:0] node_p1;
-  reg [GEN_W-1:0] gen_p1;
-  reg [LIST_W-1:0] list_p1;
-  reg [CLASS_W-1:0] class_p1;
-  reg [KEY_W-1:0] key_p1;
-  reg pair_p1;
-  reg amend_p1;
+  reg le_valid_s1;
+  reg [SRC_W-1:0] le_src_s1;
+  reg [LOP_W-1:0] le_code_s1;
+  reg [NODE_AW-1:0] le_node_s1;
+  reg [GEN_W-1:0] le_gen_s1;
+  reg [LIST_W-1:0] le_list_s1;
+  reg [CLASS_W-1:0] le_class_s1;
+  reg [KEY_W-1:0] le_key_s1;
+  reg le_pair_s1;
+  reg le_amend_s1;
 
-  reg valid_p2;
-  reg [SRC_W-1:0] src_p2;
-  reg [LOP_W-1:0] code_p2;
-  reg [NODE_AW-1:0] node_p2;
-  reg [GEN_W-1:0] gen_p2;
-  reg [LIST_W-1:0] list_p2;
-  reg [CLASS_W-1:0] class_p2;
-  reg [KEY_W-1:0] key_p2;
-  reg pair_p2;
-  reg amend_p2;
+  reg le_valid_s2;
+  reg [SRC_W-1:0] le_src_s2;
+  reg [LOP_W-1:0] le_code_s2;
+  reg [NODE_AW-1:0] le_node_s2;
+  reg [GEN_W-1:0] le_gen_s2;
+  reg [LIST_W-1:0] le_list_s2;
+  reg [CLASS_W-1:0] le_class_s2;
+  reg [KEY_W-1:0] le_key_s2;
+  reg le_pair_s2;
+  reg le_amend_s2;
 
-  reg valid_p3;
-  reg [SRC_W-1:0] src_p3;
-  reg [LOP_W-1:0] code_p3;
-  reg [NODE_AW-1:0] node_p3;
-  reg [GEN_W-1:0] gen_p3;
-  reg [LIST_W-1:0] list_p3;
-  reg [CLASS_W-1:0] class_p3;
-  reg [KEY_W-1:0] key_p3;
-  reg pair_p3;
-  reg amend_p3;
-  reg [NODE_AW-1:0] next_p3;
-  reg [NODE_AW-1:0] prev_p3;
-  reg [INFO_W-1:0] info_p3;
-  reg [2:0] word_sbe_p3;
-  reg [2:0] word_dbe_p3;
-  reg [LIST_W-1:0] entry_list_p3;
+  reg le_valid_s3;
+  reg [SRC_W-1:0] le_src_s3;
+  reg [LOP_W-1:0] le_code_s3;
+  reg [NODE_AW-1:0] le_node_s3;
+  reg [GEN_W-1:0] le_gen_s3;
+  reg [LIST_W-1:0] le_list_s3;
+  reg [CLASS_W-1:0] le_class_s3;
+  reg [KEY_W-1:0] le_key_s3;
+  reg le_pair_s3;
+  reg le_amend_s3;
+  reg [NODE_AW-1:0] le_next_s3;
+  reg [NODE_AW-1:0] le_prev_s3;
+  reg [INFO_W-1:0] le_info_s3;
+  reg [2:0] le_word_sbe_s3;
+  reg [2:0] le_word_dbe_s3;
+  reg [LIST_W-1:0] le_entry_list_s3;
 
-  reg valid_p4;
-  reg [SRC_W-1:0] src_p4;
-  reg [LOP_W-1:0] code_p4;
-  reg [NODE_AW-1:0] node_p4;
-  reg [GEN_W-1:0] gen_p4;
-  reg [LIST_W-1:0] list_p4;
-  reg [CLASS_W-1:0] class_p4;
-  reg [KEY_W-1:0] key_p4;
-  reg pair_p4;
-  reg amend_p4;
-  reg [NODE_AW-1:0] next_p4;
-  reg [NODE_AW-1:0] prev_p4;
-  reg [INFO_W-1:0] info_p4;
-  reg [2:0] word_sbe_p4;
-  reg [2:0] word_dbe_p4;
-  reg [LIST_W-1:0] entry_list_p4;
-  reg late_info_p4;
+  reg le_valid_s4;
+  reg [SRC_W-1:0] le_src_s4;
+  reg [LOP_W-1:0] le_code_s4;
+  reg [NODE_AW-1:0] le_node_s4;
+  reg [GEN_W-1:0] le_gen_s4;
+  reg [LIST_W-1:0] le_list_s4;
+  reg [CLASS_W-1:0] le_class_s4;
+  reg [KEY_W-1:0] le_key_s4;
+  reg le_pair_s4;
+  reg le_amend_s4;
+  reg [NODE_AW-1:0] le_next_s4;
+  reg [NODE_AW-1:0] le_prev_s4;
+  reg [INFO_W-1:0] le_info_s4;
+  reg [2:0] le_word_sbe_s4;
+  reg [2:0] le_word_dbe_s4;
+  reg [LIST_W-1:0] le_entry_list_s4;
+  reg le_late_info_s4;
 
-  reg valid_p5;
-  reg [SRC_W-1:0] src_p5;
-  reg [LOP_W-1:0] code_p5;
-  reg [NODE_AW-1:0] node_p5;
-  reg [GEN_W-1:0] gen_p5;
-  reg [LIST_W-1:0] list_p5;
-  reg [CLASS_W-1:0] class_p5;
-  reg [KEY_W-1:0] key_p5;
-  reg pair_p5;
-  reg amend_p5;
-  reg [NODE_AW-1:0] next_p5;
-  reg [NODE_AW-1:0] prev_p5;
-  reg [INFO_W-1:0] info_p5;
-  reg [2:0] word_sbe_p5;
-  reg [2:0] word_dbe_p5;
-  reg [LIST_W-1:0] entry_list_p5;
-  reg late_info_p5;
-  reg [ENTRY_W-1:0] entry_p5;
-  reg entry_sbe_p5;
-  reg entry_dbe_p5;
-  reg [ENTRY_W-1:0] source_entry_p5;
+  reg le_valid_s5;
+  reg [SRC_W-1:0] le_src_s5;
+  reg [LOP_W-1:0] le_code_s5;
+  reg [NODE_AW-1:0] le_node_s5;
+  reg [GEN_W-1:0] le_gen_s5;
+  reg [LIST_W-1:0] le_list_s5;
+  reg [CLASS_W-1:0] le_class_s5;
+  reg [KEY_W-1:0] le_key_s5;
+  reg le_pair_s5;
+  reg le_amend_s5;
+  reg [NODE_AW-1:0] le_next_s5;
+  reg [NODE_AW-1:0] le_prev_s5;
+  reg [INFO_W-1:0] le_info_s5;
+  reg [2:0] le_word_sbe_s5;
+  reg [2:0] le_word_dbe_s5;
+  reg [LIST_W-1:0] le_entry_list_s5;
+  reg le_late_info_s5;
+  reg [ENTRY_W-1:0] le_entry_s5;
+  reg le_entry_sbe_s5;
+  reg le_entry_dbe_s5;
+  reg [ENTRY_W-1:0] le_source_entry_s5;
 
-  reg valid_p6;
+  reg le_valid_s6;
 
-  // P6 write and retired record
-  wire next_we_p6;
-  wire [NODE_AW-1:0] next_addr_p6;
-  wire [NODE_AW-1:0] next_data_p6;
-  wire prev_we_p6;
-  wire [NODE_AW-1:0] prev_addr_p6;
-  wire [NODE_AW-1:0] prev_data_p6;
-  wire info_we_p6;
-  wire [NODE_AW-1:0] info_addr_p6;
-  wire [INFO_W-1:0] info_data_p6;
-  wire st_en_p6;
-  wire [LIST_W-1:0] st_list_p6;
-  wire [ENTRY_W-1:0] st_entry_p6;
-  wire [1:0] st_kind_p6;
-  wire st_reg_p6;
-  wire co_we_p6;
-  wire co_reg_p6;
-  wire [LIST_W-1:0] co_list_p6;
-  wire [ENTRY_W-1:0] co_entry_p6;
-  wire next_we_p7;
-  wire [NODE_AW-1:0] next_addr_p7;
-  wire [NODE_AW-1:0] next_data_p7;
-  wire prev_we_p7;
-  wire [NODE_AW-1:0] prev_addr_p7;
-  wire [NODE_AW-1:0] prev_data_p7;
-  wire info_we_p7;
-  wire [NODE_AW-1:0] info_addr_p7;
-  wire [INFO_W-1:0] info_data_p7;
-  wire st_en_p7;
-  wire [LIST_W-1:0] st_list_p7;
-  wire [ENTRY_W-1:0] st_entry_p7;
-  wire co_we_p7;
-  wire [LIST_W-1:0] co_list_p7;
-  wire [ENTRY_W-1:0] co_entry_p7;
+  // S6 write and retired record
+  wire le_next_we_s6;
+  wire [NODE_AW-1:0] le_next_addr_s6;
+  wire [NODE_AW-1:0] le_next_data_s6;
+  wire le_prev_we_s6;
+  wire [NODE_AW-1:0] le_prev_addr_s6;
+  wire [NODE_AW-1:0] le_prev_data_s6;
+  wire le_info_we_s6;
+  wire [NODE_AW-1:0] le_info_addr_s6;
+  wire [INFO_W-1:0] le_info_data_s6;
+  wire le_st_en_s6;
+  wire [LIST_W-1:0] le_st_list_s6;
+  wire [ENTRY_W-1:0] le_st_entry_s6;
+  wire [1:0] le_st_kind_s6;
+  wire le_st_reg_s6;
+  wire le_co_we_s6;
+  wire le_co_reg_s6;
+  wire [LIST_W-1:0] le_co_list_s6;
+  wire [ENTRY_W-1:0] le_co_entry_s6;
+  wire le_next_we_s7;
+  wire [NODE_AW-1:0] le_next_addr_s7;
+  wire [NODE_AW-1:0] le_next_data_s7;
+  wire le_prev_we_s7;
+  wire [NODE_AW-1:0] le_prev_addr_s7;
+  wire [NODE_AW-1:0] le_prev_data_s7;
+  wire le_info_we_s7;
+  wire [NODE_AW-1:0] le_info_addr_s7;
+  wire [INFO_W-1:0] le_info_data_s7;
+  wire le_st_en_s7;
+  wire [LIST_W-1:0] le_st_list_s7;
+  wire [ENTRY_W-1:0] le_st_entry_s7;
+  wire le_co_we_s7;
+  wire [LIST_W-1:0] le_co_list_s7;
+  wire [ENTRY_W-1:0] le_co_entry_s7;
 
-  reg pair_ok;
+  reg le_pair_ok;
 
-  // P0 issue
+  // S0 issue
 
-  wire valid_p0;
-  wire [SRC_W-1:0] src_p0;
-  wire [LOP_W-1:0] code_p0;
-  wire [NODE_AW-1:0] node_p0;
-  wire [GEN_W-1:0] gen_p0;
-  wire [LIST_W-1:0] list_p0;
-  wire [CLASS_W-1:0] class_p0;
-  wire [KEY_W-1:0] key_p0;
-  wire pair_p0;
-  wire amend_p0;
+  wire le_valid_s0;
+  wire [SRC_W-1:0] le_src_s0;
+  wire [LOP_W-1:0] le_code_s0;
+  wire [NODE_AW-1:0] le_node_s0;
+  wire [GEN_W-1:0] le_gen_s0;
+  wire [LIST_W-1:0] le_list_s0;
+  wire [CLASS_W-1:0] le_class_s0;
+  wire [KEY_W-1:0] le_key_s0;
+  wire le_pair_s0;
+  wire le_amend_s0;
 
   mg_list_issue #(
       .NODE_AW  (NODE_AW),
@@ -427,58 +427,57 @@ module mg_list_pipe (
       .au_op_node(au_op_node),
       .au_op_list(au_op_list),
       .au_op_step(au_op_step),
-      .valid_p2(valid_p2),
-      .src_p2(src_p2),
-      .code_p2(code_p2),
+      .le_valid_s2(le_valid_s2),
+      .le_src_s2(le_src_s2),
+      .le_code_s2(le_code_s2),
       .ns_raw_next(ns_raw_next),
-      .valid_p0(valid_p0),
-      .src_p0(src_p0),
-      .code_p0(code_p0),
-      .node_p0(node_p0),
-      .gen_p0(gen_p0),
-      .list_p0(list_p0),
-      .class_p0(class_p0),
-      .key_p0(key_p0),
-      .pair_p0(pair_p0),
-      .amend_p0(amend_p0)
+      .le_valid_s0(le_valid_s0),
+      .le_src_s0(le_src_s0),
+      .le_code_s0(le_code_s0),
+      .le_node_s0(le_node_s0),
+      .le_gen_s0(le_gen_s0),
+      .le_list_s0(le_list_s0),
+      .le_class_s0(le_class_s0),
+      .le_key_s0(le_key_s0),
+      .le_pair_s0(le_pair_s0),
+      .le_amend_s0(le_amend_s0)
   );
 
-  assign le_iss_valid = valid_p0;
-  assign le_iss_src = src_p0;
-  assign le_iss_code = code_p0;
-  assign le_iss_list = list_p0;
-  assign le_iss_key = key_p0;
-  assign le_iss_class = class_p0;
+  assign le_iss_valid = le_valid_s0;
+  assign le_iss_src = le_src_s0;
+  assign le_iss_code = le_code_s0;
+  assign le_iss_list = le_list_s0;
+  assign le_iss_key = le_key_s0;
+  assign le_iss_class = le_class_s0;
 
-  // P1 node read
+  // S1 node read
 
-  assign le_ns_rd_en = valid_p1 & ((code_p1 == LOP_LINK) | (code_p1 == LOP_UNLINK) |
-    (code_p1 == LOP_POP) | (code_p1 == LOP_MOVE) | (code_p1 == LOP_SCRUB));
-  assign le_ns_rd_node = node_p1;
+  assign le_ns_rd_en = le_valid_s1 & ((le_code_s1 == LOP_LINK) | (le_code_s1 == LOP_UNLINK) |
+    (le_code_s1 == LOP_POP) | (le_code_s1 == LOP_MOVE) | (le_code_s1 == LOP_SCRUB));
+  assign le_ns_rd_node = le_node_s1;
 
-  // P2 to P4 node correct
+  // S2 to S4 node correct
 
-  wire [NODE_AW-1:0] next_fwd_p2;
-  wire [NODE_AW-1:0] prev_fwd_p2;
-  wire [INFO_W-1:0] info_fwd_p2;
-  wire [2:0] sbe_fwd_p2;
-  wire [2:0] dbe_fwd_p2;
-  wire [LIST_W-1:0] move_list_p2;
-  wire [LIST_W-1:0] entry_list_p2;
-  wire [NODE_AW-1:0] next_fwd_p3;
-  wire [NODE_AW-1:0] prev_fwd_p3;
-  wire [INFO_W-1:0] info_fwd_p3;
-  wire [2:0] sbe_fwd_p3;
-  wire [2:0] dbe_fwd_p3;
-  wire [2:0] hit_fwd_p3;
-  wire [LIST_W-1:0] entry_list_fwd_p3;
-  wire [NODE_AW-1:0] next_fwd_p4;
-  wire [NODE_AW-1:0] prev_fwd_p4;
-  wire [INFO_W-1:0] info_fwd_p4;
-  wire [2:0] sbe_fwd_p4;
-  wire [2:0] dbe_fwd_p4;
-  wire [2:0] hit_fwd_p4;
-  wire [LIST_W-1:0] entry_list_fwd_p4;
+  wire [NODE_AW-1:0] le_next_fwd_s2;
+  wire [NODE_AW-1:0] le_prev_fwd_s2;
+  wire [INFO_W-1:0] le_info_fwd_s2;
+  wire [2:0] le_sbe_fwd_s2;
+  wire [2:0] le_dbe_fwd_s2;
+  wire [LIST_W-1:0] le_entry_list_s2;
+  wire [NODE_AW-1:0] le_next_fwd_s3;
+  wire [NODE_AW-1:0] le_prev_fwd_s3;
+  wire [INFO_W-1:0] le_info_fwd_s3;
+  wire [2:0] le_sbe_fwd_s3;
+  wire [2:0] le_dbe_fwd_s3;
+  wire [2:0] le_hit_fwd_s3;
+  wire [LIST_W-1:0] le_entry_list_fwd_s3;
+  wire [NODE_AW-1:0] le_next_fwd_s4;
+  wire [NODE_AW-1:0] le_prev_fwd_s4;
+  wire [INFO_W-1:0] le_info_fwd_s4;
+  wire [2:0] le_sbe_fwd_s4;
+  wire [2:0] le_dbe_fwd_s4;
+  wire [2:0] le_hit_fwd_s4;
+  wire [LIST_W-1:0] le_entry_list_fwd_s4;
 
   mg_list_node_correct #(
       .NODE_AW  (NODE_AW),
@@ -491,100 +490,99 @@ module mg_list_pipe (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_node_correct (
-      .code_p2(code_p2),
-      .node_p2(node_p2),
-      .list_p2(list_p2),
+      .le_code_s2(le_code_s2),
+      .le_node_s2(le_node_s2),
+      .le_list_s2(le_list_s2),
       .ns_next(ns_next),
       .ns_prev(ns_prev),
       .ns_info(ns_info),
       .ns_sbe(ns_sbe),
       .ns_dbe(ns_dbe),
-      .code_p3(code_p3),
-      .node_p3(node_p3),
-      .next_p3(next_p3),
-      .prev_p3(prev_p3),
-      .info_p3(info_p3),
-      .word_sbe_p3(word_sbe_p3),
-      .word_dbe_p3(word_dbe_p3),
-      .entry_list_p3(entry_list_p3),
-      .code_p4(code_p4),
-      .node_p4(node_p4),
-      .next_p4(next_p4),
-      .prev_p4(prev_p4),
-      .info_p4(info_p4),
-      .word_sbe_p4(word_sbe_p4),
-      .word_dbe_p4(word_dbe_p4),
-      .entry_list_p4(entry_list_p4),
-      .next_we_p6(next_we_p6),
-      .next_addr_p6(next_addr_p6),
-      .next_data_p6(next_data_p6),
-      .prev_we_p6(prev_we_p6),
-      .prev_addr_p6(prev_addr_p6),
-      .prev_data_p6(prev_data_p6),
-      .info_we_p6(info_we_p6),
-      .info_addr_p6(info_addr_p6),
-      .info_data_p6(info_data_p6),
-      .next_we_p7(next_we_p7),
-      .next_addr_p7(next_addr_p7),
-      .next_data_p7(next_data_p7),
-      .prev_we_p7(prev_we_p7),
-      .prev_addr_p7(prev_addr_p7),
-      .prev_data_p7(prev_data_p7),
-      .info_we_p7(info_we_p7),
-      .info_addr_p7(info_addr_p7),
-      .info_data_p7(info_data_p7),
-      .next_fwd_p2(next_fwd_p2),
-      .prev_fwd_p2(prev_fwd_p2),
-      .info_fwd_p2(info_fwd_p2),
-      .sbe_fwd_p2(sbe_fwd_p2),
-      .dbe_fwd_p2(dbe_fwd_p2),
-      .move_list_p2(move_list_p2),
-      .entry_list_p2(entry_list_p2),
-      .next_fwd_p3(next_fwd_p3),
-      .prev_fwd_p3(prev_fwd_p3),
-      .info_fwd_p3(info_fwd_p3),
-      .sbe_fwd_p3(sbe_fwd_p3),
-      .dbe_fwd_p3(dbe_fwd_p3),
-      .hit_fwd_p3(hit_fwd_p3),
-      .entry_list_fwd_p3(entry_list_fwd_p3),
-      .next_fwd_p4(next_fwd_p4),
-      .prev_fwd_p4(prev_fwd_p4),
-      .info_fwd_p4(info_fwd_p4),
-      .sbe_fwd_p4(sbe_fwd_p4),
-      .dbe_fwd_p4(dbe_fwd_p4),
-      .hit_fwd_p4(hit_fwd_p4),
-      .entry_list_fwd_p4(entry_list_fwd_p4)
+      .le_code_s3(le_code_s3),
+      .le_node_s3(le_node_s3),
+      .le_next_s3(le_next_s3),
+      .le_prev_s3(le_prev_s3),
+      .le_info_s3(le_info_s3),
+      .le_word_sbe_s3(le_word_sbe_s3),
+      .le_word_dbe_s3(le_word_dbe_s3),
+      .le_entry_list_s3(le_entry_list_s3),
+      .le_code_s4(le_code_s4),
+      .le_node_s4(le_node_s4),
+      .le_next_s4(le_next_s4),
+      .le_prev_s4(le_prev_s4),
+      .le_info_s4(le_info_s4),
+      .le_word_sbe_s4(le_word_sbe_s4),
+      .le_word_dbe_s4(le_word_dbe_s4),
+      .le_entry_list_s4(le_entry_list_s4),
+      .le_next_we_s6(le_next_we_s6),
+      .le_next_addr_s6(le_next_addr_s6),
+      .le_next_data_s6(le_next_data_s6),
+      .le_prev_we_s6(le_prev_we_s6),
+      .le_prev_addr_s6(le_prev_addr_s6),
+      .le_prev_data_s6(le_prev_data_s6),
+      .le_info_we_s6(le_info_we_s6),
+      .le_info_addr_s6(le_info_addr_s6),
+      .le_info_data_s6(le_info_data_s6),
+      .le_next_we_s7(le_next_we_s7),
+      .le_next_addr_s7(le_next_addr_s7),
+      .le_next_data_s7(le_next_data_s7),
+      .le_prev_we_s7(le_prev_we_s7),
+      .le_prev_addr_s7(le_prev_addr_s7),
+      .le_prev_data_s7(le_prev_data_s7),
+      .le_info_we_s7(le_info_we_s7),
+      .le_info_addr_s7(le_info_addr_s7),
+      .le_info_data_s7(le_info_data_s7),
+      .le_next_fwd_s2(le_next_fwd_s2),
+      .le_prev_fwd_s2(le_prev_fwd_s2),
+      .le_info_fwd_s2(le_info_fwd_s2),
+      .le_sbe_fwd_s2(le_sbe_fwd_s2),
+      .le_dbe_fwd_s2(le_dbe_fwd_s2),
+      .le_move_list_s2(le_move_list_s2),
+      .le_entry_list_s2(le_entry_list_s2),
+      .le_next_fwd_s3(le_next_fwd_s3),
+      .le_prev_fwd_s3(le_prev_fwd_s3),
+      .le_info_fwd_s3(le_info_fwd_s3),
+      .le_sbe_fwd_s3(le_sbe_fwd_s3),
+      .le_dbe_fwd_s3(le_dbe_fwd_s3),
+      .le_hit_fwd_s3(le_hit_fwd_s3),
+      .le_entry_list_fwd_s3(le_entry_list_fwd_s3),
+      .le_next_fwd_s4(le_next_fwd_s4),
+      .le_prev_fwd_s4(le_prev_fwd_s4),
+      .le_info_fwd_s4(le_info_fwd_s4),
+      .le_sbe_fwd_s4(le_sbe_fwd_s4),
+      .le_dbe_fwd_s4(le_dbe_fwd_s4),
+      .le_hit_fwd_s4(le_hit_fwd_s4),
+      .le_entry_list_fwd_s4(le_entry_list_fwd_s4)
   );
 
-  assign le_move_valid_p2 = valid_p2 & (code_p2 == LOP_MOVE);
-  assign le_move_list_p2 = move_list_p2;
+  assign le_move_valid_s2 = le_valid_s2 & (le_code_s2 == LOP_MOVE);
 
-  // P3 slot read
+  // S3 slot read
 
-  assign le_st_rd_en = valid_p3 & ((code_p3 == LOP_LINK) | (code_p3 == LOP_UNLINK) |
-    (code_p3 == LOP_MOVE) | (code_p3 == LOP_TICK) | (code_p3 == LOP_CLOSE) |
-    (code_p3 == LOP_PUSH) | (code_p3 == LOP_CHECKOUT) | (code_p3 == LOP_SCRUB));
-  assign le_st_rd_list = entry_list_p3;
+  assign le_st_rd_en = le_valid_s3 & ((le_code_s3 == LOP_LINK) | (le_code_s3 == LOP_UNLINK) |
+    (le_code_s3 == LOP_MOVE) | (le_code_s3 == LOP_TICK) | (le_code_s3 == LOP_CLOSE) |
+    (le_code_s3 == LOP_PUSH) | (le_code_s3 == LOP_CHECKOUT) | (le_code_s3 == LOP_SCRUB));
+  assign le_st_rd_list = le_entry_list_s3;
 
-  // P4 slot correct and P5 final values
+  // S4 slot correct and S5 final values
 
-  wire [ENTRY_W-1:0] entry_fwd_p4;
-  wire entry_sbe_fwd_p4;
-  wire entry_dbe_fwd_p4;
-  wire [ENTRY_W-1:0] source_fwd_p4;
-  wire [NODE_AW-1:0] next_fwd_p5;
-  wire [NODE_AW-1:0] prev_fwd_p5;
-  wire [INFO_W-1:0] info_fwd_p5;
-  wire [2:0] sbe_fwd_p5;
-  wire [2:0] dbe_fwd_p5;
-  wire [LIST_W-1:0] entry_list_fwd_p5;
-  wire late_info_fwd_p5;
-  wire [ENTRY_W-1:0] entry_fwd_p5;
-  wire entry_sbe_fwd_p5;
-  wire entry_dbe_fwd_p5;
-  wire [ENTRY_W-1:0] source_fwd_p5;
-  wire clear_held_p5;
-  wire clear_reg_p5;
+  wire [ENTRY_W-1:0] le_entry_fwd_s4;
+  wire le_entry_sbe_fwd_s4;
+  wire le_entry_dbe_fwd_s4;
+  wire [ENTRY_W-1:0] le_source_fwd_s4;
+  wire [NODE_AW-1:0] le_next_fwd_s5;
+  wire [NODE_AW-1:0] le_prev_fwd_s5;
+  wire [INFO_W-1:0] le_info_fwd_s5;
+  wire [2:0] le_sbe_fwd_s5;
+  wire [2:0] le_dbe_fwd_s5;
+  wire [LIST_W-1:0] le_entry_list_fwd_s5;
+  wire le_late_info_fwd_s5;
+  wire [ENTRY_W-1:0] le_entry_fwd_s5;
+  wire le_entry_sbe_fwd_s5;
+  wire le_entry_dbe_fwd_s5;
+  wire [ENTRY_W-1:0] le_source_fwd_s5;
+  wire le_clear_held_s5;
+  wire le_clear_reg_s5;
 
   mg_list_entry_correct #(
       .NODE_AW  (NODE_AW),
@@ -597,96 +595,96 @@ module mg_list_pipe (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_entry_correct (
-      .entry_list_fwd_p4(entry_list_fwd_p4),
-      .src_p4(src_p4),
-      .list_p4(list_p4),
+      .le_entry_list_fwd_s4(le_entry_list_fwd_s4),
+      .le_src_s4(le_src_s4),
+      .le_list_s4(le_list_s4),
       .st_entry(st_entry),
       .st_sbe(st_sbe),
       .st_dbe(st_dbe),
       .st_co_valid(st_co_valid),
       .st_co_list(st_co_list),
       .st_co_entry(st_co_entry),
-      .code_p5(code_p5),
-      .node_p5(node_p5),
-      .list_p5(list_p5),
-      .next_p5(next_p5),
-      .prev_p5(prev_p5),
-      .info_p5(info_p5),
-      .word_sbe_p5(word_sbe_p5),
-      .word_dbe_p5(word_dbe_p5),
-      .entry_list_p5(entry_list_p5),
-      .late_info_p5(late_info_p5),
-      .entry_p5(entry_p5),
-      .entry_sbe_p5(entry_sbe_p5),
-      .entry_dbe_p5(entry_dbe_p5),
-      .source_entry_p5(source_entry_p5),
-      .next_we_p6(next_we_p6),
-      .next_addr_p6(next_addr_p6),
-      .next_data_p6(next_data_p6),
-      .prev_we_p6(prev_we_p6),
-      .prev_addr_p6(prev_addr_p6),
-      .prev_data_p6(prev_data_p6),
-      .info_we_p6(info_we_p6),
-      .info_addr_p6(info_addr_p6),
-      .info_data_p6(info_data_p6),
-      .st_en_p6(st_en_p6),
-      .st_list_p6(st_list_p6),
-      .st_entry_p6(st_entry_p6),
-      .st_kind_p6(st_kind_p6),
-      .st_reg_p6(st_reg_p6),
-      .co_we_p6(co_we_p6),
-      .co_list_p6(co_list_p6),
-      .co_entry_p6(co_entry_p6),
-      .st_en_p7(st_en_p7),
-      .st_list_p7(st_list_p7),
-      .st_entry_p7(st_entry_p7),
-      .co_we_p7(co_we_p7),
-      .co_list_p7(co_list_p7),
-      .co_entry_p7(co_entry_p7),
-      .entry_fwd_p4(entry_fwd_p4),
-      .entry_sbe_fwd_p4(entry_sbe_fwd_p4),
-      .entry_dbe_fwd_p4(entry_dbe_fwd_p4),
-      .source_fwd_p4(source_fwd_p4),
-      .next_fwd_p5(next_fwd_p5),
-      .prev_fwd_p5(prev_fwd_p5),
-      .info_fwd_p5(info_fwd_p5),
-      .sbe_fwd_p5(sbe_fwd_p5),
-      .dbe_fwd_p5(dbe_fwd_p5),
-      .entry_list_fwd_p5(entry_list_fwd_p5),
-      .late_info_fwd_p5(late_info_fwd_p5),
-      .entry_fwd_p5(entry_fwd_p5),
-      .entry_sbe_fwd_p5(entry_sbe_fwd_p5),
-      .entry_dbe_fwd_p5(entry_dbe_fwd_p5),
-      .source_fwd_p5(source_fwd_p5),
-      .clear_held_p5(clear_held_p5),
-      .clear_reg_p5(clear_reg_p5)
+      .le_code_s5(le_code_s5),
+      .le_node_s5(le_node_s5),
+      .le_list_s5(le_list_s5),
+      .le_next_s5(le_next_s5),
+      .le_prev_s5(le_prev_s5),
+      .le_info_s5(le_info_s5),
+      .le_word_sbe_s5(le_word_sbe_s5),
+      .le_word_dbe_s5(le_word_dbe_s5),
+      .le_entry_list_s5(le_entry_list_s5),
+      .le_late_info_s5(le_late_info_s5),
+      .le_entry_s5(le_entry_s5),
+      .le_entry_sbe_s5(le_entry_sbe_s5),
+      .le_entry_dbe_s5(le_entry_dbe_s5),
+      .le_source_entry_s5(le_source_entry_s5),
+      .le_next_we_s6(le_next_we_s6),
+      .le_next_addr_s6(le_next_addr_s6),
+      .le_next_data_s6(le_next_data_s6),
+      .le_prev_we_s6(le_prev_we_s6),
+      .le_prev_addr_s6(le_prev_addr_s6),
+      .le_prev_data_s6(le_prev_data_s6),
+      .le_info_we_s6(le_info_we_s6),
+      .le_info_addr_s6(le_info_addr_s6),
+      .le_info_data_s6(le_info_data_s6),
+      .le_st_en_s6(le_st_en_s6),
+      .le_st_list_s6(le_st_list_s6),
+      .le_st_entry_s6(le_st_entry_s6),
+      .le_st_kind_s6(le_st_kind_s6),
+      .le_st_reg_s6(le_st_reg_s6),
+      .le_co_we_s6(le_co_we_s6),
+      .le_co_list_s6(le_co_list_s6),
+      .le_co_entry_s6(le_co_entry_s6),
+      .le_st_en_s7(le_st_en_s7),
+      .le_st_list_s7(le_st_list_s7),
+      .le_st_entry_s7(le_st_entry_s7),
+      .le_co_we_s7(le_co_we_s7),
+      .le_co_list_s7(le_co_list_s7),
+      .le_co_entry_s7(le_co_entry_s7),
+      .le_entry_fwd_s4(le_entry_fwd_s4),
+      .le_entry_sbe_fwd_s4(le_entry_sbe_fwd_s4),
+      .le_entry_dbe_fwd_s4(le_entry_dbe_fwd_s4),
+      .le_source_fwd_s4(le_source_fwd_s4),
+      .le_next_fwd_s5(le_next_fwd_s5),
+      .le_prev_fwd_s5(le_prev_fwd_s5),
+      .le_info_fwd_s5(le_info_fwd_s5),
+      .le_sbe_fwd_s5(le_sbe_fwd_s5),
+      .le_dbe_fwd_s5(le_dbe_fwd_s5),
+      .le_entry_list_fwd_s5(le_entry_list_fwd_s5),
+      .le_late_info_fwd_s5(le_late_info_fwd_s5),
+      .le_entry_fwd_s5(le_entry_fwd_s5),
+      .le_entry_sbe_fwd_s5(le_entry_sbe_fwd_s5),
+      .le_entry_dbe_fwd_s5(le_entry_dbe_fwd_s5),
+      .le_source_fwd_s5(le_source_fwd_s5),
+      .le_clear_held_s5(le_clear_held_s5),
+      .le_clear_reg_s5(le_clear_reg_s5)
   );
 
-  // P5 execute
+  // S5 execute
 
-  wire next_we_p5;
-  wire [NODE_AW-1:0] next_addr_p5;
-  wire [NODE_AW-1:0] next_data_p5;
-  wire prev_we_p5;
-  wire [NODE_AW-1:0] prev_addr_p5;
-  wire [NODE_AW-1:0] prev_data_p5;
-  wire info_we_p5;
-  wire [NODE_AW-1:0] info_addr_p5;
-  wire [INFO_W-1:0] info_data_p5;
-  wire st_en_p5;
-  wire [LIST_W-1:0] st_list_p5;
-  wire [ENTRY_W-1:0] st_entry_p5;
-  wire [1:0] st_kind_p5;
-  wire st_reg_p5;
-  wire co_we_p5;
-  wire co_reg_p5;
-  wire [LIST_W-1:0] co_list_p5;
-  wire [ENTRY_W-1:0] co_entry_p5;
-  wire [RES_W-1:0] status_p5;
-  wire due_push_p5;
-  wire kill_valid_p5;
-  wire corrected_p5;
-  wire uncorrectable_p5;
+  wire le_next_we_s5;
+  wire [NODE_AW-1:0] le_next_addr_s5;
+  wire [NODE_AW-1:0] le_next_data_s5;
+  wire le_prev_we_s5;
+  wire [NODE_AW-1:0] le_prev_addr_s5;
+  wire [NODE_AW-1:0] le_prev_data_s5;
+  wire le_info_we_s5;
+  wire [NODE_AW-1:0] le_info_addr_s5;
+  wire [INFO_W-1:0] le_info_data_s5;
+  wire le_st_en_s5;
+  wire [LIST_W-1:0] le_st_list_s5;
+  wire [ENTRY_W-1:0] le_st_entry_s5;
+  wire [1:0] le_st_kind_s5;
+  wire le_st_reg_s5;
+  wire le_co_we_s5;
+  wire le_co_reg_s5;
+  wire [LIST_W-1:0] le_co_list_s5;
+  wire [ENTRY_W-1:0] le_co_entry_s5;
+  wire [RES_W-1:0] le_status_s5;
+  wire le_due_push_s5;
+  wire le_kill_valid_s5;
+  wire le_corrected_s5;
+  wire le_uncorrectable_s5;
 
   mg_list_execute #(
       .NODE_AW  (NODE_AW),
@@ -699,99 +697,99 @@ module mg_list_pipe (
       .DATE_BITS(DATE_BITS),
       .WIN_BITS (WIN_BITS)
   ) u_execute (
-      .valid_p5(valid_p5),
-      .src_p5(src_p5),
-      .code_p5(code_p5),
-      .node_p5(node_p5),
-      .gen_p5(gen_p5),
-      .list_p5(list_p5),
-      .class_p5(class_p5),
-      .key_p5(key_p5),
-      .pair_p5(pair_p5),
-      .amend_p5(amend_p5),
-      .pair_ok(pair_ok),
-      .next_p5(next_fwd_p5),
-      .prev_p5(prev_fwd_p5),
-      .info_p5(info_fwd_p5),
-      .word_sbe_p5(sbe_fwd_p5),
-      .word_dbe_p5(dbe_fwd_p5),
-      .late_info_p5(late_info_fwd_p5),
-      .entry_list_p5(entry_list_fwd_p5),
-      .entry_p5(entry_fwd_p5),
-      .entry_sbe_p5(entry_sbe_fwd_p5),
-      .entry_dbe_p5(entry_dbe_fwd_p5),
-      .source_entry_p5(source_fwd_p5),
-      .clear_held_p5(clear_held_p5),
-      .clear_reg_p5(clear_reg_p5),
+      .le_valid_s5(le_valid_s5),
+      .le_src_s5(le_src_s5),
+      .le_code_s5(le_code_s5),
+      .le_node_s5(le_node_s5),
+      .le_gen_s5(le_gen_s5),
+      .le_list_s5(le_list_s5),
+      .le_class_s5(le_class_s5),
+      .le_key_s5(le_key_s5),
+      .le_pair_s5(le_pair_s5),
+      .le_amend_s5(le_amend_s5),
+      .le_pair_ok(le_pair_ok),
+      .le_next_s5(le_next_fwd_s5),
+      .le_prev_s5(le_prev_fwd_s5),
+      .le_info_s5(le_info_fwd_s5),
+      .le_word_sbe_s5(le_sbe_fwd_s5),
+      .le_word_dbe_s5(le_dbe_fwd_s5),
+      .le_late_info_s5(le_late_info_fwd_s5),
+      .le_entry_list_s5(le_entry_list_fwd_s5),
+      .le_entry_s5(le_entry_fwd_s5),
+      .le_entry_sbe_s5(le_entry_sbe_fwd_s5),
+      .le_entry_dbe_s5(le_entry_dbe_fwd_s5),
+      .le_source_entry_s5(le_source_fwd_s5),
+      .le_clear_held_s5(le_clear_held_s5),
+      .le_clear_reg_s5(le_clear_reg_s5),
       .em_q_live(em_q_live),
       .au_scrub_live(au_scrub_live),
       .au_walk_prev(au_walk_prev),
       .au_walk_prev_valid(au_walk_prev_valid),
       .au_walk_mark(au_walk_mark),
-      .next_we_p5(next_we_p5),
-      .next_addr_p5(next_addr_p5),
-      .next_data_p5(next_data_p5),
-      .prev_we_p5(prev_we_p5),
-      .prev_addr_p5(prev_addr_p5),
-      .prev_data_p5(prev_data_p5),
-      .info_we_p5(info_we_p5),
-      .info_addr_p5(info_addr_p5),
-      .info_data_p5(info_data_p5),
-      .st_en_p5(st_en_p5),
-      .st_list_p5(st_list_p5),
-      .st_entry_p5(st_entry_p5),
-      .st_kind_p5(st_kind_p5),
-      .st_reg_p5(st_reg_p5),
-      .co_we_p5(co_we_p5),
-      .co_reg_p5(co_reg_p5),
-      .co_list_p5(co_list_p5),
-      .co_entry_p5(co_entry_p5),
-      .status_p5(status_p5),
-      .res_list_p5(le_res_list),
-      .res_head_p5(le_res_head),
-      .res_count_p5(le_res_count),
-      .res_gen_p5(le_res_gen),
-      .res_class_p5(le_res_class),
-      .res_key_p5(le_res_key),
-      .res_last_p5(le_res_last),
-      .res_mark_p5(le_res_mark),
-      .walk_unlink_p5(le_walk_unlink),
-      .walk_checkout_p5(le_walk_checkout),
-      .walk_mark_p5(le_walk_mark),
-      .walk_head_p5(le_walk_head),
-      .walk_tail_p5(le_walk_tail),
-      .due_push_p5(due_push_p5),
-      .kill_valid_p5(kill_valid_p5),
-      .corrected_p5(corrected_p5),
-      .uncorrectable_p5(uncorrectable_p5)
+      .le_next_we_s5(le_next_we_s5),
+      .le_next_addr_s5(le_next_addr_s5),
+      .le_next_data_s5(le_next_data_s5),
+      .le_prev_we_s5(le_prev_we_s5),
+      .le_prev_addr_s5(le_prev_addr_s5),
+      .le_prev_data_s5(le_prev_data_s5),
+      .le_info_we_s5(le_info_we_s5),
+      .le_info_addr_s5(le_info_addr_s5),
+      .le_info_data_s5(le_info_data_s5),
+      .le_st_en_s5(le_st_en_s5),
+      .le_st_list_s5(le_st_list_s5),
+      .le_st_entry_s5(le_st_entry_s5),
+      .le_st_kind_s5(le_st_kind_s5),
+      .le_st_reg_s5(le_st_reg_s5),
+      .le_co_we_s5(le_co_we_s5),
+      .le_co_reg_s5(le_co_reg_s5),
+      .le_co_list_s5(le_co_list_s5),
+      .le_co_entry_s5(le_co_entry_s5),
+      .le_status_s5(le_status_s5),
+      .le_res_list_s5(le_res_list),
+      .le_res_head_s5(le_res_head),
+      .le_res_count_s5(le_res_count),
+      .le_res_gen_s5(le_res_gen),
+      .le_res_class_s5(le_res_class),
+      .le_res_key_s5(le_res_key),
+      .le_res_last_s5(le_res_last),
+      .le_res_mark_s5(le_res_mark),
+      .le_walk_unlink_s5(le_walk_unlink),
+      .le_walk_checkout_s5(le_walk_checkout),
+      .le_walk_mark_s5(le_walk_mark),
+      .le_walk_head_s5(le_walk_head),
+      .le_walk_tail_s5(le_walk_tail),
+      .le_due_push_s5(le_due_push_s5),
+      .le_kill_valid_s5(le_kill_valid_s5),
+      .le_corrected_s5(le_corrected_s5),
+      .le_uncorrectable_s5(le_uncorrectable_s5)
   );
 
   // Result bus and side effects
-  assign le_res_valid = valid_p5;
-  assign le_res_src = src_p5;
-  assign le_res_code = code_p5;
-  assign le_res_status = status_p5;
-  assign le_res_node = node_p5;
-  assign le_due_push = due_push_p5;
-  assign le_due_list = list_p5;
-  assign le_walk_prev = prev_fwd_p5;
-  assign le_walk_next = next_fwd_p5;
-  assign le_kill_valid = kill_valid_p5;
-  assign le_kill_node = node_p5;
-  assign le_kill_gen = gen_p5;
-  assign le_kill_amend = pair_p5;
-  assign le_corrected = valid_p5 & corrected_p5;
-  assign le_uncorrectable = valid_p5 & uncorrectable_p5;
+  assign le_res_valid = le_valid_s5;
+  assign le_res_src = le_src_s5;
+  assign le_res_code = le_code_s5;
+  assign le_res_status = le_status_s5;
+  assign le_res_node = le_node_s5;
+  assign le_due_push = le_due_push_s5;
+  assign le_due_list = le_list_s5;
+  assign le_walk_prev = le_prev_fwd_s5;
+  assign le_walk_next = le_next_fwd_s5;
+  assign le_kill_valid = le_kill_valid_s5;
+  assign le_kill_node = le_node_s5;
+  assign le_kill_gen = le_gen_s5;
+  assign le_kill_amend = le_pair_s5;
+  assign le_corrected = le_valid_s5 & le_corrected_s5;
+  assign le_uncorrectable = le_valid_s5 & le_uncorrectable_s5;
 
   // The emitter lookup is driven from stage registers only, so its answer
   // can return within the cycle. It matters only for a POPPED node.
-  assign le_q_valid = valid_p5 & (((code_p5 == LOP_LINK) & ~amend_p5) |
-    ((code_p5 == LOP_UNLINK) & (src_p5 == SRC_FE)));
-  assign le_q_node = node_p5;
-  assign le_q_gen = gen_p5;
-  assign le_q_any_gen = (code_p5 == LOP_LINK);
+  assign le_q_valid = le_valid_s5 & (((le_code_s5 == LOP_LINK) & ~le_amend_s5) |
+    ((le_code_s5 == LOP_UNLINK) & (le_src_s5 == SRC_FE)));
+  assign le_q_node = le_node_s5;
+  assign le_q_gen = le_gen_s5;
+  assign le_q_any_gen = (le_code_s5 == LOP_LINK);
 
-  // P6 write
+  // S6 write
 
   mg_list_write_record #(
       .NODE_AW  (NODE_AW),
@@ -806,101 +804,101 @@ module mg_list_pipe (
   ) u_write_record (
       .clk(clk),
       .rst_n(rst_n),
-      .next_we_p5(next_we_p5),
-      .next_addr_p5(next_addr_p5),
-      .next_data_p5(next_data_p5),
-      .prev_we_p5(prev_we_p5),
-      .prev_addr_p5(prev_addr_p5),
-      .prev_data_p5(prev_data_p5),
-      .info_we_p5(info_we_p5),
-      .info_addr_p5(info_addr_p5),
-      .info_data_p5(info_data_p5),
-      .st_en_p5(st_en_p5),
-      .st_list_p5(st_list_p5),
-      .st_entry_p5(st_entry_p5),
-      .st_kind_p5(st_kind_p5),
-      .st_reg_p5(st_reg_p5),
-      .co_we_p5(co_we_p5),
-      .co_reg_p5(co_reg_p5),
-      .co_list_p5(co_list_p5),
-      .co_entry_p5(co_entry_p5),
-      .next_we_p6(next_we_p6),
-      .next_addr_p6(next_addr_p6),
-      .next_data_p6(next_data_p6),
-      .prev_we_p6(prev_we_p6),
-      .prev_addr_p6(prev_addr_p6),
-      .prev_data_p6(prev_data_p6),
-      .info_we_p6(info_we_p6),
-      .info_addr_p6(info_addr_p6),
-      .info_data_p6(info_data_p6),
-      .st_en_p6(st_en_p6),
-      .st_list_p6(st_list_p6),
-      .st_entry_p6(st_entry_p6),
-      .st_kind_p6(st_kind_p6),
-      .st_reg_p6(st_reg_p6),
-      .co_we_p6(co_we_p6),
-      .co_reg_p6(co_reg_p6),
-      .co_list_p6(co_list_p6),
-      .co_entry_p6(co_entry_p6),
-      .next_we_p7(next_we_p7),
-      .next_addr_p7(next_addr_p7),
-      .next_data_p7(next_data_p7),
-      .prev_we_p7(prev_we_p7),
-      .prev_addr_p7(prev_addr_p7),
-      .prev_data_p7(prev_data_p7),
-      .info_we_p7(info_we_p7),
-      .info_addr_p7(info_addr_p7),
-      .info_data_p7(info_data_p7),
-      .st_en_p7(st_en_p7),
-      .st_list_p7(st_list_p7),
-      .st_entry_p7(st_entry_p7),
-      .co_we_p7(co_we_p7),
-      .co_list_p7(co_list_p7),
-      .co_entry_p7(co_entry_p7)
+      .le_next_we_s5(le_next_we_s5),
+      .le_next_addr_s5(le_next_addr_s5),
+      .le_next_data_s5(le_next_data_s5),
+      .le_prev_we_s5(le_prev_we_s5),
+      .le_prev_addr_s5(le_prev_addr_s5),
+      .le_prev_data_s5(le_prev_data_s5),
+      .le_info_we_s5(le_info_we_s5),
+      .le_info_addr_s5(le_info_addr_s5),
+      .le_info_data_s5(le_info_data_s5),
+      .le_st_en_s5(le_st_en_s5),
+      .le_st_list_s5(le_st_list_s5),
+      .le_st_entry_s5(le_st_entry_s5),
+      .le_st_kind_s5(le_st_kind_s5),
+      .le_st_reg_s5(le_st_reg_s5),
+      .le_co_we_s5(le_co_we_s5),
+      .le_co_reg_s5(le_co_reg_s5),
+      .le_co_list_s5(le_co_list_s5),
+      .le_co_entry_s5(le_co_entry_s5),
+      .le_next_we_s6(le_next_we_s6),
+      .le_next_addr_s6(le_next_addr_s6),
+      .le_next_data_s6(le_next_data_s6),
+      .le_prev_we_s6(le_prev_we_s6),
+      .le_prev_addr_s6(le_prev_addr_s6),
+      .le_prev_data_s6(le_prev_data_s6),
+      .le_info_we_s6(le_info_we_s6),
+      .le_info_addr_s6(le_info_addr_s6),
+      .le_info_data_s6(le_info_data_s6),
+      .le_st_en_s6(le_st_en_s6),
+      .le_st_list_s6(le_st_list_s6),
+      .le_st_entry_s6(le_st_entry_s6),
+      .le_st_kind_s6(le_st_kind_s6),
+      .le_st_reg_s6(le_st_reg_s6),
+      .le_co_we_s6(le_co_we_s6),
+      .le_co_reg_s6(le_co_reg_s6),
+      .le_co_list_s6(le_co_list_s6),
+      .le_co_entry_s6(le_co_entry_s6),
+      .le_next_we_s7(le_next_we_s7),
+      .le_next_addr_s7(le_next_addr_s7),
+      .le_next_data_s7(le_next_data_s7),
+      .le_prev_we_s7(le_prev_we_s7),
+      .le_prev_addr_s7(le_prev_addr_s7),
+      .le_prev_data_s7(le_prev_data_s7),
+      .le_info_we_s7(le_info_we_s7),
+      .le_info_addr_s7(le_info_addr_s7),
+      .le_info_data_s7(le_info_data_s7),
+      .le_st_en_s7(le_st_en_s7),
+      .le_st_list_s7(le_st_list_s7),
+      .le_st_entry_s7(le_st_entry_s7),
+      .le_co_we_s7(le_co_we_s7),
+      .le_co_list_s7(le_co_list_s7),
+      .le_co_entry_s7(le_co_entry_s7)
   );
 
-  assign le_ns_next_we = next_we_p6;
-  assign le_ns_next_addr = next_addr_p6;
-  assign le_ns_next_data = next_data_p6;
-  assign le_ns_prev_we = prev_we_p6;
-  assign le_ns_prev_addr = prev_addr_p6;
-  assign le_ns_prev_data = prev_data_p6;
-  assign le_ns_info_we = info_we_p6;
-  assign le_ns_info_addr = info_addr_p6;
-  assign le_ns_info_data = info_data_p6;
-  assign le_st_wr_en = st_en_p6;
-  assign le_st_wr_list = st_list_p6;
-  assign le_st_wr_entry = st_entry_p6;
-  assign le_st_wr_kind = st_kind_p6;
-  assign le_st_wr_reg = st_reg_p6;
-  assign le_st_co_we = co_we_p6;
-  assign le_st_co_reg = co_reg_p6;
-  assign le_st_co_entry = co_entry_p6;
+  assign le_ns_next_we = le_next_we_s6;
+  assign le_ns_next_addr = le_next_addr_s6;
+  assign le_ns_next_data = le_next_data_s6;
+  assign le_ns_prev_we = le_prev_we_s6;
+  assign le_ns_prev_addr = le_prev_addr_s6;
+  assign le_ns_prev_data = le_prev_data_s6;
+  assign le_ns_info_we = le_info_we_s6;
+  assign le_ns_info_addr = le_info_addr_s6;
+  assign le_ns_info_data = le_info_data_s6;
+  assign le_st_wr_en = le_st_en_s6;
+  assign le_st_wr_list = le_st_list_s6;
+  assign le_st_wr_entry = le_st_entry_s6;
+  assign le_st_wr_kind = le_st_kind_s6;
+  assign le_st_wr_reg = le_st_reg_s6;
+  assign le_st_co_we = le_co_we_s6;
+  assign le_st_co_reg = le_co_reg_s6;
+  assign le_st_co_entry = le_co_entry_s6;
 
-  assign le_idle = ~(valid_p1 | valid_p2 | valid_p3 | valid_p4 | valid_p5 | valid_p6);
+  assign le_idle = ~(le_valid_s1 | le_valid_s2 | le_valid_s3 | le_valid_s4 | le_valid_s5 | le_valid_s6);
 
   // Pipeline control
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_p1 <= 1'b0;
-      valid_p2 <= 1'b0;
-      valid_p3 <= 1'b0;
-      valid_p4 <= 1'b0;
-      valid_p5 <= 1'b0;
-      valid_p6 <= 1'b0;
-      pair_ok  <= 1'b0;
+      le_valid_s1 <= 1'b0;
+      le_valid_s2 <= 1'b0;
+      le_valid_s3 <= 1'b0;
+      le_valid_s4 <= 1'b0;
+      le_valid_s5 <= 1'b0;
+      le_valid_s6 <= 1'b0;
+      le_pair_ok  <= 1'b0;
     end else begin
-      valid_p1 <= valid_p0;
-      valid_p2 <= valid_p1;
-      valid_p3 <= valid_p2;
-      valid_p4 <= valid_p3;
-      valid_p5 <= valid_p4;
-      valid_p6 <= valid_p5;
+      le_valid_s1 <= le_valid_s0;
+      le_valid_s2 <= le_valid_s1;
+      le_valid_s3 <= le_valid_s2;
+      le_valid_s4 <= le_valid_s3;
+      le_valid_s5 <= le_valid_s4;
+      le_valid_s6 <= le_valid_s5;
 
       // Outcome of the UNLINK half of an amend, for its LINK half
-      if (valid_p5 && (code_p5 == LOP_UNLINK) && pair_p5) begin
-        pair_ok <= (status_p5 == RES_OK);
+      if (le_valid_s5 && (le_code_s5 == LOP_UNLINK) && le_pair_s5) begin
+        le_pair_ok <= (le_status_s5 == RES_OK);
       end
     end
   end
@@ -911,160 +909,160 @@ module mg_list_pipe (
   // reset even where a valid bit already qualifies it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      src_p1 <= SRC_FE;
-      code_p1 <= LOP_NOP;
-      node_p1 <= {NODE_AW{1'b0}};
-      gen_p1 <= {GEN_W{1'b0}};
-      list_p1 <= {LIST_W{1'b0}};
-      class_p1 <= {CLASS_W{1'b0}};
-      key_p1 <= {KEY_W{1'b0}};
-      pair_p1 <= 1'b0;
-      amend_p1 <= 1'b0;
+      le_src_s1 <= SRC_FE;
+      le_code_s1 <= LOP_NOP;
+      le_node_s1 <= {NODE_AW{1'b0}};
+      le_gen_s1 <= {GEN_W{1'b0}};
+      le_list_s1 <= {LIST_W{1'b0}};
+      le_class_s1 <= {CLASS_W{1'b0}};
+      le_key_s1 <= {KEY_W{1'b0}};
+      le_pair_s1 <= 1'b0;
+      le_amend_s1 <= 1'b0;
 
-      src_p2 <= SRC_FE;
-      code_p2 <= LOP_NOP;
-      node_p2 <= {NODE_AW{1'b0}};
-      gen_p2 <= {GEN_W{1'b0}};
-      list_p2 <= {LIST_W{1'b0}};
-      class_p2 <= {CLASS_W{1'b0}};
-      key_p2 <= {KEY_W{1'b0}};
-      pair_p2 <= 1'b0;
-      amend_p2 <= 1'b0;
+      le_src_s2 <= SRC_FE;
+      le_code_s2 <= LOP_NOP;
+      le_node_s2 <= {NODE_AW{1'b0}};
+      le_gen_s2 <= {GEN_W{1'b0}};
+      le_list_s2 <= {LIST_W{1'b0}};
+      le_class_s2 <= {CLASS_W{1'b0}};
+      le_key_s2 <= {KEY_W{1'b0}};
+      le_pair_s2 <= 1'b0;
+      le_amend_s2 <= 1'b0;
 
-      src_p3 <= SRC_FE;
-      code_p3 <= LOP_NOP;
-      node_p3 <= {NODE_AW{1'b0}};
-      gen_p3 <= {GEN_W{1'b0}};
-      list_p3 <= {LIST_W{1'b0}};
-      class_p3 <= {CLASS_W{1'b0}};
-      key_p3 <= {KEY_W{1'b0}};
-      pair_p3 <= 1'b0;
-      amend_p3 <= 1'b0;
-      next_p3 <= {NODE_AW{1'b0}};
-      prev_p3 <= {NODE_AW{1'b0}};
-      info_p3 <= {INFO_W{1'b0}};
-      word_sbe_p3 <= 3'b000;
-      word_dbe_p3 <= 3'b000;
-      entry_list_p3 <= {LIST_W{1'b0}};
+      le_src_s3 <= SRC_FE;
+      le_code_s3 <= LOP_NOP;
+      le_node_s3 <= {NODE_AW{1'b0}};
+      le_gen_s3 <= {GEN_W{1'b0}};
+      le_list_s3 <= {LIST_W{1'b0}};
+      le_class_s3 <= {CLASS_W{1'b0}};
+      le_key_s3 <= {KEY_W{1'b0}};
+      le_pair_s3 <= 1'b0;
+      le_amend_s3 <= 1'b0;
+      le_next_s3 <= {NODE_AW{1'b0}};
+      le_prev_s3 <= {NODE_AW{1'b0}};
+      le_info_s3 <= {INFO_W{1'b0}};
+      le_word_sbe_s3 <= 3'b000;
+      le_word_dbe_s3 <= 3'b000;
+      le_entry_list_s3 <= {LIST_W{1'b0}};
 
-      src_p4 <= SRC_FE;
-      code_p4 <= LOP_NOP;
-      node_p4 <= {NODE_AW{1'b0}};
-      gen_p4 <= {GEN_W{1'b0}};
-      list_p4 <= {LIST_W{1'b0}};
-      class_p4 <= {CLASS_W{1'b0}};
-      key_p4 <= {KEY_W{1'b0}};
-      pair_p4 <= 1'b0;
-      amend_p4 <= 1'b0;
-      next_p4 <= {NODE_AW{1'b0}};
-      prev_p4 <= {NODE_AW{1'b0}};
-      info_p4 <= {INFO_W{1'b0}};
-      word_sbe_p4 <= 3'b000;
-      word_dbe_p4 <= 3'b000;
-      entry_list_p4 <= {LIST_W{1'b0}};
-      late_info_p4 <= 1'b0;
+      le_src_s4 <= SRC_FE;
+      le_code_s4 <= LOP_NOP;
+      le_node_s4 <= {NODE_AW{1'b0}};
+      le_gen_s4 <= {GEN_W{1'b0}};
+      le_list_s4 <= {LIST_W{1'b0}};
+      le_class_s4 <= {CLASS_W{1'b0}};
+      le_key_s4 <= {KEY_W{1'b0}};
+      le_pair_s4 <= 1'b0;
+      le_amend_s4 <= 1'b0;
+      le_next_s4 <= {NODE_AW{1'b0}};
+      le_prev_s4 <= {NODE_AW{1'b0}};
+      le_info_s4 <= {INFO_W{1'b0}};
+      le_word_sbe_s4 <= 3'b000;
+      le_word_dbe_s4 <= 3'b000;
+      le_entry_list_s4 <= {LIST_W{1'b0}};
+      le_late_info_s4 <= 1'b0;
 
-      src_p5 <= SRC_FE;
-      code_p5 <= LOP_NOP;
-      node_p5 <= {NODE_AW{1'b0}};
-      gen_p5 <= {GEN_W{1'b0}};
-      list_p5 <= {LIST_W{1'b0}};
-      class_p5 <= {CLASS_W{1'b0}};
-      key_p5 <= {KEY_W{1'b0}};
-      pair_p5 <= 1'b0;
-      amend_p5 <= 1'b0;
-      next_p5 <= {NODE_AW{1'b0}};
-      prev_p5 <= {NODE_AW{1'b0}};
-      info_p5 <= {INFO_W{1'b0}};
-      word_sbe_p5 <= 3'b000;
-      word_dbe_p5 <= 3'b000;
-      entry_list_p5 <= {LIST_W{1'b0}};
-      late_info_p5 <= 1'b0;
-      entry_p5 <= {ENTRY_W{1'b0}};
-      entry_sbe_p5 <= 1'b0;
-      entry_dbe_p5 <= 1'b0;
-      source_entry_p5 <= {ENTRY_W{1'b0}};
+      le_src_s5 <= SRC_FE;
+      le_code_s5 <= LOP_NOP;
+      le_node_s5 <= {NODE_AW{1'b0}};
+      le_gen_s5 <= {GEN_W{1'b0}};
+      le_list_s5 <= {LIST_W{1'b0}};
+      le_class_s5 <= {CLASS_W{1'b0}};
+      le_key_s5 <= {KEY_W{1'b0}};
+      le_pair_s5 <= 1'b0;
+      le_amend_s5 <= 1'b0;
+      le_next_s5 <= {NODE_AW{1'b0}};
+      le_prev_s5 <= {NODE_AW{1'b0}};
+      le_info_s5 <= {INFO_W{1'b0}};
+      le_word_sbe_s5 <= 3'b000;
+      le_word_dbe_s5 <= 3'b000;
+      le_entry_list_s5 <= {LIST_W{1'b0}};
+      le_late_info_s5 <= 1'b0;
+      le_entry_s5 <= {ENTRY_W{1'b0}};
+      le_entry_sbe_s5 <= 1'b0;
+      le_entry_dbe_s5 <= 1'b0;
+      le_source_entry_s5 <= {ENTRY_W{1'b0}};
 
 
     end else begin
-      // P0 to P1
-      src_p1 <= src_p0;
-      code_p1 <= code_p0;
-      node_p1 <= node_p0;
-      gen_p1 <= gen_p0;
-      list_p1 <= list_p0;
-      class_p1 <= class_p0;
-      key_p1 <= key_p0;
-      pair_p1 <= pair_p0;
-      amend_p1 <= amend_p0;
+      // S0 to S1
+      le_src_s1 <= le_src_s0;
+      le_code_s1 <= le_code_s0;
+      le_node_s1 <= le_node_s0;
+      le_gen_s1 <= le_gen_s0;
+      le_list_s1 <= le_list_s0;
+      le_class_s1 <= le_class_s0;
+      le_key_s1 <= le_key_s0;
+      le_pair_s1 <= le_pair_s0;
+      le_amend_s1 <= le_amend_s0;
 
-      // P1 to P2
-      src_p2 <= src_p1;
-      code_p2 <= code_p1;
-      node_p2 <= node_p1;
-      gen_p2 <= gen_p1;
-      list_p2 <= list_p1;
-      class_p2 <= class_p1;
-      key_p2 <= key_p1;
-      pair_p2 <= pair_p1;
-      amend_p2 <= amend_p1;
+      // S1 to S2
+      le_src_s2 <= le_src_s1;
+      le_code_s2 <= le_code_s1;
+      le_node_s2 <= le_node_s1;
+      le_gen_s2 <= le_gen_s1;
+      le_list_s2 <= le_list_s1;
+      le_class_s2 <= le_class_s1;
+      le_key_s2 <= le_key_s1;
+      le_pair_s2 <= le_pair_s1;
+      le_amend_s2 <= le_amend_s1;
 
-      // P2 to P3
-      src_p3 <= src_p2;
-      code_p3 <= code_p2;
-      node_p3 <= node_p2;
-      gen_p3 <= gen_p2;
-      list_p3 <= list_p2;
-      class_p3 <= class_p2;
-      key_p3 <= key_p2;
-      pair_p3 <= pair_p2;
-      amend_p3 <= amend_p2;
-      next_p3 <= next_fwd_p2;
-      prev_p3 <= prev_fwd_p2;
-      info_p3 <= info_fwd_p2;
-      word_sbe_p3 <= sbe_fwd_p2;
-      word_dbe_p3 <= dbe_fwd_p2;
-      entry_list_p3 <= entry_list_p2;
+      // S2 to S3
+      le_src_s3 <= le_src_s2;
+      le_code_s3 <= le_code_s2;
+      le_node_s3 <= le_node_s2;
+      le_gen_s3 <= le_gen_s2;
+      le_list_s3 <= le_list_s2;
+      le_class_s3 <= le_class_s2;
+      le_key_s3 <= le_key_s2;
+      le_pair_s3 <= le_pair_s2;
+      le_amend_s3 <= le_amend_s2;
+      le_next_s3 <= le_next_fwd_s2;
+      le_prev_s3 <= le_prev_fwd_s2;
+      le_info_s3 <= le_info_fwd_s2;
+      le_word_sbe_s3 <= le_sbe_fwd_s2;
+      le_word_dbe_s3 <= le_dbe_fwd_s2;
+      le_entry_list_s3 <= le_entry_list_s2;
 
-      // P3 to P4
-      src_p4 <= src_p3;
-      code_p4 <= code_p3;
-      node_p4 <= node_p3;
-      gen_p4 <= gen_p3;
-      list_p4 <= list_p3;
-      class_p4 <= class_p3;
-      key_p4 <= key_p3;
-      pair_p4 <= pair_p3;
-      amend_p4 <= amend_p3;
-      next_p4 <= next_fwd_p3;
-      prev_p4 <= prev_fwd_p3;
-      info_p4 <= info_fwd_p3;
-      word_sbe_p4 <= sbe_fwd_p3;
-      word_dbe_p4 <= dbe_fwd_p3;
-      entry_list_p4 <= entry_list_fwd_p3;
-      late_info_p4 <= hit_fwd_p3[NS_INFO];
+      // S3 to S4
+      le_src_s4 <= le_src_s3;
+      le_code_s4 <= le_code_s3;
+      le_node_s4 <= le_node_s3;
+      le_gen_s4 <= le_gen_s3;
+      le_list_s4 <= le_list_s3;
+      le_class_s4 <= le_class_s3;
+      le_key_s4 <= le_key_s3;
+      le_pair_s4 <= le_pair_s3;
+      le_amend_s4 <= le_amend_s3;
+      le_next_s4 <= le_next_fwd_s3;
+      le_prev_s4 <= le_prev_fwd_s3;
+      le_info_s4 <= le_info_fwd_s3;
+      le_word_sbe_s4 <= le_sbe_fwd_s3;
+      le_word_dbe_s4 <= le_dbe_fwd_s3;
+      le_entry_list_s4 <= le_entry_list_fwd_s3;
+      le_late_info_s4 <= le_hit_fwd_s3[NS_INFO];
 
-      // P4 to P5
-      src_p5 <= src_p4;
-      code_p5 <= code_p4;
-      node_p5 <= node_p4;
-      gen_p5 <= gen_p4;
-      list_p5 <= list_p4;
-      class_p5 <= class_p4;
-      key_p5 <= key_p4;
-      pair_p5 <= pair_p4;
-      amend_p5 <= amend_p4;
-      next_p5 <= next_fwd_p4;
-      prev_p5 <= prev_fwd_p4;
-      info_p5 <= info_fwd_p4;
-      word_sbe_p5 <= sbe_fwd_p4;
-      word_dbe_p5 <= dbe_fwd_p4;
-      entry_list_p5 <= entry_list_fwd_p4;
-      late_info_p5 <= late_info_p4 | hit_fwd_p4[NS_INFO];
-      entry_p5 <= entry_fwd_p4;
-      entry_sbe_p5 <= entry_sbe_fwd_p4;
-      entry_dbe_p5 <= entry_dbe_fwd_p4;
-      source_entry_p5 <= source_fwd_p4;
+      // S4 to S5
+      le_src_s5 <= le_src_s4;
+      le_code_s5 <= le_code_s4;
+      le_node_s5 <= le_node_s4;
+      le_gen_s5 <= le_gen_s4;
+      le_list_s5 <= le_list_s4;
+      le_class_s5 <= le_class_s4;
+      le_key_s5 <= le_key_s4;
+      le_pair_s5 <= le_pair_s4;
+      le_amend_s5 <= le_amend_s4;
+      le_next_s5 <= le_next_fwd_s4;
+      le_prev_s5 <= le_prev_fwd_s4;
+      le_info_s5 <= le_info_fwd_s4;
+      le_word_sbe_s5 <= le_sbe_fwd_s4;
+      le_word_dbe_s5 <= le_dbe_fwd_s4;
+      le_entry_list_s5 <= le_entry_list_fwd_s4;
+      le_late_info_s5 <= le_late_info_s4 | le_hit_fwd_s4[NS_INFO];
+      le_entry_s5 <= le_entry_fwd_s4;
+      le_entry_sbe_s5 <= le_entry_sbe_fwd_s4;
+      le_entry_dbe_s5 <= le_entry_dbe_fwd_s4;
+      le_source_entry_s5 <= le_source_fwd_s4;
     end
   end
 

@@ -18,12 +18,12 @@ expose mg_frontend/fe_r_session_op mg_frontend/fe_r_valid mg_frontend/fe_r_opcod
 design -stash front
 read_slang -I gold/rtl/include -f gold.f --top mg_list_arbiter
 proc
-expose mg_list_arbiter/pair_lock mg_list_arbiter/bubble mg_list_arbiter/fe_last
+expose mg_list_arbiter/le_pair_lock mg_list_arbiter/le_bubble mg_list_arbiter/le_fe_last
 rename mg_list_arbiter mg_list_arbiter_gold
 design -stash gold
 read_slang -I gate/rtl/include -f gate.f --top mg_list_arbiter
 proc
-expose mg_list_arbiter/pair_lock mg_list_arbiter/bubble mg_list_arbiter/fe_last
+expose mg_list_arbiter/le_pair_lock mg_list_arbiter/le_bubble mg_list_arbiter/le_fe_last
 rename mg_list_arbiter mg_list_arbiter_gate
 design -stash gate
 design -copy-from front -as mg_frontend mg_frontend

@@ -180,14 +180,14 @@ module mg_list_arbiter_miter (
       .au_op_valid(au_op_valid),
       .au_hold(au_hold),
       .le_sb_hit(le_sb_hit),
-      .casc_empty(casc_empty),
+      .le_casc_empty(casc_empty),
       .le_fe_grant(gold_fe_grant),
       .le_te_grant(gold_te_grant),
       .le_em_grant(gold_em_grant),
       .le_au_grant(gold_au_grant),
-      .pair_lock(gold_pair_lock),
-      .bubble(gold_bubble),
-      .fe_last(gold_fe_last)
+      .le_pair_lock(gold_pair_lock),
+      .le_bubble(gold_bubble),
+      .le_fe_last(gold_fe_last)
   );
 
   mg_list_arbiter_gate gate (
@@ -207,14 +207,14 @@ module mg_list_arbiter_miter (
       .au_op_valid(au_op_valid),
       .au_hold(au_hold),
       .le_sb_hit(le_sb_hit),
-      .casc_empty(casc_empty),
+      .le_casc_empty(casc_empty),
       .le_fe_grant(gate_fe_grant),
       .le_te_grant(gate_te_grant),
       .le_em_grant(gate_em_grant),
       .le_au_grant(gate_au_grant),
-      .pair_lock(gate_pair_lock),
-      .bubble(gate_bubble),
-      .fe_last(gate_fe_last)
+      .le_pair_lock(gate_pair_lock),
+      .le_bubble(gate_bubble),
+      .le_fe_last(gate_fe_last)
   );
 
   // reset in the first cycle, then free
