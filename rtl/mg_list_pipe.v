@@ -1,11 +1,9 @@
-// List pipeline, S0 issue to S6 write.
-// The granted operation reads its node words at S1 and its list entry at S3,
-// and every read is corrected with the writes of all older operations still
-// in flight, including a write that lands at the edge of the read. Node words
-// are forwarded at S2 to S5, entries at S4 and S5, and S5 executes on final
-// values. Nothing stalls, so every stage advances every cycle. This module
-// keeps the issue mux and the stage registers, and the correction stages,
-// execute and the write record are modules of their own.
+// List pipeline, S0 issue to S6 write. The granted operation reads its node
+// words at S1 and its list entry at S3, and every read is corrected with the
+// writes of all older operations still in flight, including a write that
+// lands at the edge of the read. Nothing stalls, so every stage advances every
+// cycle. This module keeps the valid bits and connects the stage data
+// registers, the correction stages, execute and the write record.
 module mg_list_pipe (
     clk,
     rst_n,
@@ -259,83 +257,58 @@ module mg_list_pipe (
   // Stage registers
 
   reg le_valid_s1;
-  reg [SRC_W-1:0] le_src_s1;
-  reg [LOP_W-1:0] le_code_s1;
-  reg [NODE_AW-1:0] le_node_s1;
-  reg [GEN_W-1:0] le_gen_s1;
-  reg [LIST_W-1:0] le_list_s1;
-  reg [CLASS_W-1:0] le_class_s1;
-  reg [KEY_W-1:0] le_key_s1;
-  reg le_pair_s1;
-  reg le_amend_s1;
+  wire [LOP_W-1:0] le_code_s1;
+  wire [NODE_AW-1:0] le_node_s1;
 
   reg le_valid_s2;
-  reg [SRC_W-1:0] le_src_s2;
-  reg [LOP_W-1:0] le_code_s2;
-  reg [NODE_AW-1:0] le_node_s2;
-  reg [GEN_W-1:0] le_gen_s2;
-  reg [LIST_W-1:0] le_list_s2;
-  reg [CLASS_W-1:0] le_class_s2;
-  reg [KEY_W-1:0] le_key_s2;
-  reg le_pair_s2;
-  reg le_amend_s2;
+  wire [SRC_W-1:0] le_src_s2;
+  wire [LOP_W-1:0] le_code_s2;
+  wire [NODE_AW-1:0] le_node_s2;
+  wire [LIST_W-1:0] le_list_s2;
 
   reg le_valid_s3;
-  reg [SRC_W-1:0] le_src_s3;
-  reg [LOP_W-1:0] le_code_s3;
-  reg [NODE_AW-1:0] le_node_s3;
-  reg [GEN_W-1:0] le_gen_s3;
-  reg [LIST_W-1:0] le_list_s3;
-  reg [CLASS_W-1:0] le_class_s3;
-  reg [KEY_W-1:0] le_key_s3;
-  reg le_pair_s3;
-  reg le_amend_s3;
-  reg [NODE_AW-1:0] le_next_s3;
-  reg [NODE_AW-1:0] le_prev_s3;
-  reg [INFO_W-1:0] le_info_s3;
-  reg [2:0] le_word_sbe_s3;
-  reg [2:0] le_word_dbe_s3;
-  reg [LIST_W-1:0] le_entry_list_s3;
+  wire [LOP_W-1:0] le_code_s3;
+  wire [NODE_AW-1:0] le_node_s3;
+  wire [NODE_AW-1:0] le_next_s3;
+  wire [NODE_AW-1:0] le_prev_s3;
+  wire [INFO_W-1:0] le_info_s3;
+  wire [2:0] le_word_sbe_s3;
+  wire [2:0] le_word_dbe_s3;
+  wire [LIST_W-1:0] le_entry_list_s3;
 
   reg le_valid_s4;
-  reg [SRC_W-1:0] le_src_s4;
-  reg [LOP_W-1:0] le_code_s4;
-  reg [NODE_AW-1:0] le_node_s4;
-  reg [GEN_W-1:0] le_gen_s4;
-  reg [LIST_W-1:0] le_list_s4;
-  reg [CLASS_W-1:0] le_class_s4;
-  reg [KEY_W-1:0] le_key_s4;
-  reg le_pair_s4;
-  reg le_amend_s4;
-  reg [NODE_AW-1:0] le_next_s4;
-  reg [NODE_AW-1:0] le_prev_s4;
-  reg [INFO_W-1:0] le_info_s4;
-  reg [2:0] le_word_sbe_s4;
-  reg [2:0] le_word_dbe_s4;
-  reg [LIST_W-1:0] le_entry_list_s4;
-  reg le_late_info_s4;
+  wire [SRC_W-1:0] le_src_s4;
+  wire [LOP_W-1:0] le_code_s4;
+  wire [NODE_AW-1:0] le_node_s4;
+  wire [LIST_W-1:0] le_list_s4;
+  wire [NODE_AW-1:0] le_next_s4;
+  wire [NODE_AW-1:0] le_prev_s4;
+  wire [INFO_W-1:0] le_info_s4;
+  wire [2:0] le_word_sbe_s4;
+  wire [2:0] le_word_dbe_s4;
+  wire [LIST_W-1:0] le_entry_list_s4;
 
   reg le_valid_s5;
-  reg [SRC_W-1:0] le_src_s5;
-  reg [LOP_W-1:0] le_code_s5;
-  reg [NODE_AW-1:0] le_node_s5;
-  reg [GEN_W-1:0] le_gen_s5;
-  reg [LIST_W-1:0] le_list_s5;
-  reg [CLASS_W-1:0] le_class_s5;
-  reg [KEY_W-1:0] le_key_s5;
-  reg le_pair_s5;
-  reg le_amend_s5;
-  reg [NODE_AW-1:0] le_next_s5;
-  reg [NODE_AW-1:0] le_prev_s5;
-  reg [INFO_W-1:0] le_info_s5;
-  reg [2:0] le_word_sbe_s5;
-  reg [2:0] le_word_dbe_s5;
-  reg [LIST_W-1:0] le_entry_list_s5;
-  reg le_late_info_s5;
-  reg [ENTRY_W-1:0] le_entry_s5;
-  reg le_entry_sbe_s5;
-  reg le_entry_dbe_s5;
-  reg [ENTRY_W-1:0] le_source_entry_s5;
+  wire [SRC_W-1:0] le_src_s5;
+  wire [LOP_W-1:0] le_code_s5;
+  wire [NODE_AW-1:0] le_node_s5;
+  wire [GEN_W-1:0] le_gen_s5;
+  wire [LIST_W-1:0] le_list_s5;
+  wire [CLASS_W-1:0] le_class_s5;
+  wire [KEY_W-1:0] le_key_s5;
+  wire le_pair_s5;
+  wire le_amend_s5;
+  wire [NODE_AW-1:0] le_next_s5;
+  wire [NODE_AW-1:0] le_prev_s5;
+  wire [INFO_W-1:0] le_info_s5;
+  wire [2:0] le_word_sbe_s5;
+  wire [2:0] le_word_dbe_s5;
+  wire [LIST_W-1:0] le_entry_list_s5;
+  wire le_late_info_s5;
+  wire [ENTRY_W-1:0] le_entry_s5;
+  wire le_entry_sbe_s5;
+  wire le_entry_dbe_s5;
+  wire [ENTRY_W-1:0] le_source_entry_s5;
 
   reg le_valid_s6;
 
@@ -903,167 +876,98 @@ module mg_list_pipe (
     end
   end
 
-  // Pipeline data
+  // Stage data
 
-  // Data registers are reset as well, so that every field is known out of
-  // reset even where a valid bit already qualifies it.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      le_src_s1 <= SRC_FE;
-      le_code_s1 <= LOP_NOP;
-      le_node_s1 <= {NODE_AW{1'b0}};
-      le_gen_s1 <= {GEN_W{1'b0}};
-      le_list_s1 <= {LIST_W{1'b0}};
-      le_class_s1 <= {CLASS_W{1'b0}};
-      le_key_s1 <= {KEY_W{1'b0}};
-      le_pair_s1 <= 1'b0;
-      le_amend_s1 <= 1'b0;
-
-      le_src_s2 <= SRC_FE;
-      le_code_s2 <= LOP_NOP;
-      le_node_s2 <= {NODE_AW{1'b0}};
-      le_gen_s2 <= {GEN_W{1'b0}};
-      le_list_s2 <= {LIST_W{1'b0}};
-      le_class_s2 <= {CLASS_W{1'b0}};
-      le_key_s2 <= {KEY_W{1'b0}};
-      le_pair_s2 <= 1'b0;
-      le_amend_s2 <= 1'b0;
-
-      le_src_s3 <= SRC_FE;
-      le_code_s3 <= LOP_NOP;
-      le_node_s3 <= {NODE_AW{1'b0}};
-      le_gen_s3 <= {GEN_W{1'b0}};
-      le_list_s3 <= {LIST_W{1'b0}};
-      le_class_s3 <= {CLASS_W{1'b0}};
-      le_key_s3 <= {KEY_W{1'b0}};
-      le_pair_s3 <= 1'b0;
-      le_amend_s3 <= 1'b0;
-      le_next_s3 <= {NODE_AW{1'b0}};
-      le_prev_s3 <= {NODE_AW{1'b0}};
-      le_info_s3 <= {INFO_W{1'b0}};
-      le_word_sbe_s3 <= 3'b000;
-      le_word_dbe_s3 <= 3'b000;
-      le_entry_list_s3 <= {LIST_W{1'b0}};
-
-      le_src_s4 <= SRC_FE;
-      le_code_s4 <= LOP_NOP;
-      le_node_s4 <= {NODE_AW{1'b0}};
-      le_gen_s4 <= {GEN_W{1'b0}};
-      le_list_s4 <= {LIST_W{1'b0}};
-      le_class_s4 <= {CLASS_W{1'b0}};
-      le_key_s4 <= {KEY_W{1'b0}};
-      le_pair_s4 <= 1'b0;
-      le_amend_s4 <= 1'b0;
-      le_next_s4 <= {NODE_AW{1'b0}};
-      le_prev_s4 <= {NODE_AW{1'b0}};
-      le_info_s4 <= {INFO_W{1'b0}};
-      le_word_sbe_s4 <= 3'b000;
-      le_word_dbe_s4 <= 3'b000;
-      le_entry_list_s4 <= {LIST_W{1'b0}};
-      le_late_info_s4 <= 1'b0;
-
-      le_src_s5 <= SRC_FE;
-      le_code_s5 <= LOP_NOP;
-      le_node_s5 <= {NODE_AW{1'b0}};
-      le_gen_s5 <= {GEN_W{1'b0}};
-      le_list_s5 <= {LIST_W{1'b0}};
-      le_class_s5 <= {CLASS_W{1'b0}};
-      le_key_s5 <= {KEY_W{1'b0}};
-      le_pair_s5 <= 1'b0;
-      le_amend_s5 <= 1'b0;
-      le_next_s5 <= {NODE_AW{1'b0}};
-      le_prev_s5 <= {NODE_AW{1'b0}};
-      le_info_s5 <= {INFO_W{1'b0}};
-      le_word_sbe_s5 <= 3'b000;
-      le_word_dbe_s5 <= 3'b000;
-      le_entry_list_s5 <= {LIST_W{1'b0}};
-      le_late_info_s5 <= 1'b0;
-      le_entry_s5 <= {ENTRY_W{1'b0}};
-      le_entry_sbe_s5 <= 1'b0;
-      le_entry_dbe_s5 <= 1'b0;
-      le_source_entry_s5 <= {ENTRY_W{1'b0}};
-
-
-    end else begin
-      // S0 to S1
-      le_src_s1 <= le_src_s0;
-      le_code_s1 <= le_code_s0;
-      le_node_s1 <= le_node_s0;
-      le_gen_s1 <= le_gen_s0;
-      le_list_s1 <= le_list_s0;
-      le_class_s1 <= le_class_s0;
-      le_key_s1 <= le_key_s0;
-      le_pair_s1 <= le_pair_s0;
-      le_amend_s1 <= le_amend_s0;
-
-      // S1 to S2
-      le_src_s2 <= le_src_s1;
-      le_code_s2 <= le_code_s1;
-      le_node_s2 <= le_node_s1;
-      le_gen_s2 <= le_gen_s1;
-      le_list_s2 <= le_list_s1;
-      le_class_s2 <= le_class_s1;
-      le_key_s2 <= le_key_s1;
-      le_pair_s2 <= le_pair_s1;
-      le_amend_s2 <= le_amend_s1;
-
-      // S2 to S3
-      le_src_s3 <= le_src_s2;
-      le_code_s3 <= le_code_s2;
-      le_node_s3 <= le_node_s2;
-      le_gen_s3 <= le_gen_s2;
-      le_list_s3 <= le_list_s2;
-      le_class_s3 <= le_class_s2;
-      le_key_s3 <= le_key_s2;
-      le_pair_s3 <= le_pair_s2;
-      le_amend_s3 <= le_amend_s2;
-      le_next_s3 <= le_next_fwd_s2;
-      le_prev_s3 <= le_prev_fwd_s2;
-      le_info_s3 <= le_info_fwd_s2;
-      le_word_sbe_s3 <= le_sbe_fwd_s2;
-      le_word_dbe_s3 <= le_dbe_fwd_s2;
-      le_entry_list_s3 <= le_entry_list_s2;
-
-      // S3 to S4
-      le_src_s4 <= le_src_s3;
-      le_code_s4 <= le_code_s3;
-      le_node_s4 <= le_node_s3;
-      le_gen_s4 <= le_gen_s3;
-      le_list_s4 <= le_list_s3;
-      le_class_s4 <= le_class_s3;
-      le_key_s4 <= le_key_s3;
-      le_pair_s4 <= le_pair_s3;
-      le_amend_s4 <= le_amend_s3;
-      le_next_s4 <= le_next_fwd_s3;
-      le_prev_s4 <= le_prev_fwd_s3;
-      le_info_s4 <= le_info_fwd_s3;
-      le_word_sbe_s4 <= le_sbe_fwd_s3;
-      le_word_dbe_s4 <= le_dbe_fwd_s3;
-      le_entry_list_s4 <= le_entry_list_fwd_s3;
-      le_late_info_s4 <= le_hit_fwd_s3[NS_INFO];
-
-      // S4 to S5
-      le_src_s5 <= le_src_s4;
-      le_code_s5 <= le_code_s4;
-      le_node_s5 <= le_node_s4;
-      le_gen_s5 <= le_gen_s4;
-      le_list_s5 <= le_list_s4;
-      le_class_s5 <= le_class_s4;
-      le_key_s5 <= le_key_s4;
-      le_pair_s5 <= le_pair_s4;
-      le_amend_s5 <= le_amend_s4;
-      le_next_s5 <= le_next_fwd_s4;
-      le_prev_s5 <= le_prev_fwd_s4;
-      le_info_s5 <= le_info_fwd_s4;
-      le_word_sbe_s5 <= le_sbe_fwd_s4;
-      le_word_dbe_s5 <= le_dbe_fwd_s4;
-      le_entry_list_s5 <= le_entry_list_fwd_s4;
-      le_late_info_s5 <= le_late_info_s4 | le_hit_fwd_s4[NS_INFO];
-      le_entry_s5 <= le_entry_fwd_s4;
-      le_entry_sbe_s5 <= le_entry_sbe_fwd_s4;
-      le_entry_dbe_s5 <= le_entry_dbe_fwd_s4;
-      le_source_entry_s5 <= le_source_fwd_s4;
-    end
-  end
+  mg_list_stage_regs #(
+      .NODE_AW  (NODE_AW),
+      .L0_BITS  (L0_BITS),
+      .L1_BITS  (L1_BITS),
+      .L2_BITS  (L2_BITS),
+      .L3_BITS  (L3_BITS),
+      .POOL_BITS(POOL_BITS),
+      .SESS_BITS(SESS_BITS),
+      .DATE_BITS(DATE_BITS),
+      .WIN_BITS (WIN_BITS)
+  ) u_stage_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .le_src_s0(le_src_s0),
+      .le_code_s0(le_code_s0),
+      .le_node_s0(le_node_s0),
+      .le_gen_s0(le_gen_s0),
+      .le_list_s0(le_list_s0),
+      .le_class_s0(le_class_s0),
+      .le_key_s0(le_key_s0),
+      .le_pair_s0(le_pair_s0),
+      .le_amend_s0(le_amend_s0),
+      .le_next_fwd_s2(le_next_fwd_s2),
+      .le_prev_fwd_s2(le_prev_fwd_s2),
+      .le_info_fwd_s2(le_info_fwd_s2),
+      .le_sbe_fwd_s2(le_sbe_fwd_s2),
+      .le_dbe_fwd_s2(le_dbe_fwd_s2),
+      .le_entry_list_s2(le_entry_list_s2),
+      .le_next_fwd_s3(le_next_fwd_s3),
+      .le_prev_fwd_s3(le_prev_fwd_s3),
+      .le_info_fwd_s3(le_info_fwd_s3),
+      .le_sbe_fwd_s3(le_sbe_fwd_s3),
+      .le_dbe_fwd_s3(le_dbe_fwd_s3),
+      .le_entry_list_fwd_s3(le_entry_list_fwd_s3),
+      .le_hit_fwd_s3(le_hit_fwd_s3),
+      .le_next_fwd_s4(le_next_fwd_s4),
+      .le_prev_fwd_s4(le_prev_fwd_s4),
+      .le_info_fwd_s4(le_info_fwd_s4),
+      .le_sbe_fwd_s4(le_sbe_fwd_s4),
+      .le_dbe_fwd_s4(le_dbe_fwd_s4),
+      .le_entry_list_fwd_s4(le_entry_list_fwd_s4),
+      .le_hit_fwd_s4(le_hit_fwd_s4),
+      .le_entry_fwd_s4(le_entry_fwd_s4),
+      .le_entry_sbe_fwd_s4(le_entry_sbe_fwd_s4),
+      .le_entry_dbe_fwd_s4(le_entry_dbe_fwd_s4),
+      .le_source_fwd_s4(le_source_fwd_s4),
+      .le_code_s1(le_code_s1),
+      .le_node_s1(le_node_s1),
+      .le_src_s2(le_src_s2),
+      .le_code_s2(le_code_s2),
+      .le_node_s2(le_node_s2),
+      .le_list_s2(le_list_s2),
+      .le_code_s3(le_code_s3),
+      .le_node_s3(le_node_s3),
+      .le_next_s3(le_next_s3),
+      .le_prev_s3(le_prev_s3),
+      .le_info_s3(le_info_s3),
+      .le_word_sbe_s3(le_word_sbe_s3),
+      .le_word_dbe_s3(le_word_dbe_s3),
+      .le_entry_list_s3(le_entry_list_s3),
+      .le_src_s4(le_src_s4),
+      .le_code_s4(le_code_s4),
+      .le_node_s4(le_node_s4),
+      .le_list_s4(le_list_s4),
+      .le_next_s4(le_next_s4),
+      .le_prev_s4(le_prev_s4),
+      .le_info_s4(le_info_s4),
+      .le_word_sbe_s4(le_word_sbe_s4),
+      .le_word_dbe_s4(le_word_dbe_s4),
+      .le_entry_list_s4(le_entry_list_s4),
+      .le_src_s5(le_src_s5),
+      .le_code_s5(le_code_s5),
+      .le_node_s5(le_node_s5),
+      .le_gen_s5(le_gen_s5),
+      .le_list_s5(le_list_s5),
+      .le_class_s5(le_class_s5),
+      .le_key_s5(le_key_s5),
+      .le_pair_s5(le_pair_s5),
+      .le_amend_s5(le_amend_s5),
+      .le_next_s5(le_next_s5),
+      .le_prev_s5(le_prev_s5),
+      .le_info_s5(le_info_s5),
+      .le_word_sbe_s5(le_word_sbe_s5),
+      .le_word_dbe_s5(le_word_dbe_s5),
+      .le_entry_list_s5(le_entry_list_s5),
+      .le_late_info_s5(le_late_info_s5),
+      .le_entry_s5(le_entry_s5),
+      .le_entry_sbe_s5(le_entry_sbe_s5),
+      .le_entry_dbe_s5(le_entry_dbe_s5),
+      .le_source_entry_s5(le_source_entry_s5)
+  );
 
 endmodule

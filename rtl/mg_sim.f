@@ -13,6 +13,7 @@ rtl/mg_list_arbiter.v
 rtl/mg_list_scoreboard.v
 rtl/mg_list_issue.v
 rtl/mg_list_pipe.v
+rtl/mg_list_stage_regs.v
 rtl/mg_list_node_correct.v
 rtl/mg_list_entry_correct.v
 rtl/mg_list_write_record.v

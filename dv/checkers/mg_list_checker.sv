@@ -402,7 +402,7 @@ module mg_list_checker #(
     end
   end
 
-  // Values after every older write, the one at P6 now included
+  // Values after every older write, the one at S6 now included
   function automatic logic [NODE_AW-1:0] now_next(input logic [NODE_AW-1:0] node);
     return (le_ns_next_we && le_ns_next_addr == node) ? le_ns_next_data : shadow_next[node];
   endfunction
@@ -426,7 +426,7 @@ module mg_list_checker #(
     LOP_CLOSE, LOP_PUSH, LOP_CHECKOUT, LOP_SCRUB});
   wire reads_source_p5 = stage_valid[5] && (code_p5 inside {LOP_POP, LOP_MOVE, LOP_CHECKIN});
 
-  // Shadow words at P5
+  // Shadow words at S5
   // Every shadow word a property depends on is read into its own public
   // variable. Verilator would otherwise fold the read into the property and
   // keep a sampled copy of the whole shadow array, which it refreshes every
@@ -542,7 +542,7 @@ bind mg_list_engine mg_list_checker #(
     .te_op_chk(te_op_chk),
     .te_op_chk_lo(te_op_chk_lo),
     .te_op_chk_hi(te_op_chk_hi),
-    .casc_empty(casc_empty),
+    .casc_empty(le_casc_empty),
     .em_op_valid(em_op_valid),
     .em_op_chain(em_op_chain),
     .au_op_valid(au_op_valid),
@@ -582,28 +582,28 @@ bind mg_list_engine mg_list_checker #(
     .le_st_co_entry(le_st_co_entry),
     .st_co_list(st_co_list),
     .stage_valid({
-      u_pipe.valid_p6,
-      u_pipe.valid_p5,
-      u_pipe.valid_p4,
-      u_pipe.valid_p3,
-      u_pipe.valid_p2,
-      u_pipe.valid_p1
+      u_pipe.le_valid_s6,
+      u_pipe.le_valid_s5,
+      u_pipe.le_valid_s4,
+      u_pipe.le_valid_s3,
+      u_pipe.le_valid_s2,
+      u_pipe.le_valid_s1
     }),
-    .stage_code({u_pipe.code_p5, u_pipe.code_p4, u_pipe.code_p3, u_pipe.code_p2, u_pipe.code_p1}),
-    .stage_node({u_pipe.node_p5, u_pipe.node_p4, u_pipe.node_p3, u_pipe.node_p2, u_pipe.node_p1}),
-    .src_p1(u_pipe.src_p1),
-    .src_p2(u_pipe.src_p2),
+    .stage_code({u_pipe.le_code_s5, u_pipe.le_code_s4, u_pipe.le_code_s3, u_pipe.le_code_s2, u_pipe.le_code_s1}),
+    .stage_node({u_pipe.le_node_s5, u_pipe.le_node_s4, u_pipe.le_node_s3, u_pipe.le_node_s2, u_pipe.le_node_s1}),
+    .src_p1(u_pipe.u_stage_regs.le_src_s1),
+    .src_p2(u_pipe.le_src_s2),
     .ns_raw_next(ns_raw_next),
-    .list_p5(u_pipe.list_p5),
-    .code_p2(u_pipe.code_p2),
-    .entry_list_p2(u_pipe.entry_list_p2),
-    .next_fwd_p5(u_pipe.next_fwd_p5),
-    .prev_fwd_p5(u_pipe.prev_fwd_p5),
-    .info_fwd_p5(u_pipe.info_fwd_p5),
-    .dbe_fwd_p5(u_pipe.dbe_fwd_p5),
-    .entry_list_fwd_p5(u_pipe.entry_list_fwd_p5),
-    .entry_fwd_p5(u_pipe.entry_fwd_p5),
-    .entry_dbe_fwd_p5(u_pipe.entry_dbe_fwd_p5),
-    .source_fwd_p5(u_pipe.source_fwd_p5),
-    .late_info_fwd_p5(u_pipe.late_info_fwd_p5)
+    .list_p5(u_pipe.le_list_s5),
+    .code_p2(u_pipe.le_code_s2),
+    .entry_list_p2(u_pipe.le_entry_list_s2),
+    .next_fwd_p5(u_pipe.le_next_fwd_s5),
+    .prev_fwd_p5(u_pipe.le_prev_fwd_s5),
+    .info_fwd_p5(u_pipe.le_info_fwd_s5),
+    .dbe_fwd_p5(u_pipe.le_dbe_fwd_s5),
+    .entry_list_fwd_p5(u_pipe.le_entry_list_fwd_s5),
+    .entry_fwd_p5(u_pipe.le_entry_fwd_s5),
+    .entry_dbe_fwd_p5(u_pipe.le_entry_dbe_fwd_s5),
+    .source_fwd_p5(u_pipe.le_source_fwd_s5),
+    .late_info_fwd_p5(u_pipe.le_late_info_fwd_s5)
 );

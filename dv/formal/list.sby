@@ -7,7 +7,7 @@ depth 9
 smtbmc yices
 
 [script]
-read_slang -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal
+read_slang -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal
 prep -top mg_list_formal
 memory_map
 opt -fast
@@ -18,6 +18,7 @@ mg_list_formal.sv
 ../../rtl/mg_list_arbiter.v
 ../../rtl/mg_list_scoreboard.v
 ../../rtl/mg_list_pipe.v
+../../rtl/mg_list_stage_regs.v
 ../../rtl/mg_list_issue.v
 ../../rtl/mg_list_node_correct.v
 ../../rtl/mg_list_entry_correct.v

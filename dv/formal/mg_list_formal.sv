@@ -363,7 +363,7 @@ module mg_list_formal (
   end
 
   // Reference of every node's list, generation and place in its list, from
-  // the results. A result leaves P5 one cycle ahead of its P6 write, so the
+  // the results. A result leaves S5 one cycle ahead of its S6 write, so the
   // reference follows it a cycle late and then agrees with the RAMs in every
   // cycle. An unlink moves every member behind the node one place forward.
   logic [NODE_COUNT-1:0] ref_linked;
@@ -377,7 +377,7 @@ module mg_list_formal (
   logic [LIST_W-1:0] done_list;
   logic [GEN_W-1:0] done_gen;
 
-  // The reference after the pending update, which lands with the P6 write
+  // The reference after the pending update, which lands with the S6 write
   logic [NODE_COUNT-1:0] new_linked;
   logic [LIST_W-1:0] new_list[0:NODE_COUNT-1];
   logic [GEN_W-1:0] new_ref_gen[0:NODE_COUNT-1];
@@ -450,7 +450,7 @@ module mg_list_formal (
     for (int l = 0; l < LIST_SLOTS; l++) entry[l] = u_slot_table.u_ram.mem[l][ENTRY_W-1:0];
   end
 
-  // The stored words once the P6 write has landed
+  // The stored words once the S6 write has landed
   logic [NODE_AW-1:0] new_next[0:NODE_COUNT-1];
   logic [NODE_AW-1:0] new_prev[0:NODE_COUNT-1];
   logic [INFO_W-1:0] new_info[0:NODE_COUNT-1];
@@ -535,47 +535,47 @@ module mg_list_formal (
       (list < 3 || list == LIST_POOL_BASE);
   endfunction
 
-  wire [5:1] stage_valid = {u_list_engine.u_pipe.valid_p5, u_list_engine.u_pipe.valid_p4,
-    u_list_engine.u_pipe.valid_p3, u_list_engine.u_pipe.valid_p2, u_list_engine.u_pipe.valid_p1};
-  wire [5:1] stage_pair = {u_list_engine.u_pipe.pair_p5, u_list_engine.u_pipe.pair_p4,
-    u_list_engine.u_pipe.pair_p3, u_list_engine.u_pipe.pair_p2, u_list_engine.u_pipe.pair_p1};
-  wire [5:1] stage_amend = {u_list_engine.u_pipe.amend_p5, u_list_engine.u_pipe.amend_p4,
-    u_list_engine.u_pipe.amend_p3, u_list_engine.u_pipe.amend_p2, u_list_engine.u_pipe.amend_p1};
+  wire [5:1] stage_valid = {u_list_engine.u_pipe.le_valid_s5, u_list_engine.u_pipe.le_valid_s4,
+    u_list_engine.u_pipe.le_valid_s3, u_list_engine.u_pipe.le_valid_s2, u_list_engine.u_pipe.le_valid_s1};
+  wire [5:1] stage_pair = {u_list_engine.u_pipe.le_pair_s5, u_list_engine.u_pipe.u_stage_regs.le_pair_s4,
+    u_list_engine.u_pipe.u_stage_regs.le_pair_s3, u_list_engine.u_pipe.u_stage_regs.le_pair_s2, u_list_engine.u_pipe.u_stage_regs.le_pair_s1};
+  wire [5:1] stage_amend = {u_list_engine.u_pipe.le_amend_s5, u_list_engine.u_pipe.u_stage_regs.le_amend_s4,
+    u_list_engine.u_pipe.u_stage_regs.le_amend_s3, u_list_engine.u_pipe.u_stage_regs.le_amend_s2, u_list_engine.u_pipe.u_stage_regs.le_amend_s1};
   wire [NODE_AW-1:0] stage_node[1:5];
   wire [LOP_W-1:0] stage_code[1:5];
   wire [GEN_W-1:0] stage_gen[1:5];
 
-  assign stage_node[1] = u_list_engine.u_pipe.node_p1;
-  assign stage_node[2] = u_list_engine.u_pipe.node_p2;
-  assign stage_node[3] = u_list_engine.u_pipe.node_p3;
-  assign stage_node[4] = u_list_engine.u_pipe.node_p4;
-  assign stage_node[5] = u_list_engine.u_pipe.node_p5;
-  assign stage_code[1] = u_list_engine.u_pipe.code_p1;
-  assign stage_code[2] = u_list_engine.u_pipe.code_p2;
-  assign stage_code[3] = u_list_engine.u_pipe.code_p3;
-  assign stage_code[4] = u_list_engine.u_pipe.code_p4;
-  assign stage_code[5] = u_list_engine.u_pipe.code_p5;
-  assign stage_gen[1] = u_list_engine.u_pipe.gen_p1;
-  assign stage_gen[2] = u_list_engine.u_pipe.gen_p2;
-  assign stage_gen[3] = u_list_engine.u_pipe.gen_p3;
-  assign stage_gen[4] = u_list_engine.u_pipe.gen_p4;
-  assign stage_gen[5] = u_list_engine.u_pipe.gen_p5;
+  assign stage_node[1] = u_list_engine.u_pipe.le_node_s1;
+  assign stage_node[2] = u_list_engine.u_pipe.le_node_s2;
+  assign stage_node[3] = u_list_engine.u_pipe.le_node_s3;
+  assign stage_node[4] = u_list_engine.u_pipe.le_node_s4;
+  assign stage_node[5] = u_list_engine.u_pipe.le_node_s5;
+  assign stage_code[1] = u_list_engine.u_pipe.le_code_s1;
+  assign stage_code[2] = u_list_engine.u_pipe.le_code_s2;
+  assign stage_code[3] = u_list_engine.u_pipe.le_code_s3;
+  assign stage_code[4] = u_list_engine.u_pipe.le_code_s4;
+  assign stage_code[5] = u_list_engine.u_pipe.le_code_s5;
+  assign stage_gen[1] = u_list_engine.u_pipe.u_stage_regs.le_gen_s1;
+  assign stage_gen[2] = u_list_engine.u_pipe.u_stage_regs.le_gen_s2;
+  assign stage_gen[3] = u_list_engine.u_pipe.u_stage_regs.le_gen_s3;
+  assign stage_gen[4] = u_list_engine.u_pipe.u_stage_regs.le_gen_s4;
+  assign stage_gen[5] = u_list_engine.u_pipe.le_gen_s5;
 
-  wire ops_ok = (!u_list_engine.u_pipe.valid_p1 || fe_op(u_list_engine.u_pipe.src_p1,
-      u_list_engine.u_pipe.code_p1, u_list_engine.u_pipe.list_p1)) &&
-    (!u_list_engine.u_pipe.valid_p2 || fe_op(u_list_engine.u_pipe.src_p2,
-      u_list_engine.u_pipe.code_p2, u_list_engine.u_pipe.list_p2)) &&
-    (!u_list_engine.u_pipe.valid_p3 || fe_op(u_list_engine.u_pipe.src_p3,
-      u_list_engine.u_pipe.code_p3, u_list_engine.u_pipe.list_p3)) &&
-    (!u_list_engine.u_pipe.valid_p4 || fe_op(u_list_engine.u_pipe.src_p4,
-      u_list_engine.u_pipe.code_p4, u_list_engine.u_pipe.list_p4)) &&
-    (!u_list_engine.u_pipe.valid_p5 || fe_op(u_list_engine.u_pipe.src_p5,
-      u_list_engine.u_pipe.code_p5, u_list_engine.u_pipe.list_p5));
+  wire ops_ok = (!u_list_engine.u_pipe.le_valid_s1 || fe_op(u_list_engine.u_pipe.u_stage_regs.le_src_s1,
+      u_list_engine.u_pipe.le_code_s1, u_list_engine.u_pipe.u_stage_regs.le_list_s1)) &&
+    (!u_list_engine.u_pipe.le_valid_s2 || fe_op(u_list_engine.u_pipe.le_src_s2,
+      u_list_engine.u_pipe.le_code_s2, u_list_engine.u_pipe.le_list_s2)) &&
+    (!u_list_engine.u_pipe.le_valid_s3 || fe_op(u_list_engine.u_pipe.u_stage_regs.le_src_s3,
+      u_list_engine.u_pipe.le_code_s3, u_list_engine.u_pipe.u_stage_regs.le_list_s3)) &&
+    (!u_list_engine.u_pipe.le_valid_s4 || fe_op(u_list_engine.u_pipe.le_src_s4,
+      u_list_engine.u_pipe.le_code_s4, u_list_engine.u_pipe.le_list_s4)) &&
+    (!u_list_engine.u_pipe.le_valid_s5 || fe_op(u_list_engine.u_pipe.le_src_s5,
+      u_list_engine.u_pipe.le_code_s5, u_list_engine.u_pipe.le_list_s5));
 
   logic pairs_ok;
 
   always_comb begin
-    pairs_ok = u_list_engine.u_arbiter.pair_lock == last_pair &&
+    pairs_ok = u_list_engine.u_arbiter.le_pair_lock == last_pair &&
       (!last_pair || (stage_valid[1] && stage_pair[1] && stage_node[1] == last_node &&
                       stage_gen[1] == last_gen));
     for (int s = 1; s < 5; s++) begin
@@ -593,32 +593,32 @@ module mg_list_formal (
       if (stage_valid[s] && stage_amend[s] && stage_code[s] != LOP_LINK) pairs_ok = 1'b0;
     end
     if (stage_valid[5] && stage_amend[5] &&
-        u_list_engine.u_pipe.pair_ok != (done_unlink && done_node == stage_node[5]))
+        u_list_engine.u_pipe.le_pair_ok != (done_unlink && done_node == stage_node[5]))
       pairs_ok = 1'b0;
   end
 
-  // The words read from the RAMs, once corrected at P2 and P4, equal the
-  // stored words with the P6 write applied, which is what the RAMs will hold
+  // The words read from the RAMs, once corrected at S2 and S4, equal the
+  // stored words with the S6 write applied, which is what the RAMs will hold
   // when the stage moves on
-  wire read_ok = (!u_list_engine.u_pipe.valid_p2 ||
-    (u_list_engine.u_pipe.next_fwd_p2 == new_next[u_list_engine.u_pipe.node_p2] &&
-     u_list_engine.u_pipe.prev_fwd_p2 == new_prev[u_list_engine.u_pipe.node_p2] &&
-     u_list_engine.u_pipe.info_fwd_p2 == new_info[u_list_engine.u_pipe.node_p2])) &&
-    (!u_list_engine.u_pipe.valid_p4 ||
-     u_list_engine.u_pipe.entry_fwd_p4 == new_entry[u_list_engine.u_pipe.entry_list_fwd_p4]);
+  wire read_ok = (!u_list_engine.u_pipe.le_valid_s2 ||
+    (u_list_engine.u_pipe.le_next_fwd_s2 == new_next[u_list_engine.u_pipe.le_node_s2] &&
+     u_list_engine.u_pipe.le_prev_fwd_s2 == new_prev[u_list_engine.u_pipe.le_node_s2] &&
+     u_list_engine.u_pipe.le_info_fwd_s2 == new_info[u_list_engine.u_pipe.le_node_s2])) &&
+    (!u_list_engine.u_pipe.le_valid_s4 ||
+     u_list_engine.u_pipe.le_entry_fwd_s4 == new_entry[u_list_engine.u_pipe.le_entry_list_fwd_s4]);
 
   // The retired record holds the writes that landed at the last edge
   wire record_ok =
-    (!u_list_engine.u_pipe.next_we_p7 ||
-     next[u_list_engine.u_pipe.next_addr_p7] == u_list_engine.u_pipe.next_data_p7) &&
-    (!u_list_engine.u_pipe.prev_we_p7 ||
-     prev[u_list_engine.u_pipe.prev_addr_p7] == u_list_engine.u_pipe.prev_data_p7) &&
-    (!u_list_engine.u_pipe.info_we_p7 ||
-     u_node_store.u_info_ram.mem[u_list_engine.u_pipe.info_addr_p7][INFO_W-1:0] ==
-     u_list_engine.u_pipe.info_data_p7) &&
-    (!u_list_engine.u_pipe.st_en_p7 ||
-     entry[u_list_engine.u_pipe.st_list_p7] == u_list_engine.u_pipe.st_entry_p7) &&
-    !u_list_engine.u_pipe.co_we_p7 && !u_list_engine.u_pipe.co_we_p6 &&
+    (!u_list_engine.u_pipe.le_next_we_s7 ||
+     next[u_list_engine.u_pipe.le_next_addr_s7] == u_list_engine.u_pipe.le_next_data_s7) &&
+    (!u_list_engine.u_pipe.le_prev_we_s7 ||
+     prev[u_list_engine.u_pipe.le_prev_addr_s7] == u_list_engine.u_pipe.le_prev_data_s7) &&
+    (!u_list_engine.u_pipe.le_info_we_s7 ||
+     u_node_store.u_info_ram.mem[u_list_engine.u_pipe.le_info_addr_s7][INFO_W-1:0] ==
+     u_list_engine.u_pipe.le_info_data_s7) &&
+    (!u_list_engine.u_pipe.le_st_en_s7 ||
+     entry[u_list_engine.u_pipe.le_st_list_s7] == u_list_engine.u_pipe.le_st_entry_s7) &&
+    !u_list_engine.u_pipe.le_co_we_s7 && !u_list_engine.u_pipe.le_co_we_s6 &&
     (!le_st_wr_en || (le_st_wr_kind == ST_WR_NORMAL &&
                       (le_st_wr_list < 3 || le_st_wr_list == LIST_POOL_BASE)));
 
@@ -633,17 +633,17 @@ module mg_list_formal (
   endfunction
 
   wire lists_ok =
-    list_of_op(u_list_engine.u_pipe.valid_p3, u_list_engine.u_pipe.code_p3,
-               u_list_engine.u_pipe.list_p3, u_list_engine.u_pipe.info_p3,
-               u_list_engine.u_pipe.entry_list_p3) &&
-    list_of_op(u_list_engine.u_pipe.valid_p4, u_list_engine.u_pipe.code_p4,
-               u_list_engine.u_pipe.list_p4, u_list_engine.u_pipe.info_p4,
-               u_list_engine.u_pipe.entry_list_p4) &&
-    list_of_op(u_list_engine.u_pipe.valid_p5, u_list_engine.u_pipe.code_p5,
-               u_list_engine.u_pipe.list_p5, u_list_engine.u_pipe.info_p5,
-               u_list_engine.u_pipe.entry_list_p5);
+    list_of_op(u_list_engine.u_pipe.le_valid_s3, u_list_engine.u_pipe.le_code_s3,
+               u_list_engine.u_pipe.u_stage_regs.le_list_s3, u_list_engine.u_pipe.le_info_s3,
+               u_list_engine.u_pipe.le_entry_list_s3) &&
+    list_of_op(u_list_engine.u_pipe.le_valid_s4, u_list_engine.u_pipe.le_code_s4,
+               u_list_engine.u_pipe.le_list_s4, u_list_engine.u_pipe.le_info_s4,
+               u_list_engine.u_pipe.le_entry_list_s4) &&
+    list_of_op(u_list_engine.u_pipe.le_valid_s5, u_list_engine.u_pipe.le_code_s5,
+               u_list_engine.u_pipe.le_list_s5, u_list_engine.u_pipe.le_info_s5,
+               u_list_engine.u_pipe.le_entry_list_s5);
 
-  // The reference update in flight is the one of the P6 write
+  // The reference update in flight is the one of the S6 write
   wire [INFO_W-1:0] done_info = le_ns_info_data;
   wire done_ok = !(done_link && done_unlink) && le_ns_info_we == (done_link || done_unlink) &&
     (!le_ns_info_we || le_ns_info_addr == done_node) &&
@@ -661,41 +661,41 @@ module mg_list_formal (
 
   // The RAM outputs hold the words read at the last edge, which are the
   // stored words unless the retired record landed on them at that edge
-  wire [NODE_AW-1:0] node_read = u_list_engine.u_pipe.node_p2;
-  wire [LIST_W-1:0] list_read = u_list_engine.u_pipe.entry_list_p4;
-  wire ram_out_ok = (!u_list_engine.u_pipe.valid_p2 ||
-    ((u_list_engine.u_pipe.next_we_p7 && u_list_engine.u_pipe.next_addr_p7 == node_read) ||
+  wire [NODE_AW-1:0] node_read = u_list_engine.u_pipe.le_node_s2;
+  wire [LIST_W-1:0] list_read = u_list_engine.u_pipe.le_entry_list_s4;
+  wire ram_out_ok = (!u_list_engine.u_pipe.le_valid_s2 ||
+    ((u_list_engine.u_pipe.le_next_we_s7 && u_list_engine.u_pipe.le_next_addr_s7 == node_read) ||
      u_node_store.u_next_ram.rd_word == u_node_store.u_next_ram.mem[node_read]) &&
-    ((u_list_engine.u_pipe.prev_we_p7 && u_list_engine.u_pipe.prev_addr_p7 == node_read) ||
+    ((u_list_engine.u_pipe.le_prev_we_s7 && u_list_engine.u_pipe.le_prev_addr_s7 == node_read) ||
      u_node_store.u_prev_ram.rd_word == u_node_store.u_prev_ram.mem[node_read]) &&
-    ((u_list_engine.u_pipe.info_we_p7 && u_list_engine.u_pipe.info_addr_p7 == node_read) ||
+    ((u_list_engine.u_pipe.le_info_we_s7 && u_list_engine.u_pipe.le_info_addr_s7 == node_read) ||
      u_node_store.u_info_ram.rd_word == u_node_store.u_info_ram.mem[node_read])) &&
-    (!u_list_engine.u_pipe.valid_p4 ||
-     (u_list_engine.u_pipe.st_en_p7 && u_list_engine.u_pipe.st_list_p7 == list_read) ||
+    (!u_list_engine.u_pipe.le_valid_s4 ||
+     (u_list_engine.u_pipe.le_st_en_s7 && u_list_engine.u_pipe.le_st_list_s7 == list_read) ||
      u_slot_table.u_ram.rd_word == u_slot_table.u_ram.mem[list_read]);
 
-  // Words held in flight equal the stored words. Each stage forwards the P6
+  // Words held in flight equal the stored words. Each stage forwards the S6
   // write as it passes it on, so a registered word already carries every
   // write that has landed and none that is still pending.
   wire [5:3] words_ok;
 
-  assign words_ok[3] = !u_list_engine.u_pipe.valid_p3 ||
-    (u_list_engine.u_pipe.next_p3 == next[u_list_engine.u_pipe.node_p3] &&
-     u_list_engine.u_pipe.prev_p3 == prev[u_list_engine.u_pipe.node_p3] &&
-     u_list_engine.u_pipe.info_p3 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.node_p3][INFO_W-1:0]);
-  assign words_ok[4] = !u_list_engine.u_pipe.valid_p4 ||
-    (u_list_engine.u_pipe.next_p4 == next[u_list_engine.u_pipe.node_p4] &&
-     u_list_engine.u_pipe.prev_p4 == prev[u_list_engine.u_pipe.node_p4] &&
-     u_list_engine.u_pipe.info_p4 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.node_p4][INFO_W-1:0]);
-  assign words_ok[5] = !u_list_engine.u_pipe.valid_p5 ||
-    (u_list_engine.u_pipe.next_p5 == next[u_list_engine.u_pipe.node_p5] &&
-     u_list_engine.u_pipe.prev_p5 == prev[u_list_engine.u_pipe.node_p5] &&
-     u_list_engine.u_pipe.info_p5 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.node_p5][INFO_W-1:0]);
-  wire entry_ok = !u_list_engine.u_pipe.valid_p5 ||
-    u_list_engine.u_pipe.entry_p5 == entry[u_list_engine.u_pipe.entry_list_p5];
+  assign words_ok[3] = !u_list_engine.u_pipe.le_valid_s3 ||
+    (u_list_engine.u_pipe.le_next_s3 == next[u_list_engine.u_pipe.le_node_s3] &&
+     u_list_engine.u_pipe.le_prev_s3 == prev[u_list_engine.u_pipe.le_node_s3] &&
+     u_list_engine.u_pipe.le_info_s3 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.le_node_s3][INFO_W-1:0]);
+  assign words_ok[4] = !u_list_engine.u_pipe.le_valid_s4 ||
+    (u_list_engine.u_pipe.le_next_s4 == next[u_list_engine.u_pipe.le_node_s4] &&
+     u_list_engine.u_pipe.le_prev_s4 == prev[u_list_engine.u_pipe.le_node_s4] &&
+     u_list_engine.u_pipe.le_info_s4 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.le_node_s4][INFO_W-1:0]);
+  assign words_ok[5] = !u_list_engine.u_pipe.le_valid_s5 ||
+    (u_list_engine.u_pipe.le_next_s5 == next[u_list_engine.u_pipe.le_node_s5] &&
+     u_list_engine.u_pipe.le_prev_s5 == prev[u_list_engine.u_pipe.le_node_s5] &&
+     u_list_engine.u_pipe.le_info_s5 == u_node_store.u_info_ram.mem[u_list_engine.u_pipe.le_node_s5][INFO_W-1:0]);
+  wire entry_ok = !u_list_engine.u_pipe.le_valid_s5 ||
+    u_list_engine.u_pipe.le_entry_s5 == entry[u_list_engine.u_pipe.le_entry_list_s5];
 
   // Nothing in this harness checks a list out, so the registers stay empty
-  wire co_idle = st_co_valid == '0 && !u_slot_table.rd_from_reg;
+  wire co_idle = st_co_valid == '0 && !u_slot_table.st_rd_from_reg;
 
   wire quiet = past_valid && rst_n;
 

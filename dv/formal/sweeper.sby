@@ -7,7 +7,7 @@ depth 40
 smtbmc yices
 
 [script]
-read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
 prep -top mg_sweeper
 memory_map
 opt -fast
@@ -27,6 +27,7 @@ opt -fast
 ../../rtl/mg_list_arbiter.v
 ../../rtl/mg_list_scoreboard.v
 ../../rtl/mg_list_pipe.v
+../../rtl/mg_list_stage_regs.v
 ../../rtl/mg_list_issue.v
 ../../rtl/mg_list_node_correct.v
 ../../rtl/mg_list_entry_correct.v

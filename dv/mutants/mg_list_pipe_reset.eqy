@@ -1,4 +1,4 @@
-# next_p4 from reset, with le_walk_next shown only while le_walk_unlink is
+# le_next_s4 from reset, with le_walk_next shown only while le_walk_unlink is
 # asserted, le_st_co_entry only while le_st_co_we is and le_res_head only
 # while le_res_valid is, because every reader of each looks at it only then
 # run.sh writes gold.f, gate.f and mg_list_pipe_reset_top.v into the mutant folder
@@ -31,10 +31,10 @@ rename -hide w:* @state x:* %u %d
 # pipeline stay unmatched
 [match *]
 gold-nomatch reset_*
-gold-nomatch unit.next_p4
-gold-nomatch unit.next_p5
-gold-nomatch unit.u_write_record.co_entry_p6
-gold-nomatch unit.u_write_record.co_entry_p7
+gold-nomatch unit.le_next_s4
+gold-nomatch unit.le_next_s5
+gold-nomatch unit.u_write_record.le_co_entry_s6
+gold-nomatch unit.u_write_record.le_co_entry_s7
 
 # The shown outputs, their flags and the registers that take the planted
 # value are proved in one partition, so that no flag there is a free cut point.
@@ -42,15 +42,15 @@ gold-nomatch unit.u_write_record.co_entry_p7
 group le_walk_unlink le_walk_next
 group le_walk_unlink le_st_co_we
 group le_walk_unlink le_st_co_entry
-group le_walk_unlink unit.entry_p5
-group le_walk_unlink unit.source_entry_p5
-group le_walk_unlink unit.code_p4
-group le_walk_unlink unit.code_p5
-group le_walk_unlink unit.valid_p4
-group le_walk_unlink unit.valid_p5
-group le_walk_unlink unit.u_write_record.co_we_p6
-group le_walk_unlink unit.u_write_record.co_we_p7
-group le_walk_unlink unit.u_write_record.st_entry_p6
+group le_walk_unlink unit.le_entry_s5
+group le_walk_unlink unit.le_source_entry_s5
+group le_walk_unlink unit.le_code_s4
+group le_walk_unlink unit.le_code_s5
+group le_walk_unlink unit.le_valid_s4
+group le_walk_unlink unit.le_valid_s5
+group le_walk_unlink unit.u_write_record.le_co_we_s6
+group le_walk_unlink unit.u_write_record.le_co_we_s7
+group le_walk_unlink unit.u_write_record.le_st_entry_s6
 group le_walk_unlink le_res_valid
 group le_walk_unlink le_res_head
 
