@@ -120,6 +120,12 @@ prove() {
     (cd "$dir" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -j "${MUTANT_PROOF_JOBS:-2}" -f "$root/$script" -d "$dir/eqy" \
       >"$dir/eqy.log" 2>&1)
     rc=$?
+    # eqy only warns about a grouped or unmatched name that is in neither
+    # design, and a stale name would let the proof pass on other partitions.
+    if grep -q 'Cannot find' "$dir/eqy.log"; then
+      echo "ERROR $id $where: $script names a register that is not there ($(grep -m1 -o 'Cannot find.*' "$dir/eqy.log")), not proved"
+      return
+    fi
   fi
   if [ "$rc" = 0 ] && [ -f "$dir/$status/PASS" ]; then
     echo "PROVED $id $where: equivalent by $script"
