@@ -21,7 +21,7 @@ Units
    s_evt --> [ mg_frontend ] --ops--+                      +--> [ mg_node_store ]
                                     |                      |     next, prev, info
    time_ns -> [ mg_tick_engine ] ---+--> [ mg_list_engine ]+
-                                    |    arbiter, P0..P6   +--> [ mg_slot_table ]
+                                    |    arbiter, S0..S6   +--> [ mg_slot_table ]
    [ mg_audit ] --------------------+                      |     entries, bitmaps
                                     |                      |
    m_exp <-- [ mg_emitter ] <--ops--+-- results, due lists-+
@@ -56,6 +56,19 @@ software, in sw/mg_gtd_regs.h. The top parameters are NODE_AW, the four level
 widths, POOL_BITS, SESS_BITS, DATE_BITS and WIN_BITS, so the same RTL builds at
 full size, at 16 nodes with four-slot levels for proofs and at a reduced node
 count for layout.
+
+Every signal of a unit starts with the unit's prefix: ``fe_`` for the front
+end and its tick conversion and skid queue, ``rg_`` for the registers and
+error log, ``le_`` for the list engine, ``ns_`` for the node store, ``st_`` for
+the slot table and find-next-set, ``te_`` for the tick engine, ``ss_`` for the
+session unit, ``em_`` for the emitter and ``au_`` for the audit unit. A signal
+keeps the prefix of the unit that drives it wherever it goes, so fe_op_code
+has that name inside the list pipeline too. Pipeline registers end in the
+stage they belong to (``_s0`` to ``_s7``). The standard interface names at the
+top (``s_evt_*``, ``m_exp_*``, ``s_rsp_*``, ``apb_*``, ``time_ns``, ``irq``)
+stay as they are, as do clk and rst_n. The shared leaf cells mg_ram_1r1w,
+mg_secded_enc, mg_secded_dec, mg_increment and mg_reset_sync are used by
+several units and keep plain port names, like library cells.
 
 Lists and nodes
 ---------------
@@ -115,23 +128,26 @@ RAM read and each SECDED correction has a stage of its own.
 =====  ================  ======================================================
 Stage  Name              Work
 =====  ================  ======================================================
-P0     issue             arbitration, range check against the scoreboard
-P1     node read         next, prev and info of the operation's node
-P2     node correct      SECDED, forwarding, MOVE destination from the key
-P3     slot read         the operation's list entry
-P4     slot correct      SECDED, forwarding, checked-out register of the source
-P5     execute           neighbour and entry updates, expected-head check,
+S0     issue             arbitration, range check against the scoreboard
+S1     node read         next, prev and info of the operation's node
+S2     node correct      SECDED, forwarding, MOVE destination from the key
+S3     slot read         the operation's list entry
+S4     slot correct      SECDED, forwarding, checked-out register of the source
+S5     execute           neighbour and entry updates, expected-head check,
                          scrubber checks, due-queue push, emitter lookup,
                          walk notices, result
-P6     write             node words and list entry written
+S6     write             node words and list entry written
 =====  ================  ======================================================
 
-The stages are spread over six modules. mg_list_issue holds the issue mux
-and the chain heads of P0, mg_list_pipe the stage registers,
-mg_list_node_correct the node-word forwarding of P2 to
-P4 and the choice of the entry to read, mg_list_entry_correct the entry
-forwarding of P4 and the final values of P5, mg_list_execute the decision at
-P5, and mg_list_write_record the P6 write and the retired record behind it.
+The stages are spread over seven modules. mg_list_issue holds the issue mux
+and the chain heads of S0, mg_list_pipe the valid bits and the wiring between
+the others, mg_list_stage_regs the data registers of S1 to S5,
+mg_list_node_correct the node-word forwarding of S2 to S4 and the choice of
+the entry to read, mg_list_entry_correct the entry forwarding of S4 and the
+final values of S5, mg_list_execute the decision at S5, and
+mg_list_write_record the S6 write and the retired record behind it. A stage
+register carries its stage in its name, so the node of the operation at S4 is
+le_node_s4.
 
 ==========  ================================  =================================  ======================
 Operation   Requested by                      Node words written                 Entry written
@@ -163,7 +179,7 @@ end issues it as an UNLINK and a LINK in consecutive cycles, and the order
 takes a new insertion sequence.
 
 TICK, PUSH, CLOSE, ROLL and ADVANCE change only registers. Whatever they do
-at P5 (the due-queue push of a TICK or PUSH) they do even when an older
+at S5 (the due-queue push of a TICK or PUSH) they do even when an older
 operation has met an uncorrectable word, because their sequencer has already
 moved on at issue. Only a TICK that meets an uncorrectable entry itself
 pushes nothing, and its orders go onto the overdue list after the rebuild. A
@@ -176,7 +192,7 @@ granted, and the session manager rebinds buckets when a CLOSE or ROLL is
 granted. The front end recomputes its placement every cycle from that state,
 and the arbiter never grants the front end in the cycle right after such an
 operation, so the placement it issues is always current. List contents
-change at P6.
+change at S6.
 
 Forwarding
 ~~~~~~~~~~
@@ -184,24 +200,24 @@ Forwarding
 Every read of a node word or list entry is corrected with the writes of all
 older operations still in flight, including a write that lands at the same
 clock edge as the read, because the RAMs return the old word on a collision.
-We forward from two places only: the write at P6 and a one-entry record of the
-write that left P6 in the previous cycle.
+We forward from two places only: the write at S6 and a one-entry record of the
+write that left S6 in the previous cycle.
 
 =================  =============================================
 Stage              Writes applied
 =================  =============================================
-P2 (node words)    retired record, then P6
-P3, P4, P5 (node)  P6
-P4 (entry)         retired record, then P6
-P5 (entry)         P6
+S2 (node words)    retired record, then S6
+S3, S4, S5 (node)  S6
+S4 (entry)         retired record, then S6
+S5 (entry)         S6
 =================  =============================================
 
 An operation issued at distance d behind an older one sees that one's write at
 stage 7-d, so every distance from 1 to 5 is covered and distance 6 or more is
-already in the RAM. Node words are final only at P5, which is why a LINK's old
+already in the RAM. Node words are final only at S5, which is why a LINK's old
 tail and an UNLINK's neighbours are chosen in execute. For example, INSERT n
 at the tail t of a list followed one cycle later by CANCEL t: the cancel reads
-t with no next, and at its P5 it sees the LINK's write t.next = n at P6, so it
+t with no next, and at its S5 it sees the LINK's write t.next = n at S6, so it
 links n behind t's previous node instead of losing it.
 
 When a forwarded info word moves an operation's node to another list (a MOVE
@@ -213,9 +229,9 @@ Expected heads
 ~~~~~~~~~~~~~~
 
 Two POPs or two MOVEs on one list issue two cycles apart. The second one takes
-its node from the first one's raw next pointer at P2, straight from the RAM
+its node from the first one's raw next pointer at S2, straight from the RAM
 output with no decoder in front of the next RAM address. Every POP and MOVE
-carries the head it expects, and at P5 compares it with the list's forwarded
+carries the head it expects, and at S5 compares it with the list's forwarded
 head. On a mismatch (a cancel or amend of the head in between, or a corrected
 bit in the pointer) it writes nothing and reports the real head, and its
 sequencer waits for its operations in flight and continues from that head.
@@ -223,7 +239,7 @@ sequencer waits for its operations in flight and continues from that head.
 A few rules decide the corner cases, and the unit testbench checks them:
 
 - A MOVE whose node had its info written by an operation issued one to three
-  cycles earlier returns a mismatch, because its destination was decoded at P2
+  cycles earlier returns a mismatch, because its destination was decoded at S2
   from the older key. The cascade simply reissues it.
 - A POP or MOVE checks its expected head before anything else. A mismatching
   one uses only its node's info word, which tells whether the node is still
@@ -274,7 +290,7 @@ The arbiter grants in this order:
    emitter, tick engine.
 8. The audit unit's scrubber steps take only slots that nobody else asks for.
 
-The pair lock comes first because a fault result can arrive at P5 in the
+The pair lock comes first because a fault result can arrive at S5 in the
 cycle of an UNLINK half's grant, from any requestor's operation or from the
 scrubber. The hold then rises with the LINK half still to go. We grant it in
 the first hold cycle, so the pair's event takes effect like every other
@@ -296,9 +312,9 @@ In-flight link scoreboard
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A decision that a list is empty is taken from the occupancy bitmaps, which
-see a LINK only after its P6. The scoreboard keeps the target of every LINK
+see a LINK only after its S6. The scoreboard keeps the target of every LINK
 and MOVE issued in the 15 cycles before the current one (a MOVE's destination
-is a wildcard for its level for two cycles, until P2 finds it). A TICK that skips empty level 0 slots, an
+is a wildcard for its level for two cycles, until S2 finds it). A TICK that skips empty level 0 slots, an
 ADVANCE that moves a frontier over an empty slot and a cascade CHECKIN carry a
 range of lists, and the arbiter refuses them while the scoreboard holds a
 target in that range. The find-next-set result that a TICK relies on must be
@@ -362,7 +378,7 @@ Settle pulses
 The emitter holds a stale-reject until every event whose last beat came
 with the reply or earlier has taken effect, so the front end tells it when
 that is. fe_evt_settled pulses once for every TLAST beat, in order, after
-the beat's event has taken effect: its operations have passed P5, or it was
+the beat's event has taken effect: its operations have passed S5, or it was
 rejected, found stale or was a framing error. The beat that ends a framing
 discard has no event of its own and settles behind the framing error before
 it.
@@ -615,7 +631,7 @@ samples three cycles after that access cycle at the earliest, so no read can
 see a counter that is about to clear. DATE goes to the session manager at
 the end of the first access cycle, and only before the first enable. The error log is a 16-entry FIFO fed by the front
 end's log buffer, and a write of ERRLOG_POP removes its head. The log buffer registers its
-rejects, which come late from P5, and writes them a cycle later in the same
+rejects, which come late from S5, and writes them a cycle later in the same
 order. Its room check counts the registered entries as well.
 
 Expiry emitter
@@ -674,7 +690,7 @@ order, which happens when an amended order comes due again before the first
 reply. A request is committed from the cycle TVALID rises. TVALID and TDATA
 then stay until the handshake, whatever happens to the order.
 
-The list engine asks the emitter at P5 whether a POPPED node is live, and
+The list engine asks the emitter at S5 whether a POPPED node is live, and
 tells it when an event kills a prefetched, committed or sent request.
 
 ==========================  =============================================
@@ -759,20 +775,20 @@ the entry without an UNLINK, and the order stays filed under its new expiry.
 A held entry stays live for the liveness lookup of the events ahead of the
 reply, and a second reply for its tag is a protocol error. An event whose last
 beat came after the reply must find the order gone, but its operation can
-reach P5 before the events ahead of it have settled. Each held entry
+reach S5 before the events ahead of it have settled. Each held entry
 therefore keeps its target as well, and the window follows the arrival count
-of every front-end grant down to P4 (the pipeline never stalls, so that is
+of every front-end grant down to S4 (the pipeline never stalls, so that is
 four cycles after the grant). There it compares the count with the target of
-every held entry and registers the result, and the lookup at P5 ignores the
+every held entry and registers the result, and the lookup at S5 ignores the
 held entries that the operation comes after. For example, the second request
 of an amended order is stale-rejected while 15 AMENDs ahead of it still wait,
-and the book reuses the handle in the next event. The INSERT reaches P5
+and the book reuses the handle in the next event. The INSERT reaches S5
 right behind the last AMEND, a few cycles before the settle pulses release
 the stale-reject, and links the handle. SNAP_BEGIN empties the FIFO with the window.
 
 An accept of an amended entry deletes the order at the book, but its refiled
 copy can already have been popped, or be popped before the UNLINK that the
-accept starts reaches P5. That second request is still sent and answered
+accept starts reaches S5. That second request is still sent and answered
 with stale-reject. So that an INSERT behind the accept can reuse the handle,
 every copy of the order is marked gone and left out of the liveness lookup.
 The window registers the accept and then compares it with the prefetch
@@ -786,18 +802,18 @@ granted UNLINK in a record of its own that follows it down the pipeline.
 
 The second request is allowed only while the handle has not been linked
 again, because it names an order that no longer rests in the block. A LINK
-of an INSERT asks the emitter at P5 whether the POPPED node is live, and
+of an INSERT asks the emitter at S5 whether the POPPED node is live, and
 that same lookup drops every copy of the handle that is marked gone and
 still uncommitted, in the prefetch queue or in the request register with
 TVALID low. Such a drop is not counted in CNT_DROPPED, which counts only
-CANCEL, FILL and AMEND. A copy whose TVALID rose before the LINK reached P5
+CANCEL, FILL and AMEND. A copy whose TVALID rose before the LINK reached S5
 is sent as usual.
 
 For example, the first request of h=400 is accepted while the refiled order
 waits in the prefetch queue, and the book sends an INSERT of h=400 with a new
 generation two cycles later. The INSERT finds the node popped and no live
 request for it, so the order is filed. The second request of the old
-generation leaves if it commits before the INSERT reaches P5, which is the
+generation leaves if it commits before the INSERT reaches S5, which is the
 usual case. With all 32 tags outstanding it waits for a tag instead, and the
 LINK drops it.
 
@@ -868,7 +884,7 @@ node has not. At the tail the list's count must equal the number of visited
 nodes.
 
 Traffic on the walked list does not restart the walk. The pipeline gives the
-audit unit a notice at P5 for every UNLINK of a LINKED node (its list, mark,
+audit unit a notice at S5 for every UNLINK of a LINKED node (its list, mark,
 prev and next, and whether it was head or tail) and for every CHECKOUT, and
 the walk is corrected in place.
 
@@ -883,7 +899,7 @@ the walk is corrected in place.
 
 A LINK or MOVE into the walked list needs no notice. The new node is the
 tail and carries the unvisited mark, and the step at the old tail sees the
-new tail at P5 and goes on to it.
+new tail at S5 and goes on to it.
 
 A step that issued before a notice moved the walk would check the wrong node
 or the wrong back pointer. The audit unit therefore compares the step it
@@ -891,15 +907,15 @@ issued with the walk as it stands, and the pipeline drops a step that is no
 longer the walk's next step (result STALE, nothing written or counted). The
 audit unit issues it again. To keep the execute stage off the walk registers,
 the audit unit registers every result and notice and applies it one cycle
-later, and the request, the live check and the back pointer given to P5 all
+later, and the request, the live check and the back pointer given to S5 all
 use the walk with that last event already applied. Notices of every older
-operation have therefore reached the walk by the time a step is at P5, so a
+operation have therefore reached the walk by the time a step is at S5, so a
 live step checks against the current walk, and its own writes reach younger
 operations through the usual forwarding. A mismatch puts the block in FAULT
 one cycle after the step's result.
 
 For example, take list 5 holding A, B and C with E = 1. The step at A passes,
-and the step at B is in flight when the UNLINK of B reaches P5. B is not
+and the step at B is in flight when the UNLINK of B reaches S5. B is not
 marked, so the walk's next node becomes C and the step at B comes back STALE.
 The step at C then finds C.prev = A, which the UNLINK wrote, and C is the
 tail with a count of 2, which equals the two visited nodes.
