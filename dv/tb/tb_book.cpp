@@ -220,9 +220,14 @@ Event Book::bad_event(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cy
     case 5:
       return Event::gtd_order(mg::kInsert, handle, gen, (model_.date() + 33 + rng_() % 65503) & 0xFFFF);
     case 6:
+      // HANDLE_LIVE only on a TIME order that cur cannot reach before the
+      // INSERT takes effect. A due order may already be off its list, and
+      // the contract lets the book reuse its handle only after the accept.
       if (!handles_.empty()) {
         unsigned h = handles_[rng_() % handles_.size()];
-        if (model_.handle_live(h) && !model_.handle_uncertain(h))
+        const BookOrder& order = orders_[h];
+        bool ahead = order.cls == mg::kTime && mg::tick_of_expiry(order.expiry) > model_.cur_hi(horizon_cycle) + 1;
+        if (ahead && model_.handle_live(h) && !model_.handle_uncertain(h))
           return Event::gtd_order(mg::kInsert, h, gen, (model_.date() + 1) & 0xFFFF);
       }
       return Event::raw(mg::kSnapBegin);
