@@ -123,34 +123,34 @@ bool Book::reply_due(uint64_t cycle, uint64_t events_taken, uint32_t& data) {
   return true;
 }
 
+Event Book::insert(unsigned handle, BookOrder order) {
+  order.gen = next_gen(handle);
+  add(handle, order);
+  return Event::order(mg::kInsert, handle, order.gen, order.cls, order.expiry, order.session, order.date);
+}
+
 Event Book::insert_time(unsigned handle, uint64_t expiry, uint64_t cycle) {
   (void)cycle;
   BookOrder order;
-  order.gen = next_gen(handle);
   order.cls = mg::kTime;
   order.expiry = expiry;
-  add(handle, order);
-  return Event::time_order(mg::kInsert, handle, order.gen, expiry);
+  return insert(handle, order);
 }
 
 Event Book::insert_day(unsigned handle, unsigned session, uint64_t cycle) {
   (void)cycle;
   BookOrder order;
-  order.gen = next_gen(handle);
   order.cls = mg::kDay;
   order.session = session;
-  add(handle, order);
-  return Event::day_order(mg::kInsert, handle, order.gen, session);
+  return insert(handle, order);
 }
 
 Event Book::insert_gtd(unsigned handle, unsigned date, uint64_t cycle) {
   (void)cycle;
   BookOrder order;
-  order.gen = next_gen(handle);
   order.cls = mg::kGtd;
   order.date = date & 0xFFFF;
-  add(handle, order);
-  return Event::gtd_order(mg::kInsert, handle, order.gen, order.date);
+  return insert(handle, order);
 }
 
 Event Book::cancel(unsigned handle, bool fill, uint64_t cycle) {
@@ -275,11 +275,7 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
       int handle = take_handle(cycle, mix.handle_count);
       if (handle < 0) return false;
       bool ok;
-      BookOrder order = random_order(mix, horizon_cycle, ok);
-      order.gen = next_gen(unsigned(handle));
-      add(unsigned(handle), order);
-      out = Event::order(mg::kInsert, unsigned(handle), order.gen, order.cls, order.expiry, order.session,
-                         order.date);
+      out = insert(unsigned(handle), random_order(mix, horizon_cycle, ok));
       return true;
     }
     case 1:

@@ -84,6 +84,7 @@ class Book {
   uint64_t reuse_guard = 2000;
 
  private:
+  mg::Event insert(unsigned handle, BookOrder order);
   uint64_t pick_ahead(const TrafficMix& mix);
   BookOrder random_order(const TrafficMix& mix, uint64_t horizon_cycle, bool& ok);
   mg::Event bad_event(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycle);

@@ -1,10 +1,13 @@
-// Accepts against refiled orders, a request held across a rebuild and the rebuild of a full closed bucket
+// Events and replies against the requests of their orders
+
 #include <algorithm>
 #include <cinttypes>
+#include <cstdio>
 #include <map>
 #include <string>
 #include <vector>
 
+#include "tb_root.h"
 #include "tb_steps.h"
 #include "tb_tests.h"
 
@@ -15,41 +18,6 @@ namespace tb {
 
 namespace {
 
-// helpers
-
-void start(Env& env, uint64_t ns_per_cycle) {
-  env.set_time_rate(ns_per_cycle);
-  env.init();
-  env.enable();
-}
-
-BookOrder far_time(Env& env, uint64_t tick) {
-  BookOrder order;
-  order.cls = mg::kTime;
-  order.expiry = expiry_in(env, tick);
-  return order;
-}
-
-void run_to_tick(Env& env, uint64_t tick, uint64_t limit = 4000000) {
-  env.wait_until([&] { return env.now_tick() >= tick; }, limit, format("time to reach tick %" PRIu64, tick));
-}
-
-void run_until(Env& env, uint64_t cycle) {
-  if (cycle < env.cycle()) throw Fail(format("cycle %" PRIu64 " already passed at %" PRIu64, cycle, env.cycle()));
-  env.run(cycle - env.cycle());
-}
-
-void sync_cur(Env& env) {
-  uint32_t status;
-  int polls = 0;
-  do {
-    env.run(32);
-    status = env.read(MG_GTD_STATUS);
-    if (++polls > 20000) throw Fail("STATUS.CATCHING_UP does not clear");
-  } while (status & MG_GTD_STATUS_CATCHING_UP);
-  env.read_cur_tick();
-}
-
 // From an idle queue with a gap of two, event k of a burst has its last
 // beat 2 * (k + 1) cycles after the burst is queued.
 uint64_t send_burst(Env& env, const std::vector<Event>& events) {
@@ -58,44 +26,6 @@ uint64_t send_burst(Env& env, const std::vector<Event>& events) {
   uint64_t now = env.cycle();
   for (const Event& e : events) env.send(e);
   return now;
-}
-
-void wait_answered(Env& env, uint64_t limit = 40000) {
-  env.wait_until([&] { return env.outstanding() == 0 && env.book.replies_pending() == 0; }, limit,
-                 "the book to answer every request");
-}
-
-void expect_sequence(const std::vector<unsigned>& seen, const std::vector<unsigned>& expected, const std::string& what) {
-  if (seen == expected) return;
-  size_t at = 0;
-  while (at < seen.size() && at < expected.size() && seen[at] == expected[at]) ++at;
-  throw Fail(format("%s: request %zu of %zu is h=%d, expected h=%d", what.c_str(), at, expected.size(),
-                    at < seen.size() ? int(seen[at]) : -1, at < expected.size() ? int(expected[at]) : -1));
-}
-
-// Requests and replies by handle
-struct Traffic {
-  std::map<unsigned, std::vector<std::pair<uint64_t, mg::Request>>> requests;
-  std::map<unsigned, std::vector<std::pair<uint64_t, uint32_t>>> replies;
-  std::vector<std::pair<uint64_t, mg::Request>> all;
-
-  void attach(Env& env) {
-    env.on_request = [this](uint64_t cycle, const mg::Request& q, uint32_t) {
-      requests[q.handle].push_back({cycle, q});
-      all.push_back({cycle, q});
-    };
-    env.on_reply = [this](uint64_t cycle, uint32_t data) { replies[(data >> 8) & 0xFFFF].push_back({cycle, data}); };
-  }
-  size_t count(unsigned handle) const {
-    auto it = requests.find(handle);
-    return it == requests.end() ? 0 : it->second.size();
-  }
-};
-
-void detach(Env& env) {
-  env.on_request = nullptr;
-  env.on_reply = nullptr;
-  env.on_event = nullptr;
 }
 
 // Counter deltas over one round
@@ -109,207 +39,6 @@ struct Counts {
     return c;
   }
 };
-
-// Fault helpers
-
-// Two flipped bits are detected by SECDED but cannot be corrected
-void corrupt(Env& env, Ram ram, unsigned addr) {
-  env.poke(ram, addr, env.peek(ram, addr) ^ 0x5);
-  env.faults_injected = true;
-}
-
-// The event is the only one in flight, so the model can reject it with
-// RECOVERING as the event that met the error
-uint64_t strike_known(Env& env, unsigned victim, const Event& event) {
-  env.wait_events_sent();
-  env.run(100);
-  corrupt(env, Ram::kInfo, victim);
-  env.send(event);
-  env.wait_events_sent();
-  int64_t hit = int64_t(env.model.events_seen() - 1);
-  uint64_t end = env.cycle() + 4000;
-  while (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) {
-    if (env.cycle() >= end) throw Fail("STATUS.FAULT not set within 4000 cycles of a double-bit error");
-    env.run(8);
-  }
-  uint64_t seen = env.cycle();
-  uint32_t cause = env.read(MG_GTD_FAULT_INFO);
-  if ((cause & 0xFF) != 1 || ((cause >> 8) & 3) != 0)
-    throw Fail(format("FAULT_INFO = 0x%x after a double-bit error under ev#%" PRId64 ", expected cause 1 source 0", cause,
-                      hit));
-  env.model.enter_fault(seen, hit);
-  uint64_t cur = env.read_cur_tick();
-  env.info(format("FAULT seen at cycle %" PRIu64 ", cur %" PRIu64, seen, cur));
-  return seen;
-}
-
-uint64_t request_rebuild(Env& env) {
-  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
-  uint64_t at = env.apb_access_cycle();
-  env.model.rebuild_request(at);
-  return at;
-}
-
-// STATUS is read back to back, so REBUILD_READY is seen within two cycles
-uint64_t wait_rebuild_ready(Env& env, uint64_t limit) {
-  uint64_t end = env.cycle() + limit;
-  uint32_t status;
-  while (!((status = env.read(MG_GTD_STATUS)) & MG_GTD_STATUS_REBUILD_READY)) {
-    if (!(status & MG_GTD_STATUS_FAULT)) throw Fail(format("STATUS = 0x%x during clearing, FAULT is low", status));
-    if (env.cycle() >= end) throw Fail(format("STATUS.REBUILD_READY not set within %" PRIu64 " cycles of REBUILD_REQ", limit));
-  }
-  uint64_t ready = env.apb_access_cycle();
-  if (status & (MG_GTD_STATUS_CLEARING | MG_GTD_STATUS_SNAPSHOT))
-    throw Fail(format("STATUS = 0x%x with REBUILD_READY, expected neither CLEARING nor SNAPSHOT", status));
-  env.model.rebuild_ready(ready);
-  uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
-  if (!(irq & MG_GTD_IRQ_REBUILD_READY)) throw Fail(format("IRQ_STATUS = 0x%x without REBUILD_READY", irq));
-  return ready;
-}
-
-void send_snapshot(Env& env) {
-  env.wait_until([&] { return !env.outstanding() && !env.book.replies_pending() && !env.request_waiting(); }, 20000,
-                 "the book to answer every request before the snapshot");
-  env.send(Event::raw(mg::kSnapBegin));
-  for (const auto& order : env.book.snapshot()) env.send(env.book.snapshot_record(order.first, order.second));
-  env.send(Event::raw(mg::kSnapEnd));
-}
-
-// The first cycle STATUS shows FAULT and SNAPSHOT low, read back to back
-uint64_t wait_recovered(Env& env, uint64_t limit = 400000) {
-  env.wait_events_sent(limit);
-  uint64_t end = env.cycle() + 2000;
-  uint32_t status;
-  while ((status = env.read(MG_GTD_STATUS)) & (MG_GTD_STATUS_FAULT | MG_GTD_STATUS_SNAPSHOT))
-    if (env.cycle() >= end) throw Fail(format("STATUS = 0x%x long after SNAP_END", status));
-  return env.apb_access_cycle();
-}
-
-// Accept with the window full while the refiled order comes due
-
-struct WrapTally {
-  unsigned rounds = 0, second = 0;
-};
-
-// h and 31 fillers of tick t0 fill the window and the book holds all 32
-// requests. An AMEND moves h to t1 while its request is out. ahead orders
-// of t1 are filed before the AMEND and so sit ahead of the refiled copy,
-// and trailing orders of t1 and t1 + 1 behind it. The accept for h lands
-// offset cycles from the edge of t1 and the INSERT of h with the next
-// generation gap cycles after the accept.
-void wrap_round(Env& env, Traffic& traffic, unsigned& handle, unsigned ahead, int offset, unsigned gap, WrapTally& tally) {
-  const unsigned window = unsigned(env.model.params().window);
-  unsigned h = handle++;
-  for (unsigned g = 0; g < 6; ++g) env.book.next_gen(h);
-  std::string name = format("h=%u, %u ahead of the refiled copy, accept %+d cycles from its tick edge, INSERT %u later", h,
-                            ahead, offset, gap);
-
-  uint64_t t0 = safe_tick(env) + 3;
-  std::vector<unsigned> fillers;
-  env.book.hold(h);
-  insert_time(env, h, t0);
-  for (unsigned k = 1; k < window; ++k) {
-    unsigned f = handle++;
-    env.book.hold(f);
-    insert_time(env, f, t0);
-    fillers.push_back(f);
-  }
-  uint64_t t1 = t0 + 16;
-  for (unsigned k = 0; k < ahead; ++k) insert_time(env, handle++, t1);
-  env.wait_events_sent();
-  env.wait_until([&] { return env.outstanding() == window; }, 40000, name + ": a full window");
-  if (traffic.count(h) != 1) throw Fail(name + ": no request for h in the full window");
-  mg::Request first = traffic.requests[h][0].second;
-  for (unsigned f : fillers)
-    if (traffic.count(f) != 1 || traffic.requests[f][0].first < traffic.requests[h][0].first)
-      throw Fail(format("%s: h is not the oldest request of the window (h=%u)", name.c_str(), f));
-
-  env.send(env.book.amend(h, far_time(env, t1)));
-  env.wait_events_sent();
-  env.run(100);
-  for (unsigned k = 0; k < 4; ++k) insert_time(env, handle++, t1);
-  for (unsigned k = 0; k < 2; ++k) insert_time(env, handle++, t1 + 1);
-  env.wait_events_sent();
-
-  uint64_t edge;
-  while ((edge = env.model.timeline().crossing(t1)) == mg::kNever) env.run(20);
-  uint64_t accept_at = uint64_t(int64_t(edge) + offset);
-  if (accept_at <= env.cycle() + 2) throw Fail(name + ": the accept cannot be placed");
-  env.inject_reply(reply_word(first, true), accept_at - env.cycle());
-  env.book.remove(h, env.cycle());
-
-  uint64_t reuse_tick = t1 + 10;
-  run_until(env, accept_at + gap - 2);
-  Event reuse = env.book.insert_time(h, expiry_in(env, reuse_tick), env.cycle());
-  env.send(reuse);
-  env.wait_events_sent();
-  uint64_t reuse_index = env.model.events_seen() - 1;
-  const auto& replies = traffic.replies[h];
-  if (replies.empty() || replies[0].first != accept_at || env.model.record(reuse_index).cycle != accept_at + gap)
-    throw Fail(format("%s: accept at cycle %" PRId64 " and INSERT at %" PRIu64 ", the test placed them at %" PRIu64
-                      " and %" PRIu64,
-                      name.c_str(), replies.empty() ? int64_t(-1) : int64_t(replies[0].first),
-                      env.model.record(reuse_index).cycle, accept_at, accept_at + gap));
-  if (env.model.record(reuse_index).possible != mg::kEffect)
-    throw Fail(name + ": the model does not file the INSERT of the reused handle");
-
-  // The book answers the fillers, one reply a cycle
-  env.run(200);
-  unsigned delay = 1;
-  for (unsigned f : fillers) {
-    env.book.remove(f, env.cycle());
-    env.inject_reply(reply_word(traffic.requests[f][0].second, true), delay++);
-  }
-  run_to_tick(env, reuse_tick + 1);
-  wait_answered(env);
-  env.run(200);
-  env.drain_errlog();
-
-  // R, perhaps the second request of the refiled copy, then the new order
-  const auto& seen = traffic.requests[h];
-  const mg::Request& last = seen.back().second;
-  if (seen.size() < 2 || seen.size() > 3 || last.gen != reuse.gen() || last.key != uint32_t(reuse_tick))
-    throw Fail(format("%s: %zu requests for h, the last g=%u key=%u, expected g=%u key=%" PRIu64, name.c_str(), seen.size(),
-                      last.gen, last.key, reuse.gen(), reuse_tick));
-  if (seen.size() == 3) {
-    const mg::Request& second = seen[1].second;
-    const auto& answer = traffic.replies[h];
-    if (second.gen != first.gen || second.key != uint32_t(t1) || answer.size() < 2 || (answer[1].second & MG_GTD_RSP_ACCEPT))
-      throw Fail(format("%s: second request g=%u key=%u is not the refiled copy answered with stale-reject", name.c_str(),
-                        second.gen, second.key));
-    env.info(format("%s: accept at cycle %" PRIu64 ", INSERT g=%u at %" PRIu64 ", the refiled copy g=%u sent again at %" PRIu64,
-                    name.c_str(), accept_at, reuse.gen(), accept_at + gap, second.gen, seen[1].first));
-    ++tally.second;
-  }
-  ++tally.rounds;
-}
-
-}  // namespace
-
-void test_accept_refiled_wrap(Env& env) {
-  start(env, 20000);
-  env.set_event_gap(2, 2);
-  env.book.timing = {2, 6, true};
-  Traffic traffic;
-  traffic.attach(env);
-  WrapTally tally;
-  unsigned handle = 400;
-  std::vector<int> offsets = {-80, -40};
-  for (int offset = -20; offset <= 40; offset += 2) offsets.push_back(offset);
-  unsigned round = 0;
-  for (unsigned ahead = 0; ahead < 3; ++ahead)
-    for (int offset : offsets) {
-      wrap_round(env, traffic, handle, ahead, offset, 2 + round % 8, tally);
-      ++round;
-    }
-  detach(env);
-  env.final_checks();
-  env.info(format("%u rounds, the refiled copy was requested again in %u", tally.rounds, tally.second));
-}
-
-namespace {
-
-// AMEND, CANCEL or FILL of an order whose request the book then accepts
 
 // What goes ahead of the event under test: nothing, 15 AMENDs of far
 // fillers to ticks of their own, to one shared tick, or of one filler
@@ -413,12 +142,423 @@ void behind_round(Env& env, Traffic& traffic, unsigned h, unsigned opcode, Burst
   ++tally.rounds;
 }
 
+struct FollowCase {
+  unsigned opcode;
+  bool busy;
+  bool day;
+  unsigned offset;
+  unsigned later;
+};
+
+// The book amends h while it holds its request and answers stale-reject
+// offset cycles after the AMEND's last beat. Then comes an event for h,
+// 2 * later + 2 - offset % 2 cycles after the reply.
+void follow_case(Env& env, Watch& watch, unsigned h, const FollowCase& c, const std::vector<unsigned>& fillers) {
+  std::string name = format("AMEND to %s%s, stale-reject %u cycles after it, then %s", c.day ? "DAY" : "TIME",
+                            c.busy ? " behind 15 AMENDs" : "", c.offset, mg::opcode_name(c.opcode));
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_until([&] { return !watch.requests.empty(); }, 40000, format("the request for h=%u", h));
+  mg::Request first = watch.requests[0].second;
+
+  auto spacer = [&](size_t k) {
+    return env.book.amend(fillers[k % fillers.size()], far_time(env, safe_tick(env) + 4000 + env.rng() % 2000));
+  };
+  std::vector<Event> events;
+  if (c.busy)
+    for (size_t k = 0; k < 15; ++k) events.push_back(spacer(k));
+  BookOrder moved;
+  uint64_t moved_tick = safe_tick(env) + 60;
+  if (c.day) {
+    moved.cls = mg::kDay;
+    moved.session = 2;
+  } else {
+    moved = far_time(env, moved_tick);
+  }
+  events.push_back(env.book.amend(h, moved));
+  size_t settle = events.size();
+  unsigned spacers = c.offset / 2 + c.later;
+  for (unsigned k = 0; k < spacers; ++k) events.push_back(spacer(15 + k));
+  uint64_t follow_tick = safe_tick(env) + 80;
+  Event follow = c.opcode == mg::kAmend ? env.book.amend(h, far_time(env, follow_tick))
+                                        : env.book.cancel(h, c.opcode == mg::kFill, env.cycle());
+  events.push_back(follow);
+
+  env.wait_events_sent();
+  env.run(8);
+  uint64_t now = env.cycle();
+  uint64_t first_index = env.model.events_seen();
+  for (const Event& e : events) env.send(e);
+  uint64_t reply_at = now + 2 * settle + c.offset;
+  env.inject_reply(reply_word(first, false), reply_at - env.cycle());
+  env.wait_events_sent();
+  env.wait_until([&] { return !watch.replies.empty(); }, 2000, format("%s: the stale-reject for h=%u", name.c_str(), h));
+  uint64_t follow_index = first_index + events.size() - 1;
+  const mg::EventRecord record = env.model.record(follow_index);
+  uint64_t follow_at = now + 2 * events.size();
+  if (watch.replies[0].first != reply_at || record.cycle != follow_at || record.cycle <= reply_at)
+    throw Fail(format("%s: stale-reject at cycle %" PRIu64 " and %s at %" PRIu64 ", the test placed them at %" PRIu64
+                      " and %" PRIu64,
+                      name.c_str(), watch.replies[0].first, mg::opcode_name(c.opcode), record.cycle, reply_at,
+                      follow_at));
+
+  // The order the AMEND filed again is live, so the event takes effect
+  if (record.possible != mg::kEffect)
+    throw Fail(format("%s: the model does not apply %s", name.c_str(), record.event.text().c_str()));
+  env.run(150);
+  env.drain_errlog();
+  if (!c.day || c.opcode == mg::kAmend) run_to_tick(env, (c.opcode == mg::kAmend ? follow_tick : moved_tick) + 2);
+  size_t expect = c.opcode == mg::kAmend ? 2 : 1;
+  env.wait_until([&] { return watch.requests.size() >= expect; }, 20000,
+                 format("%s: the request for h=%u at its new tick", name.c_str(), h));
+  env.run(100);
+  if (watch.requests.size() != expect)
+    throw Fail(format("%s: %zu requests for h=%u, expected %zu", name.c_str(), watch.requests.size(), h, expect));
+  if (expect == 2 && (watch.requests[1].second.key != uint32_t(follow_tick) || watch.requests[1].second.gen != first.gen))
+    throw Fail(format("%s: second request g=%u key=%u, expected g=%u key=%" PRIu64, name.c_str(),
+                      watch.requests[1].second.gen, watch.requests[1].second.key, first.gen, follow_tick));
+}
+
 }  // namespace
 
-void test_accept_amend_behind(Env& env) {
-  start(env, 20000);
-  env.set_event_gap(2, 2);
+void test_race_cancel(Env& env) {
+  start(env, 5000);
   env.book.timing = {2, 2, false};
+  unsigned handle = 3000;
+  struct Scenario {
+    const char* name;
+    int offset;
+    unsigned opcode;
+    bool hold_grant;
+    unsigned release_after;
+    unsigned latency;
+  };
+  std::vector<Scenario> scenarios;
+  for (int offset = -160; offset <= 120; offset += 8) scenarios.push_back({"pop", offset, mg::kCancel, false, 0, 2});
+  for (int offset = -100; offset <= 100; offset += 20) scenarios.push_back({"pop", offset, mg::kFill, false, 0, 30});
+  for (int offset = -100; offset <= 100; offset += 20) scenarios.push_back({"pop", offset, mg::kAmend, false, 0, 2});
+  for (unsigned release : {0u, 1u, 2u, 4u, 8u, 30u, 60u, 200u})
+    for (unsigned opcode : {unsigned(mg::kCancel), unsigned(mg::kAmend)})
+      scenarios.push_back({"waiting", 150, opcode, true, release, 100});
+  for (unsigned latency : {1u, 3u, 10u, 60u, 150u}) scenarios.push_back({"sent", 150, mg::kCancel, true, 1, latency});
+
+  // Counters are checked per scenario, because a range over the whole test
+  // lets a wrong outcome hide behind an undecided one
+  uint32_t events_before = env.read(MG_GTD_CNT_EVENTS), stale_before = env.read(MG_GTD_CNT_STALE);
+  mg::CounterView view_before = env.model.counters();
+  for (const auto& s : scenarios) {
+    unsigned h = handle++;
+    env.book.timing = {s.latency, s.latency, false};
+    uint64_t tick = safe_tick(env) + 3;
+    insert_time(env, h, tick);
+    env.wait_events_sent();
+    if (s.hold_grant) env.set_grant(Grant::kOff);
+    uint64_t edge = env.model.timeline().crossing(tick);
+    while (edge == mg::kNever) {
+      env.run(50);
+      edge = env.model.timeline().crossing(tick);
+    }
+    uint64_t at = uint64_t(int64_t(edge) + s.offset);
+    if (at > env.cycle()) env.run(at - env.cycle());
+    if (s.hold_grant) env.read_cur_tick();
+    if (env.book.find(h)) {
+      if (s.opcode == mg::kAmend) {
+        BookOrder order;
+        order.cls = mg::kTime;
+        order.expiry = expiry_in(env, safe_tick(env) + 4);
+        env.send(env.book.amend(h, order));
+      } else {
+        env.send(env.book.cancel(h, s.opcode == mg::kFill, env.cycle()));
+      }
+    } else {
+      env.send(Event::remove(s.opcode == mg::kFill ? mg::kFill : mg::kCancel, h, 1));
+    }
+    env.wait_events_sent();
+    if (s.hold_grant) {
+      env.run(s.release_after);
+      env.set_grant(Grant::kAlways);
+    }
+    env.run(1500);
+    uint32_t events = env.read(MG_GTD_CNT_EVENTS), stale = env.read(MG_GTD_CNT_STALE);
+    mg::CounterView view = env.model.counters();
+    auto within = [](uint64_t delta, const mg::Counter& now, const mg::Counter& before) {
+      return delta >= now.lo - before.lo && delta <= now.hi - before.hi;
+    };
+    if (!within(events - events_before, view.events, view_before.events) ||
+        !within(stale - stale_before, view.stale, view_before.stale))
+      throw Fail(format("%s %s at offset %d (h=%u): CNT_EVENTS +%u CNT_STALE +%u, model expects +%" PRIu64 "..%" PRIu64
+                        " and +%" PRIu64 "..%" PRIu64,
+                        s.name, mg::opcode_name(s.opcode), s.offset, h, events - events_before, stale - stale_before,
+                        view.events.lo - view_before.events.lo, view.events.hi - view_before.events.hi,
+                        view.stale.lo - view_before.stale.lo, view.stale.hi - view_before.stale.hi));
+    events_before = env.read(MG_GTD_CNT_EVENTS);
+    stale_before = env.read(MG_GTD_CNT_STALE);
+    view_before = env.model.counters();
+  }
+  env.book.timing = {2, 2, false};
+  env.final_checks();
+  mg::CounterView view = env.model.counters();
+  env.info(format("dropped %s stale %s", view.dropped.text().c_str(), view.stale.text().c_str()));
+}
+
+// The request for the first amended order is held with TVALID high while the
+// book amends it to a tick that comes due before the accept.
+void test_amend_repop(Env& env) {
+  start(env, 20000);
+  std::map<unsigned, std::vector<std::pair<uint64_t, uint32_t>>> requests;
+  std::map<unsigned, std::vector<uint32_t>> replies;
+  env.on_request = [&](uint64_t cycle, const mg::Request& q, uint32_t) { requests[q.handle].push_back({cycle, q.key}); };
+  env.on_reply = [&](uint64_t, uint32_t data) { replies[(data >> 8) & 0xFFFF].push_back(data); };
+  struct Scenario {
+    unsigned release_after;
+    unsigned latency;
+    uint64_t ahead;
+    bool due;
+  };
+  const Scenario scenarios[] = {{0, 700, 0, true},   {2, 700, 0, true},   {10, 700, 1, true}, {40, 700, 0, true},
+                                {100, 700, 0, true}, {0, 20, 40, false}, {30, 20, 60, false}};
+  unsigned handle = 7000;
+  for (const auto& s : scenarios) {
+    unsigned h = handle++;
+    uint64_t tick = safe_tick(env) + 2;
+    insert_time(env, h, tick);
+    env.wait_events_sent();
+    env.set_grant(Grant::kOff);
+    env.wait_until([&] { return env.request_waiting(); }, 4000, "the first request to wait for a grant");
+    env.book.timing = {s.latency, s.latency, false};
+    BookOrder order;
+    order.cls = mg::kTime;
+    uint64_t moved = safe_tick(env) + s.ahead;
+    order.expiry = expiry_in(env, moved);
+    env.send(env.book.amend(h, order));
+    env.wait_events_sent();
+    env.run(s.release_after);
+    env.set_grant(Grant::kAlways);
+    if (s.due) {
+      // Let cur pass the new tick while the accept is still on its way
+      run_to_tick(env, moved + 1);
+      env.read_cur_tick();
+      if (!replies[h].empty()) throw Fail(format("h=%u: the accept came before cur passed tick %" PRIu64, h, moved));
+    }
+    env.run(s.latency + 1500);
+    const auto& seen = requests[h];
+    unsigned expect = s.due ? 2 : 1;
+    if (seen.size() != expect)
+      throw Fail(format("h=%u: %zu requests after an AMEND of a committed request, expected %u", h, seen.size(), expect));
+    if (s.due && (seen[1].second != uint32_t(moved) || replies[h].size() != 2 || (replies[h][1] & MG_GTD_RSP_ACCEPT)))
+      throw Fail(format("h=%u: second request is not a stale-rejected request for tick %" PRIu64, h, moved));
+  }
+  env.book.timing = {2, 2, false};
+  env.final_checks();
+}
+
+// An accept and a stale-reject taken in the cycle of a CANCEL of their order
+void test_cover_reply_with_cancel(Env& env) {
+  start_exact(env);
+  Watch watch;
+  watch.attach(env);
+  unsigned handle = 700;
+  for (bool accept : {true, false, true, false}) {
+    unsigned h = handle++;
+    watch.follow(h);
+    env.book.hold(h);
+    insert_time(env, h, safe_tick(env) + 2);
+    env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
+    env.wait_events_sent();
+    env.run(16);
+
+    // From an idle queue the last beat is taken two cycles after the send
+    uint64_t last = env.cycle() + 2;
+    env.inject_reply(reply_word(watch.requests[0].second, accept), 2);
+    env.send(env.book.cancel(h, false, env.cycle()));
+    env.wait_events_sent();
+    uint64_t taken = env.model.record(env.model.events_seen() - 1).cycle;
+    env.run(50);
+    if (taken != last || watch.replies.size() != 1 || watch.replies[0].first != last)
+      throw Fail(format("h=%u: CANCEL at cycle %" PRIu64 " and reply at %" PRId64 ", the test placed both at %" PRIu64, h,
+                        taken, watch.replies.empty() ? int64_t(-1) : int64_t(watch.replies[0].first), last));
+    env.run(400);
+    env.drain_errlog();
+    if (watch.requests.size() != 1) throw Fail(format("h=%u requested again after its CANCEL", h));
+  }
+  detach(env);
+  env.final_checks();
+}
+
+void test_stale_overtake(Env& env) {
+  start_exact(env);
+  Watch watch;
+  watch.attach(env);
+  std::vector<unsigned> fillers = far_fillers(env, 100, 15);
+
+  struct Case {
+    unsigned opcode;
+    unsigned reply_after;
+  };
+  const Case cases[] = {{mg::kAmend, 1}, {mg::kAmend, 0}, {mg::kCancel, 1}, {mg::kCancel, 0},
+                        {mg::kFill, 1},  {mg::kFill, 0},  {mg::kAmend, 3}};
+  unsigned round = 0;
+  for (const auto& c : cases) {
+    unsigned h = round == 0 ? 5 : 200 + round;
+    uint64_t tick = safe_tick(env) + 2;
+    // Three requests ahead of the first give it tag 3
+    if (round == 0)
+      for (unsigned k = 1; k <= 3; ++k) insert_time(env, k, tick);
+    watch.follow(h);
+    env.book.hold(h);
+    insert_time(env, h, tick + (round == 0 ? 1 : 0));
+    env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
+    mg::Request first = watch.requests[0].second;
+    if (round == 0 && (first.tag != 3 || first.gen != 1))
+      throw Fail(format("first request is h=%u g=%u with tag %u, the test needs g=1 and tag 3", h, first.gen, first.tag));
+
+    uint32_t stale_before = env.read(MG_GTD_CNT_STALE);
+    uint64_t moved = 0;
+    Event event;
+    if (c.opcode == mg::kAmend) {
+      moved = safe_tick(env) + 30;
+      event = env.book.amend(h, far_time(env, moved));
+    } else {
+      event = env.book.cancel(h, c.opcode == mg::kFill, env.cycle());
+    }
+    uint64_t last = queue_behind(env, fillers, {event});
+    env.inject_reply(reply_word(first, false), last + c.reply_after - env.cycle());
+    last_record(env, last, mg::opcode_name(c.opcode));
+    env.run(200);
+    if (watch.replies.size() != 1 || watch.replies[0].first != last + c.reply_after)
+      throw Fail(format("h=%u: stale-reject not taken at cycle %" PRIu64, h, last + c.reply_after));
+    uint32_t stale_after = env.read(MG_GTD_CNT_STALE);
+    if (stale_after != stale_before)
+      throw Fail(format("%s of h=%u ahead of its stale-reject %u cycles later was counted stale", mg::opcode_name(c.opcode),
+                        h, c.reply_after));
+    if (moved) {
+      run_to_tick(env, moved + 2);
+      env.run(400);
+      if (watch.requests.size() != 2 || watch.requests[1].second.key != uint32_t(moved))
+        throw Fail(format("h=%u: %zu requests, the AMEND ahead of the stale-reject must bring one for tick %" PRIu64,
+                          h, watch.requests.size(), moved));
+    } else {
+      env.run(400);
+      if (watch.requests.size() != 1) throw Fail(format("h=%u requested again after its %s", h, mg::opcode_name(c.opcode)));
+    }
+    env.drain_errlog();
+    ++round;
+  }
+
+  // An accept no later than the last beat of an INSERT that reuses the handle
+  for (unsigned lag : {0u, 1u, 6u}) {
+    unsigned h = 5;
+    watch.follow(h);
+    env.book.hold(h);
+    insert_time(env, h, safe_tick(env) + 2);
+    env.wait_until([&] { return !watch.requests.empty(); }, 20000, "the request before the reuse");
+    mg::Request first = watch.requests[0].second;
+    env.book.remove(h, env.cycle());
+    Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 40), env.cycle());
+    uint64_t last = queue_behind(env, fillers, {reuse});
+    env.inject_reply(reply_word(first, true), last - lag - env.cycle());
+    last_record(env, last, "INSERT");
+    const mg::EventRecord& r = env.model.record(env.model.events_seen() - 1);
+    if (r.possible != mg::kEffect) throw Fail(format("model does not file the INSERT of h=%u behind the accept", h));
+    env.run(200);
+    if (watch.replies.size() != 1 || watch.replies[0].first + lag != last)
+      throw Fail(format("h=%u: accept not taken %u cycles before the reuse's last beat", h, lag));
+    env.drain_errlog();
+    run_to_tick(env, mg::tick_of_expiry(reuse.expiry()) + 2);
+    env.run(200);
+    if (watch.requests.size() != 2 || watch.requests[1].second.gen != reuse.gen())
+      throw Fail(format("h=%u g=%u reused %u cycles after the accept was not requested", h, reuse.gen(), lag));
+  }
+  uint32_t high = env.read(MG_GTD_SKID_HIGH_WATER);
+  env.info(format("skid queue high water %u", high));
+  detach(env);
+  env.final_checks();
+}
+
+// The request is committed with TVALID high and no grant when the order is
+// cancelled, filled or amended. It stays on the port unchanged.
+void test_withdrawn_request(Env& env) {
+  start(env, 20000);
+  env.book.timing = {2, 2, false};
+  Watch watch;
+  watch.attach(env);
+  struct Case {
+    unsigned opcode;
+    bool stale;
+  };
+  const Case cases[] = {{mg::kCancel, true}, {mg::kFill, true}, {mg::kAmend, false}, {mg::kAmend, true}};
+  unsigned h = 400;
+  for (const auto& c : cases) {
+    ++h;
+    watch.follow(h);
+    insert_time(env, h, safe_tick(env) + 2);
+    env.wait_events_sent();
+    env.set_grant(Grant::kOff);
+    env.wait_until([&] { return env.request_waiting(); }, 20000, "TVALID with the grant low");
+    uint64_t held = env.waiting_data();
+    if (mg::Request::decode(held).handle != h) throw Fail(format("waiting request is not for h=%u", h));
+    uint32_t stale_before = env.read(MG_GTD_CNT_STALE), events_before = env.read(MG_GTD_CNT_EVENTS);
+    uint64_t moved = 0;
+    if (c.opcode == mg::kAmend) {
+      moved = safe_tick(env) + (c.stale ? 8 : 60);
+      if (c.stale) env.book.hold(h);
+      env.send(env.book.amend(h, far_time(env, moved)));
+    } else {
+      env.send(env.book.cancel(h, c.opcode == mg::kFill, env.cycle()));
+    }
+    env.wait_events_sent();
+    env.run(300);
+    if (!env.request_waiting() || env.waiting_data() != held)
+      throw Fail(format("%s of h=%u withdrew or changed the committed request", mg::opcode_name(c.opcode), h));
+    env.set_grant(Grant::kAlways);
+    env.wait_until([&] { return !watch.requests.empty(); }, 1000, "the handshake of the held request");
+    const mg::Request& sent = watch.requests[0].second;
+    if (sent.handle != h || sent.key != mg::Request::decode(held).key) throw Fail("the handshake carried other data");
+    if (c.opcode == mg::kAmend && c.stale) env.inject_reply(reply_word(sent, false), 5);
+    env.run(200);
+    if (watch.replies.empty()) throw Fail(format("no reply for h=%u", h));
+    uint32_t stale_after = env.read(MG_GTD_CNT_STALE), events_after = env.read(MG_GTD_CNT_EVENTS);
+    if (stale_after != stale_before || events_after != events_before + 1)
+      throw Fail(format("%s of h=%u counted %u events and %u stale", mg::opcode_name(c.opcode), h,
+                        events_after - events_before, stale_after - stale_before));
+    if (moved) run_to_tick(env, moved + 2);
+    env.run(300);
+    size_t expect = c.opcode == mg::kAmend && c.stale ? 2 : 1;
+    if (watch.requests.size() != expect)
+      throw Fail(format("%s of h=%u: %zu requests, expected %zu", mg::opcode_name(c.opcode), h, watch.requests.size(),
+                        expect));
+  }
+  detach(env);
+  env.final_checks();
+}
+
+void test_amend_then_stale_cancel(Env& env) {
+  start_exact(env);
+  Watch watch;
+  watch.attach(env);
+  std::vector<unsigned> fillers = far_fillers(env, 100, 16);
+
+  unsigned handle = 1000, cases = 0;
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend})
+    for (bool busy : {false, true})
+      for (unsigned offset : {0u, 1u, 2u, 3u, 5u, 8u})
+        for (unsigned later = 0; later < 2; ++later) {
+          follow_case(env, watch, handle++, {opcode, busy, cases % 2 == 1, offset, later}, fillers);
+          ++cases;
+        }
+
+  // DAY orders the events removed must not come out at the CLOSE
+  detach(env);
+  env.send(Event::close(2));
+  env.wait_events_sent();
+  env.run(2000);
+  env.final_checks();
+  env.info(format("%u cases", cases));
+}
+
+void test_accept_amend_behind(Env& env) {
+  start_exact(env);
   Traffic traffic;
   traffic.attach(env);
   std::vector<unsigned> fillers;
@@ -479,7 +619,7 @@ void test_accept_refiled_second(Env& env) {
       env.wait_events_sent();
       run_to_tick(env, moved + 1);
       env.run(delay);
-      sync_cur(env);
+      sync_cur(env, 32);
       if (traffic.count(h) != 1) throw Fail(name + ": the refiled copy was requested before R was answered");
 
       env.book.remove(h, env.cycle());
@@ -521,7 +661,7 @@ void test_accept_refiled_second(Env& env) {
     env.book.remove(h, env.cycle());
     env.inject_reply(reply_word(first, true), 1);
     env.run(2000);
-    wait_answered(env);
+    wait_answered(env, Port::kIgnored, 40000);
     env.drain_errlog();
     if (traffic.count(h) == 2) {
       const mg::Request& second = traffic.requests[h][1].second;
@@ -544,141 +684,43 @@ void test_accept_refiled_second(Env& env) {
                   day_rounds, day_second));
 }
 
-// A request offered at a fault is taken during REBUILD_READY
-void test_rebuild_tvalid_held(Env& env) {
-  start(env, 5000);
-  env.book.timing = {2, 6, false};
-  Traffic traffic;
-  traffic.attach(env);
-  uint64_t tick = safe_tick(env) + 20;
-  std::vector<unsigned> due, later;
-  for (unsigned h = 200; h < 206; ++h) {
-    insert_time(env, h, tick);
-    due.push_back(h);
-  }
-  std::vector<std::pair<uint64_t, unsigned>> ticks;
-  for (unsigned h = 220; h < 228; ++h) {
-    uint64_t t = tick + 1 + env.rng() % 40;
-    insert_time(env, h, t);
-    ticks.push_back({t, h});
-  }
-  std::stable_sort(ticks.begin(), ticks.end(), [](const auto& a, const auto& b) { return a.first < b.first; });
-  for (const auto& t : ticks) later.push_back(t.second);
-  const unsigned victim = 300;
-  insert_time(env, victim, tick + 5000);
+// A CANCEL meets a double-bit error in its info word, and an AMEND follows
+// its last beat by gap cycles. Over the gaps, one AMEND has its UNLINK half
+// granted in the cycle of the CANCEL's fault result, so the hold rises with
+// the pair lock set. Time runs slowly, so no TICK takes a slot between them.
+// Every round ends with a rebuild from the book's snapshot, which must reach
+// SNAP_END.
+void test_pair_fault_hold(Env& env) {
+  start(env, 100);
+  env.book.timing = {2, 4, false};
+  uint64_t far = safe_tick(env) + 2000;
+  for (unsigned h = 0; h < 40; ++h) insert_time(env, h, far + env.rng() % 500);
   env.wait_events_sent();
-  env.run(100);
-
-  env.set_grant(Grant::kOff);
-  run_to_tick(env, tick);
-  env.wait_until([&] { return env.request_waiting(); }, 4000, "a request offered without a grant");
-  uint64_t offered = env.waiting_data();
-  uint64_t offered_at = env.cycle();
-  mg::Request held = mg::Request::decode(offered);
-  if (held.handle != due[0]) throw Fail(format("h=%u offered first, expected h=%u", held.handle, due[0]));
-
-  uint64_t fault = strike_known(env, victim, env.book.cancel(victim, false, env.cycle()));
-  uint64_t requested = request_rebuild(env);
-  uint64_t ready = wait_rebuild_ready(env, 150000);
-  if (!env.request_waiting() || env.waiting_data() != offered)
-    throw Fail(format("the request offered at cycle %" PRIu64 " is not on the port at REBUILD_READY (cycle %" PRIu64 ")",
-                      offered_at, ready));
-  if (!traffic.all.empty()) throw Fail("a request was taken before the grant");
-
-  // A request after the handshake and ahead of SNAP_END's last beat is new
-  uint64_t snap_end = 0;
-  env.on_event = [&](uint64_t cycle, const mg::EventRecord& r) {
-    if (!r.event.framing && r.event.opcode() == mg::kSnapEnd) snap_end = cycle;
-  };
-  env.run(env.rng() % 200);
-  env.set_grant(Grant::kAlways);
-  env.wait_until([&] { return !traffic.all.empty(); }, 4, "the handshake of the offered request");
-  uint64_t taken = traffic.all[0].first;
-  const mg::Request& q = traffic.all[0].second;
-  if (traffic.all.size() != 1 || q.tag != held.tag || q.handle != held.handle || q.gen != held.gen || q.key != held.key ||
-      q.cls != held.cls || q.overdue != held.overdue)
-    throw Fail(format("the handshake at cycle %" PRIu64 " carried h=%u g=%u key=%u, the request offered at the fault was "
-                      "h=%u g=%u key=%u",
-                      taken, q.handle, q.gen, q.key, held.handle, held.gen, held.key));
-  wait_answered(env);
-  send_snapshot(env);
-  uint64_t recovered = wait_recovered(env);
-  for (const auto& entry : traffic.all)
-    if (entry.first > taken && (!snap_end || entry.first <= snap_end))
-      throw Fail(format("h=%u requested at cycle %" PRIu64 ", after the fault and ahead of SNAP_END", entry.second.handle,
-                        entry.first));
-  env.info(format("offered at cycle %" PRIu64 ", FAULT seen at %" PRIu64 ", REBUILD_REQ %" PRIu64 ", REBUILD_READY %" PRIu64
-                  ", taken at %" PRIu64 ", SNAP_END %" PRIu64 ", out of FAULT by %" PRIu64,
-                  offered_at, fault, requested, ready, taken, snap_end, recovered));
-
-  // The rest of the due list, then the later ticks
-  run_to_tick(env, ticks.back().first + 2);
-  wait_answered(env);
-  env.run(400);
-  std::vector<unsigned> seen, expected(due.begin(), due.end());
-  expected.insert(expected.end(), later.begin(), later.end());
-  for (const auto& entry : traffic.all) seen.push_back(entry.second.handle);
-  expect_sequence(seen, expected, "requests across the rebuild");
-  detach(env);
-  env.final_checks();
-}
-
-// Rebuild with a full bucket closed in FAULT, then its drain
-void test_perf_rebuild_close(Env& env) {
-  start(env, 0);
-  env.set_event_gap(2, 2);
-  const unsigned bucket = 3;
-  for (unsigned h = 0; h < 65536; ++h) {
-    env.send(env.book.insert_day(h, bucket, env.cycle()));
-    if (env.events_queued() > 64) env.run(64);
-  }
-  env.wait_events_sent(400000);
   env.run(200);
 
-  BookOrder day;
-  day.cls = mg::kDay;
-  day.session = bucket;
-  const unsigned victim = 4321;
-  strike_known(env, victim, env.book.amend(victim, day));
-  env.drain_errlog();
-  env.send(Event::close(bucket));
-  env.wait_events_sent();
-  env.run(100);
-  if (env.model.record(env.model.events_seen() - 1).possible != mg::kEffect)
-    throw Fail("the model does not apply the CLOSE in FAULT");
-  if (env.read(MG_GTD_BUCKETS) & (1u << bucket)) throw Fail(format("bucket %u still open after its CLOSE in FAULT", bucket));
-  env.drain_errlog();
-
-  env.set_grant(Grant::kHalf);
-  env.book.timing = {8, 56, false};
-  uint64_t snap_end = 0, first = 0, last = 0;
-  std::vector<unsigned> seen;
-  env.on_event = [&](uint64_t cycle, const mg::EventRecord& r) {
-    if (!r.event.framing && r.event.opcode() == mg::kSnapEnd) snap_end = cycle;
-  };
-  env.on_request = [&](uint64_t cycle, const mg::Request& q, uint32_t) {
-    if (!first) first = cycle;
-    last = cycle;
-    seen.push_back(q.handle);
-  };
-
-  std::vector<unsigned> expected;
-  for (const auto& entry : env.book.snapshot()) expected.push_back(entry.first);
-  uint64_t requested = request_rebuild(env);
-  uint64_t ready = wait_rebuild_ready(env, 150000);
-  send_snapshot(env);
-  uint64_t recovered = wait_recovered(env);
-  env.wait_until([&] { return seen.size() >= expected.size(); }, 400000,
-                 format("%zu requests of the CLOSE deferred by the rebuild", expected.size()));
-  env.metric("rebuild_close_snap_end", double(recovered - requested), 300000);
-  env.metric("rebuild_close_drain_65536", double(last - snap_end), 140000);
-  env.info(format("REBUILD_READY %" PRIu64 " cycles after REBUILD_REQ, SNAP_END's last beat %" PRIu64
-                  ", out of FAULT by %" PRIu64,
-                  ready - requested, snap_end - requested, recovered - requested));
-  env.info(format("first deferred request %" PRIu64 " and last %" PRIu64 " cycles after REBUILD_REQ", first - requested,
-                  last - requested));
-  expect_sequence(seen, expected, "requests of the deferred CLOSE");
-  detach(env);
+  uint32_t met = 0;
+  for (unsigned gap = 2; gap <= 12; ++gap) {
+    unsigned victim = gap, amended = 20 + gap;
+    uint32_t before = pair_holds(env);
+    corrupt(env, Ram::kInfo, victim);
+    int64_t hit = int64_t(env.model.events_seen());
+    env.set_event_gap(gap, gap);
+    env.send(env.book.cancel(victim, false, env.cycle()));
+    env.send(env.book.amend(amended, far_time(env, far + 600 + env.rng() % 500)));
+    env.wait_events_sent();
+    env.set_event_gap(2, 2);
+    if (env.model.record(size_t(hit)).event.opcode() != mg::kCancel)
+      throw Fail(format("gap %u: ev#%" PRId64 " is not the CANCEL of h=%u", gap, hit, victim));
+    wait_fault(env, 4000, kReadNothing, kAnySource, hit);
+    env.run(100);
+    uint32_t holds = pair_holds(env) - before;
+    met += holds;
+    env.info(format("gap %u: the pair lock met the fault hold in %u cycles", gap, holds));
+    rebuild(env, Clearing::kUnchecked);
+    env.drain_errlog();
+    env.check_counters();
+  }
+  if (!met) throw Fail("no AMEND had its UNLINK half granted in the cycle of the fault result");
   env.final_checks();
 }
 
