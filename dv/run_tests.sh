@@ -7,16 +7,31 @@ bin="$1"
 list="$2"
 logdir="$3"
 jobs="${JOBS:-$(nproc)}"
-durations="${DURATIONS:-$(dirname "$0")/tests/durations.txt}"
+times="$(dirname "$0")/tests/durations.txt"
+durations="${DURATIONS:-$times}"
 mkdir -p "$logdir"
 
+# Wall-clock limit of each test: four times its seconds in dv/tests/durations.txt,
+# at least 300 s. Those seconds come from an 8-core machine, so the limit grows
+# by 8 / nproc on a smaller one. TEST_LIMIT gives one limit in seconds for every
+# test instead. The limits always come from the recorded seconds, also when
+# DURATIONS switches the ordering off.
+scale=$(awk -v cores="$(nproc)" 'BEGIN { print (cores < 8 ? 8 / cores : 1) }')
+
 run_one() {
-  local begin tenths
+  local begin tenths rc elapsed
+  rm -f "$logdir/$1-$2.timeout"
   begin=$(date +%s%N)
-  "$bin" --test "$1" --seed "$2" +verilator+rand+reset+2 >"$logdir/$1-$2.log" 2>&1
-  echo $? >"$logdir/$1-$2.rc"
+  timeout -k 30 "$3" "$bin" --test "$1" --seed "$2" +verilator+rand+reset+2 >"$logdir/$1-$2.log" 2>&1
+  rc=$?
+  echo $rc >"$logdir/$1-$2.rc"
   tenths=$((($(date +%s%N) - begin) / 100000000))
-  echo "$1 $2 $((tenths / 10)).$((tenths % 10))" >"$logdir/$1-$2.time"
+  elapsed=$((tenths / 10))
+  echo "$1 $2 $elapsed.$((tenths % 10))" >"$logdir/$1-$2.time"
+  # timeout gives 124, or 137 once it has to kill
+  if { [ $rc -eq 124 ] || [ $rc -eq 137 ]; } && [ "$elapsed" -ge "$3" ]; then
+    echo "$3" >"$logdir/$1-$2.timeout"
+  fi
 }
 export -f run_one
 export bin logdir
@@ -24,9 +39,18 @@ export bin logdir
 # Longest first, by the seconds of an earlier run, so that no long test starts
 # last. A test without a recorded time goes first and the rest keep list order.
 grep -v '^#' "$list" | awk 'NF {print $1, $2}' |
-  awk -v file="$durations" '
-    BEGIN { while ((getline line < file) > 0) { split(line, f, " "); if (f[1] !~ /^#/) seconds[f[1] " " f[2]] = f[3] } }
-    { key = $1 " " $2; print (key in seconds ? seconds[key] : 1e9), NR, key }' |
+  awk -v file="$durations" -v limits="$times" -v scale="$scale" -v fixed="${TEST_LIMIT:-}" '
+    BEGIN {
+      while ((getline line < file) > 0) { split(line, f, " "); if (f[1] !~ /^#/) seconds[f[1] " " f[2]] = f[3] }
+      while ((getline line < limits) > 0) { split(line, f, " "); if (f[1] !~ /^#/) measured[f[1] " " f[2]] = f[3] }
+    }
+    {
+      key = $1 " " $2
+      limit = 4 * (key in measured ? measured[key] : 0)
+      if (limit < 300) limit = 300
+      limit = fixed != "" ? fixed : int(limit * scale + 0.5)
+      print (key in seconds ? seconds[key] : 1e9), NR, key, limit
+    }' |
   sort -k1,1gr -k2,2n | cut -d' ' -f3- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one || true
 
@@ -49,18 +73,21 @@ while read -r name seed flag; do
   rc=$(cat "$logdir/$name-$seed.rc" 2>/dev/null || echo 1)
   cat "$logdir/$name-$seed.time" >>"$logdir/durations.txt" 2>/dev/null
   grep "^METRIC\|^INFO catch-up" "$log" 2>/dev/null
-  if [ "$rc" = 0 ] && grep -q "^PASS $name " "$log"; then
+  if [ -f "$logdir/$name-$seed.timeout" ]; then
+    reason="wall-clock limit $(cat "$logdir/$name-$seed.timeout") s"
+  elif [ "$rc" = 0 ] && grep -q "^PASS $name " "$log"; then
     passed=$((passed + 1))
     grep "^PASS" "$log"
+    continue
   else
     reason=$(grep -m1 '^FAIL\|Assertion failed' "$log" || tail -n 1 "$log")
-    if [ "${flag:-}" = "xfail" ]; then
-      known=$((known + 1))
-      echo "KNOWN-FAIL $name $seed: $reason"
-    else
-      failed=$((failed + 1))
-      echo "FAIL $name $seed: $reason"
-    fi
+  fi
+  if [ "${flag:-}" = "xfail" ]; then
+    known=$((known + 1))
+    echo "KNOWN-FAIL $name $seed: $reason"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name $seed: $reason"
   fi
 done <"$list"
 
