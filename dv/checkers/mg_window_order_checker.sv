@@ -71,7 +71,11 @@ module mg_window_order_checker #(
   // public, so that the simulator samples them and not a copy of every array
   // behind them.
   wire [EVT_W-1:0] release_past = settle_count - held_target[0];
-  wire release_now /* verilator public_flat_rd */ = held_count != 0 && !release_past[EVT_W-1];
+  // The window decides a release a cycle ahead, so a reply held in the last
+  // cycle cannot be released in this one.
+  logic rsp_hold_q;
+  wire [WIN_BITS:0] held_ready = held_count - (WIN_BITS + 1)'(rsp_hold_q);
+  wire release_now /* verilator public_flat_rd */ = held_ready != 0 && !release_past[EVT_W-1];
   wire [TAG_W-1:0] release_tag = held_tag[0];
 
   wire [TAG_W-1:0] rsp_tag = rsp_data[4:0];
@@ -93,8 +97,10 @@ module mg_window_order_checker #(
       evt_count <= '0;
       settle_count <= '0;
       held_count <= '0;
+      rsp_hold_q <= 1'b0;
     end else begin
       rsp_valid <= s_rsp_tvalid && s_rsp_tready;
+      rsp_hold_q <= rsp_hold;
       evt_arrived <= s_evt_tvalid && s_evt_tready && s_evt_tlast;
       evt_count <= evt_target;
       if (fe_evt_settled) settle_count <= settle_count + 1'b1;
