@@ -111,6 +111,13 @@ struct PopRecord {
   bool drop_expected;
 };
 
+// A request as it rises on the port
+struct Commit {
+  uint64_t cycle;
+  int handle;
+  int gen;
+};
+
 class Bench {
  public:
   std::unique_ptr<VerilatedContext> ctx;
@@ -164,8 +171,11 @@ class Bench {
   std::map<int, std::pair<int, int>> outstanding;
   std::map<int, bool> amended_popped;
   std::vector<std::pair<int, int>> unlinks;
+  std::vector<uint64_t> unlink_cycles;
   std::vector<int> checkouts;
   std::vector<std::pair<int, int>> pop_log;
+  std::vector<uint64_t> pop_cycles;
+  std::vector<Commit> commits;
   std::set<int> killed_log;
   std::vector<int> pool_returns;
   std::vector<uint64_t> pool_return_cycles;
@@ -544,16 +554,22 @@ class Bench {
         list_result(op.list);
         pops.push_back({node, n.gen, false, false});
         pop_log.push_back({node, op.list});
+        pop_cycles.push_back(cyc);
         break;
       }
       case LOP_UNLINK:
       case LOP_CANCEL_FE: {
         Node& n = nodes[op.node];
-        if (op.code == LOP_UNLINK) unlinks.push_back({op.node, op.gen});
+        if (op.code == LOP_UNLINK) {
+          unlinks.push_back({op.node, op.gen});
+          unlink_cycles.push_back(cyc);
+        }
         if (n.state == NODE_LINKED && n.gen == op.gen) {
           unlink(op.node);
           result(op, RES_OK);
-        } else if (n.state == NODE_POPPED && n.gen == op.gen && query(op.node, op.gen, false)) {
+        } else if (op.code == LOP_CANCEL_FE && n.state == NODE_POPPED && n.gen == op.gen &&
+                   query(op.node, op.gen, false)) {
+          // Only a front-end UNLINK looks up a popped order, the emitter's finds it stale
           kill(op.node, op.gen, false);
           result(op, RES_OK);
         } else {
@@ -757,6 +773,10 @@ class Bench {
     // A request, once valid, stays valid and unchanged until its handshake
     if (held_valid && (!top->m_exp_tvalid || (uint64_t)top->m_exp_tdata != held_data))
       fail("committed request withdrawn or changed");
+    if (top->m_exp_tvalid && !held_valid) {
+      uint64_t d = top->m_exp_tdata;
+      commits.push_back({cyc, (int)((d >> 8) & 0xffff), (int)((d >> 24) & 0xff)});
+    }
     held_valid = top->m_exp_tvalid && !top->m_exp_tready;
     held_data = top->m_exp_tdata;
     if (top->m_exp_tvalid) {
@@ -793,6 +813,19 @@ class Bench {
       step();
     }
     return done();
+  }
+
+  int sent_count(int handle, int gen) {
+    int n = 0;
+    for (auto& s : sent) n += s.first == handle && s.second == gen;
+    return n;
+  }
+
+  // Rises of the order's requests up to the given cycle
+  int commit_count(int handle, int gen, uint64_t until) {
+    int n = 0;
+    for (auto& c : commits) n += c.handle == handle && c.gen == gen && c.cycle <= until;
+    return n;
   }
 
   bool quiet() {
@@ -1545,6 +1578,160 @@ static void test_committed_event(const char* name, int code) {
   }
 }
 
+// h5 and h8 are sent, amended to a due list and popped again, so their
+// copies wait behind the first requests, h5 in the request register and h8
+// in the prefetch queue. Both first requests are accepted while the grant is
+// withheld. An INSERT of a new generation on each handle is then filed, and a
+// copy not committed by the INSERT's LINK is never requested.
+static void test_reuse_drops_gone_copy() {
+  Bench b("reuse_drops_gone_copy");
+  int l0a = 1 % L0_SLOTS, l0b = 2 % L0_SLOTS, l0c = 3 % L0_SLOTS;
+  b.latency = 1000000;
+  b.add_time(h(5), 1, l0a, b.cur);
+  b.add_time(h(8), 1, l0a, b.cur);
+  b.push_due(l0a);
+  b.run_until([&] { return b.sent.size() == 2; }, 300);
+  b.raw_event(LOP_AMEND_FE, h(5), 1, l0b, 0);
+  int amend = b.raw_event(LOP_AMEND_FE, h(8), 1, l0b, 0);
+  b.run_until([&] { return b.events[amend].executed; }, 100);
+  b.push_due(l0b);
+  b.run_until([&] { return b.pops.size() == 2 && !b.lists[l0b].out; }, 300);
+  b.run(10);
+  b.expect(b.pops.size() == 2, "both copies popped");
+  b.expect(b.sent.size() == 2 && !b.top->m_exp_tvalid, "copies wait for the first answers");
+
+  b.grant_ok = [](uint64_t) { return false; };
+  b.answer_now(h(5), true);
+  b.answer_now(h(8), true);
+  b.run(6);
+  int insert5 = b.raw_event(LOP_INSERT_FE, h(5), 2, -1, 0);
+  int insert8 = b.raw_event(LOP_INSERT_FE, h(8), 2, -1, 0);
+  b.run_until([&] { return b.events[insert8].executed; }, 100);
+  b.expect(b.events[insert5].status == RES_OK, "INSERT on h5 filed");
+  b.expect(b.events[insert8].status == RES_OK, "INSERT on h8 filed");
+  bool early5 = b.commit_count(h(5), 1, b.events[insert5].executed_at) == 1;
+  bool early8 = b.commit_count(h(8), 1, b.events[insert8].executed_at) == 1;
+  b.expect(early5 && early8, "both copies still uncommitted at their INSERTs");
+  for (auto& p : b.pops)
+    if ((p.node == h(5) && early5) || (p.node == h(8) && early8)) p.drop_expected = true;
+
+  b.latency = 10;
+  b.grant_ok = [](uint64_t) { return true; };
+  b.add_time(h(6), 1, l0c, b.cur);
+  b.push_due(l0c);
+  b.run_until([&] { return b.quiet() && b.sent_count(h(6), 1) == 1; }, 2000);
+  b.run(2);
+  b.expect(b.sent_count(h(5), 1) == 1 && b.sent_count(h(8), 1) == 1, "dropped copies never requested");
+  b.expect(b.sent_count(h(6), 1) == 1, "the next order is requested");
+  b.expect(b.cnt_accept == 3 && b.cnt_stale == 0, "three accepts");
+  b.finish();
+  report(b);
+}
+
+// As above with TREADY low, so the copy rises once its first request is
+// accepted and the INSERT comes too late to drop it. The copy's second
+// request still leaves and is answered with stale-reject.
+static void test_reuse_after_gone_copy_rose() {
+  Bench b("reuse_after_gone_copy_rose");
+  int l0a = 1 % L0_SLOTS, l0b = 2 % L0_SLOTS;
+  bool ready = true;
+  b.tready = [&ready](uint64_t) { return ready; };
+  b.latency = 1000000;
+  b.add_time(h(5), 1, l0a, b.cur);
+  b.push_due(l0a);
+  b.run_until([&] { return b.sent.size() == 1; }, 300);
+  int amend = b.raw_event(LOP_AMEND_FE, h(5), 1, l0b, 0);
+  b.run_until([&] { return b.events[amend].executed; }, 100);
+  b.push_due(l0b);
+  b.run_until([&] { return b.pops.size() == 1 && !b.lists[l0b].out; }, 300);
+  b.run(10);
+  b.expect(b.sent.size() == 1 && !b.top->m_exp_tvalid, "copy waits for the first answer");
+
+  ready = false;
+  b.answer_now(h(5), true);
+  b.run_until([&] { return b.commit_count(h(5), 1, b.cyc) == 2; }, 200);
+  b.expect(b.top->m_exp_tvalid, "copy committed after the accept");
+  int insert = b.raw_event(LOP_INSERT_FE, h(5), 2, -1, 0);
+  b.run_until([&] { return b.events[insert].executed; }, 100);
+  b.expect(b.events[insert].status == RES_OK, "INSERT filed");
+  ready = true;
+  b.run_until([&] { return b.sent_count(h(5), 1) == 2; }, 50);
+  b.expect(b.sent_count(h(5), 1) == 2, "committed copy still sent");
+  b.answer_now(h(5), false);
+  b.run_until([&] { return b.quiet(); }, 500);
+  b.run(2);
+  b.expect(b.cnt_accept == 1 && b.cnt_stale == 1, "copy answered with stale-reject");
+  b.finish();
+  report(b);
+}
+
+// The accept of a refiled order's first request moves against the POP of
+// its copy, one cycle per run. The UNLINK that follows the accept removes
+// the order from its list if it gets there first. Otherwise the copy's
+// second request is sent and answered with stale-reject, and an INSERT of a
+// new generation while that request is out is filed. The sweep must include
+// runs where the POP reaches P5 while the UNLINK is on its way there.
+static void test_unlink_against_pop() {
+  const char* name = "unlink_against_pop";
+  int unlinked = 0, in_flight = 0, popped_before = 0, broken = 0;
+  for (int offset = 0; offset < 24; offset++) {
+    Bench b(std::string(name) + "_" + std::to_string(offset));
+    int l0a = 1 % L0_SLOTS, l0b = 2 % L0_SLOTS;
+    b.latency = 1000000;
+    b.add_time(h(5), 1, l0a, b.cur);
+    b.push_due(l0a);
+    b.run_until([&] { return b.sent.size() == 1; }, 300);
+    int amend = b.raw_event(LOP_AMEND_FE, h(5), 1, l0b, 0);
+    b.run_until([&] { return b.events[amend].executed; }, 100);
+    b.push_due(l0b);
+    b.run(offset);
+    b.answer_now(h(5), true);
+    b.run_until([&] { return !b.unlinks.empty(); }, 200);
+    b.expect(b.unlinks.size() == 1 && b.unlinks[0] == std::make_pair(h(5), 1), "UNLINK after the accept");
+    uint64_t unlink_at = b.unlink_cycles.empty() ? 0 : b.unlink_cycles[0];
+    uint64_t pop_at = 0;
+    for (size_t i = 0; i < b.pop_log.size(); i++)
+      if (b.pop_log[i].first == h(5) && b.pop_log[i].second == l0b) pop_at = b.pop_cycles[i];
+
+    int insert = -1;
+    if (pop_at != 0 && pop_at < unlink_at) {
+      if (pop_at + 5 > unlink_at) in_flight++;
+      else popped_before++;
+      b.run_until([&] { return b.sent.size() == 2; }, 200);
+      b.expect(b.sent.size() == 2 && b.sent_count(h(5), 1) == 2, "second request of a popped copy sent");
+      insert = b.raw_event(LOP_INSERT_FE, h(5), 2, -1, 0);
+      b.run_until([&] { return b.events[insert].executed; }, 100);
+      b.answer_now(h(5), false);
+    } else {
+      unlinked++;
+      b.expect(b.nodes[h(5)].state == NODE_FREE, "refiled order removed from its list");
+      b.run(40);
+      insert = b.raw_event(LOP_INSERT_FE, h(5), 2, -1, 0);
+      b.run_until([&] { return b.events[insert].executed; }, 100);
+    }
+    b.expect(b.events[insert].status == RES_OK, "INSERT filed");
+    b.run_until([&] { return b.quiet(); }, 500);
+    b.run(2);
+    b.expect(b.cnt_stale == (int)b.sent.size() - 1, "only the second request is stale-rejected");
+    b.finish();
+    if (b.errors) {
+      report(b);
+      broken++;
+    } else if (port_hash) {
+      std::printf("HASH %s %016llx\n", b.name.c_str(), (unsigned long long)b.outputs_hash);
+    }
+  }
+  std::printf("  %s: %d runs unlinked, %d popped in flight, %d popped before\n", name, unlinked,
+              in_flight, popped_before);
+  if (unlinked == 0 || in_flight == 0 || popped_before == 0) {
+    std::printf("FAIL %s (the sweep missed a case)\n", name);
+    failed++;
+  } else if (broken == 0) {
+    std::printf("PASS %s\n", name);
+    passed++;
+  }
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::printf("emitter unit test, NODE_AW=%d WIN_BITS=%d\n", TB_NODE_AW, TB_WIN_BITS);
@@ -1574,6 +1761,9 @@ int main(int argc, char** argv) {
   test_committed_event("committed_cancel", LOP_CANCEL_FE);
   test_committed_event("committed_fill", LOP_CANCEL_FE);
   test_committed_event("committed_amend", LOP_AMEND_FE);
+  test_reuse_drops_gone_copy();
+  test_reuse_after_gone_copy_rose();
+  test_unlink_against_pop();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
