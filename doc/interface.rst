@@ -417,6 +417,7 @@ Code  Name              Raised by
 9     SESSION_CLOSED    DAY order for a closed bucket
 10    DATE_RANGE        GTD order for a date outside D+1 to D+32, snapshot records
                         as given in Faults and rebuild
+15    SNAP_MISPLACED    SNAP_ORDER that needs the overdue list when the rebuild has none
 11    CLOSE_CLOSED      CLOSE of a closed bucket
 12    ROLL_DATE         ROLL of a date other than D+1
 13    ROLL_OPEN         ROLL naming an open bucket
@@ -426,15 +427,59 @@ Code  Name              Raised by
 
 An AMEND is checked against its new class and expiry first, so an AMEND to an
 elapsed tick is rejected with ELAPSED and the order keeps its old expiry.
-HANDLE_LIVE is found later than the other codes, so its log entry can follow
-entries of younger events. Every event gets an index, counting from 0 after
-reset, and each framing error takes one index as well. Every index is
-counted in exactly one of CNT_EVENTS, CNT_REJECTED and CNT_STALE.
+Every event gets an index, counting from 0 after reset, and each framing error
+takes one index as well. Every index is counted in exactly one of CNT_EVENTS,
+CNT_REJECTED and CNT_STALE.
 
-The error log is a FIFO of 16 entries. A full log drops new entries and counts
-them in CNT_ERRLOG_LOST. A FRAMING entry copies the fields of the first beat
-it drops. NOT_ENABLED and the other codes above HANDLE_LIVE in the table are
-decided when the event's last beat is taken.
+The error log is a FIFO of 16 entries. A FRAMING entry copies the fields of
+the first beat it drops. Each entry meets the full check in the cycle in which
+it is written. If the log then holds 16 entries, the entry is dropped, counted
+in CNT_ERRLOG_LOST and sets IRQ_STATUS.ERRLOG_LOST instead of
+IRQ_STATUS.ERRLOG. A write of ERRLOG_POP frees the head slot at the end of its
+first access cycle, which is the cycle after its setup. An entry checked in
+that cycle or later can take the freed slot, and a pop of an empty log does
+nothing.
+
+We decide every code but HANDLE_LIVE when the event leaves the head of the
+skid queue, with the state of that cycle, and write its entry 3 cycles later.
+HANDLE_LIVE is found in the list pipeline, and its entry is written 8 cycles
+after the event's LINK issues. Entries are written one per cycle in the order
+in which they were found, the older event first when two are found in one
+cycle, so a HANDLE_LIVE entry can follow entries of younger events. How long
+an event waits at the head of the queue depends on the list slots the events
+ahead of it take, which the ports do not show, so the ports fix a window
+rather than a cycle. Let t be the cycle in which the event's last beat is
+taken on s_evt, or for a framing error the cycle of the beat that shows it (a
+beat 0 with TLAST set or a beat 1 without). The entry is written and checked
+in one cycle of this window:
+
+================  ========  ========
+Code              Earliest  Latest
+================  ========  ========
+HANDLE_LIVE       t + 20    t + 77
+every other code  t + 15    t + 72
+================  ========  ========
+
+The earliest cycle is the one of an idle block, on which no event ahead of
+this one waits for a list slot and its own LINK is granted at once. The latest
+assumes that a rejected event leaves the queue within the 64-cycle bound of
+Event latency, as it would issue, and adds up to 5 cycles for entries written
+ahead of it. It holds under the conditions given there. A pop that frees its
+slot before an entry's window opens is seen by that entry, one that frees it
+after the window has closed is not, and one inside the window may be either.
+CNT_ERRLOG_LOST is therefore exact as long as no pop frees a slot inside the
+window of an entry that can meet a full log.
+
+For example, the log holds 16 entries on an idle block. An event with opcode
+0 has its last beat taken in cycle 100, and an INSERT on a live handle in
+cycle 102. Their windows are cycles 115 to 172 and 122 to 179, and the idle
+block checks them in cycles 115 and 122. A pop with its setup in cycle 110
+frees a slot in cycle 111, before both windows. The OPCODE entry is checked
+first, takes the slot and is kept, and the HANDLE_LIVE entry is lost, so
+CNT_ERRLOG_LOST rises by exactly 1. With the setup in cycle 125 the slot is
+freed in cycle 126, inside both windows. The idle block has checked both
+entries by then and loses both, but a block that delays either check past
+cycle 125 keeps that entry, so a model must accept a rise of 1 or 2.
 
 Registers
 ---------
@@ -501,8 +546,9 @@ Offset  Name                  Access  Reset        Content
 
 POOL resets to 64 minus the 40 lists bound to buckets and dates (24 at full
 size). A closed bucket's list returns to the pool when the request of its
-last order has been committed, which can be before the next ROLL. CUR_TICK and NOW_TICK read 0 in reset
-and follow time_ns from then on.
+last order has been committed, which can be before the next ROLL. The overdue
+list of a rebuild leaves and returns as given in Faults and rebuild. CUR_TICK
+and NOW_TICK read 0 in reset and follow time_ns from then on.
 
 LEVELS bits 15:8 count the due lists that have not retired: those waiting to
 be drained and those being drained. A due list retires once the request of
@@ -662,12 +708,36 @@ still waiting, and goes onto the overdue list otherwise. Dates are compared
 by their distance from D, modulo 2^16. A date 1 to 2^15 - 1 ahead of D is
 after D, and any other date is at or before D.
 
-A SNAP_ORDER is checked for HANDLE_RANGE, CLASS, PAST_HORIZON, DATE_RANGE and
-HANDLE_LIVE, and never for ELAPSED or SESSION_CLOSED. A DAY record dated after
-D, and a GTD record for a date at or before D when no ROLL has happened since
-reset, are rejected with DATE_RANGE. The overdue list is taken from the pool
-at SNAP_BEGIN. When the pool is empty then, a record that needs the overdue
-list is rejected with SNAP_MISPLACED.
+A SNAP_ORDER is checked for HANDLE_RANGE, CLASS, PAST_HORIZON, DATE_RANGE,
+SNAP_MISPLACED and HANDLE_LIVE, in the order of the table in Errors, and never
+for ELAPSED or SESSION_CLOSED. A DAY record dated after D, and a GTD record
+for a date at or before D when no ROLL has happened since reset, are rejected
+with DATE_RANGE.
+
+The overdue list comes from the pool. SNAP_BEGIN takes it when the pool has a
+list left, and POOL reads one less from the cycle in which STATUS.SNAPSHOT is
+set. When the pool is empty at SNAP_BEGIN the rebuild has no overdue list, and
+every record that needs it is rejected with SNAP_MISPLACED. A fault during the
+snapshot keeps the overdue list for the next rebuild, whose SNAP_BEGIN takes
+no second one.
+
+A record on a handle that an earlier record of the same snapshot has made live
+is rejected with HANDLE_LIVE only when it passes every other check. So a
+duplicate that needs the overdue list is rejected with SNAP_MISPLACED when the
+rebuild has no overdue list, and with HANDLE_LIVE when it has one, in which
+case the overdue list is left as it was. For example, the first record for
+handle 7 has a tick ahead of cur and goes back on the wheel, and a second one
+has a tick at or before cur whose due list no longer waits. The second record
+is logged as HANDLE_LIVE with a free pool list at SNAP_BEGIN and as
+SNAP_MISPLACED without one, and in neither case is a request sent for it.
+
+At SNAP_END the overdue list goes to the front of the FIFO of due lists, where
+LEVELS bits 15:8 count it from the cycle in which STATUS.SNAPSHOT clears. It
+then returns to the pool like every due list, once the request of its last
+order has been committed, and POOL counts it again one cycle after LEVELS
+stops counting it. An overdue list that got no record goes onto the FIFO all
+the same. The drain finds it empty and returns it to the pool before the first
+request after the rebuild is committed.
 
 A rebuild from a 65,536-order snapshot, from REBUILD_REQ until the block leaves
 FAULT at SNAP_END, takes at most 300,000 cycles when the book sends the
