@@ -31,8 +31,8 @@ rename -hide w:* @state x:* %u %d
 # pipeline stay unmatched
 [match *]
 gold-nomatch reset_*
-gold-nomatch unit.le_next_s4
-gold-nomatch unit.le_next_s5
+gold-nomatch unit.u_stage_regs.le_next_s4
+gold-nomatch unit.u_stage_regs.le_next_s5
 gold-nomatch unit.u_write_record.le_co_entry_s6
 gold-nomatch unit.u_write_record.le_co_entry_s7
 
@@ -42,10 +42,10 @@ gold-nomatch unit.u_write_record.le_co_entry_s7
 group le_walk_unlink le_walk_next
 group le_walk_unlink le_st_co_we
 group le_walk_unlink le_st_co_entry
-group le_walk_unlink unit.le_entry_s5
-group le_walk_unlink unit.le_source_entry_s5
-group le_walk_unlink unit.le_code_s4
-group le_walk_unlink unit.le_code_s5
+group le_walk_unlink unit.u_stage_regs.le_entry_s5
+group le_walk_unlink unit.u_stage_regs.le_source_entry_s5
+group le_walk_unlink unit.u_stage_regs.le_code_s4
+group le_walk_unlink unit.u_stage_regs.le_code_s5
 group le_walk_unlink unit.le_valid_s4
 group le_walk_unlink unit.le_valid_s5
 group le_walk_unlink unit.u_write_record.le_co_we_s6
