@@ -383,7 +383,10 @@ proof needs more, the top holds an input low in reset and the cycle after
 it, or shows an output only while the flag that its reader qualifies it
 with is asserted (0 otherwise). An output shown that way is grouped with
 its flag, and with the registers that take the planted value, into one
-partition, so that the flag is computed there and is not a free cut point.
+partition, so that the flag is computed there and is not a free cut point. The
+registers are named by their hierarchical names, so every such name must
+exist in both designs, and ``make mutants`` fails the proof when eqy cannot
+find one.
 
 ====================  ======================================  ============================================
 Proof                 Condition                               Reason
