@@ -219,6 +219,14 @@ void detach(Env& env) {
   env.on_event = nullptr;
 }
 
+mg::Request held_request(Env& env, Watch& watch, unsigned h, uint64_t limit) {
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_until([&] { return !watch.requests.empty(); }, limit, format("the request for h=%u", h));
+  return watch.requests[0].second;
+}
+
 void SessionStream::begin(Env& env) {
   on = true;
   Event e;

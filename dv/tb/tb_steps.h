@@ -132,6 +132,10 @@ struct Traffic {
 
 void detach(Env& env);
 
+// Inserts h two ticks ahead with the book holding its reply, and returns
+// its request once it has been seen
+mg::Request held_request(Env& env, Watch& watch, unsigned h, uint64_t limit);
+
 // CLOSE and ROLL events from the book, each queued once the one ahead has
 // been taken, so that the next one is chosen from the model's state. With an
 // event gap of 2 they run back to back.

@@ -156,11 +156,7 @@ struct FollowCase {
 void follow_case(Env& env, Watch& watch, unsigned h, const FollowCase& c, const std::vector<unsigned>& fillers) {
   std::string name = format("AMEND to %s%s, stale-reject %u cycles after it, then %s", c.day ? "DAY" : "TIME",
                             c.busy ? " behind 15 AMENDs" : "", c.offset, mg::opcode_name(c.opcode));
-  watch.follow(h);
-  env.book.hold(h);
-  insert_time(env, h, safe_tick(env) + 2);
-  env.wait_until([&] { return !watch.requests.empty(); }, 40000, format("the request for h=%u", h));
-  mg::Request first = watch.requests[0].second;
+  mg::Request first = held_request(env, watch, h, 40000);
 
   auto spacer = [&](size_t k) {
     return env.book.amend(fillers[k % fillers.size()], far_time(env, safe_tick(env) + 4000 + env.rng() % 2000));
@@ -361,10 +357,7 @@ void test_cover_reply_with_cancel(Env& env) {
   unsigned handle = 700;
   for (bool accept : {true, false, true, false}) {
     unsigned h = handle++;
-    watch.follow(h);
-    env.book.hold(h);
-    insert_time(env, h, safe_tick(env) + 2);
-    env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
+    held_request(env, watch, h, 20000);
     env.wait_events_sent();
     env.run(16);
 
@@ -449,11 +442,7 @@ void test_stale_overtake(Env& env) {
   // An accept no later than the last beat of an INSERT that reuses the handle
   for (unsigned lag : {0u, 1u, 6u}) {
     unsigned h = 5;
-    watch.follow(h);
-    env.book.hold(h);
-    insert_time(env, h, safe_tick(env) + 2);
-    env.wait_until([&] { return !watch.requests.empty(); }, 20000, "the request before the reuse");
-    mg::Request first = watch.requests[0].second;
+    mg::Request first = held_request(env, watch, h, 20000);
     env.book.remove(h, env.cycle());
     Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 40), env.cycle());
     uint64_t last = queue_behind(env, fillers, {reuse});

@@ -18,6 +18,22 @@ namespace {
 
 // Reuse behind an accepted refiled order
 
+// The book accepts the first request and reuses its handle with an INSERT
+// whose last beat comes lag cycles after the accept's handshake, or as soon
+// as it can be sent
+Event accept_and_reuse(Env& env, Watch& watch, const mg::Request& first, unsigned lag) {
+  unsigned h = first.handle;
+  env.book.remove(h, env.cycle());
+  env.inject_reply(reply_word(first, true), 0);
+  env.wait_until([&] { return !watch.replies.empty(); }, 100, format("the accept of h=%u", h));
+  uint64_t accepted = watch.replies[0].first;
+  if (accepted + lag > env.cycle() + 2) env.run(accepted + lag - env.cycle() - 2);
+  Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 30), env.cycle());
+  env.send(reuse);
+  env.wait_events_sent();
+  return reuse;
+}
+
 // The reuse must take effect, and the new order must be requested once.
 void expect_reuse_filed(Env& env, Watch& watch, const Event& reuse, size_t before, const char* what) {
   const mg::EventRecord& r = env.model.record(env.model.events_seen() - 1);
@@ -33,6 +49,46 @@ void expect_reuse_filed(Env& env, Watch& watch, const Event& reuse, size_t befor
     throw Fail(format("%s: h=%u g=%u requested %zu times, expected once", what, reuse.handle(), reuse.gen(), seen));
 }
 
+// Refiled orders
+
+struct Refiled {
+  mg::Request first;
+  uint64_t tick;
+};
+
+// h is requested two ticks ahead with the book holding its reply. While the
+// request waits on the port without a grant, an AMEND refiles h ahead ticks
+// on. Returns the request once the grant has let it through, and the new tick.
+Refiled refile_waiting(Env& env, Watch& watch, unsigned h, uint64_t ahead) {
+  watch.follow(h);
+  env.book.hold(h);
+  insert_time(env, h, safe_tick(env) + 2);
+  env.wait_events_sent();
+  env.set_grant(Grant::kOff);
+  env.wait_until([&] { return env.request_waiting(); }, 20000, format("the first request of h=%u", h));
+  uint64_t tick = safe_tick(env) + ahead;
+  env.send(env.book.amend(h, far_time(env, tick)));
+  env.wait_events_sent();
+  env.run(20);
+  env.set_grant(Grant::kAlways);
+  env.wait_until([&] { return watch.requests.size() == 1; }, 2000, format("the first request of h=%u", h));
+  return {watch.requests[0].second, tick};
+}
+
+// The reused order's request must be the second of h, for its own tick, and
+// nothing of h may follow it
+void expect_reused(Env& env, Watch& watch, const std::string& name, const Event& reuse, uint64_t tick,
+                   uint64_t limit) {
+  unsigned h = reuse.handle();
+  env.wait_until([&] { return watch.requests.size() >= 2; }, limit,
+                 format("%s: the request for the reused h=%u g=%u", name.c_str(), h, reuse.gen()));
+  env.run(100);
+  const mg::Request& second = watch.requests[1].second;
+  if (watch.requests.size() != 2 || second.gen != reuse.gen() || second.key != uint32_t(tick))
+    throw Fail(format("%s: %zu requests for h=%u, the second g=%u key=%u, expected g=%u key=%" PRIu64, name.c_str(),
+                      watch.requests.size(), h, second.gen, second.key, reuse.gen(), tick));
+}
+
 // Reuse around the second request of a refiled order
 
 // The second request of an amended order is stale-rejected by the book after
@@ -43,20 +99,9 @@ void repop_reuse_rounds(Env& env, Watch& watch, const std::vector<unsigned>& fil
                         const std::vector<int>& offsets) {
   for (int offset : offsets) {
     ++h;
-    watch.follow(h);
-    uint64_t tick = safe_tick(env) + 2;
-    env.book.hold(h);
-    insert_time(env, h, tick);
-    env.wait_events_sent();
-    env.set_grant(Grant::kOff);
-    env.wait_until([&] { return env.request_waiting(); }, 20000, format("the first request of h=%u", h));
-    uint64_t moved = safe_tick(env) + 3;
-    env.send(env.book.amend(h, far_time(env, moved)));
-    env.wait_events_sent();
-    env.run(20);
-    env.set_grant(Grant::kAlways);
-    env.wait_until([&] { return watch.requests.size() == 1; }, 2000, format("the first request of h=%u", h));
-    mg::Request first = watch.requests[0].second;
+    Refiled refiled = refile_waiting(env, watch, h, 3);
+    mg::Request first = refiled.first;
+    uint64_t moved = refiled.tick;
     // The refiled order comes due and waits behind the first request
     env.book.hold(h);
     run_to_tick(env, moved + 1);
@@ -369,13 +414,7 @@ void reuse_round(Env& env, ReuseState& s, unsigned h, const ReuseRound& r) {
   // The new order expires at its own tick, and the refiled one never
   env.set_grant(Grant::kHalf);
   run_to_tick(env, reuse_tick + 2);
-  env.wait_until([&] { return watch.requests.size() >= 2; }, 40000,
-                 format("%s: the request for h=%u g=%u", name.c_str(), h, reuse.gen()));
-  env.run(100);
-  const mg::Request& second = watch.requests[1].second;
-  if (watch.requests.size() != 2 || second.gen != reuse.gen() || second.key != uint32_t(reuse_tick))
-    throw Fail(format("%s: %zu requests for h=%u, the second g=%u key=%u, expected g=%u key=%" PRIu64, name.c_str(),
-                      watch.requests.size(), h, second.gen, second.key, reuse.gen(), reuse_tick));
+  expect_reused(env, watch, name, reuse, reuse_tick, 40000);
 
   // The bucket opens again for the next CLOSE round
   if (r.kind == Drain::kClose) {
@@ -414,11 +453,7 @@ void race_case(Env& env, Watch& watch, RaceTally& tally) {
   int picked = env.book.take_handle(env.cycle(), env.mix.handle_count);
   if (picked < 0) return;
   unsigned h = unsigned(picked);
-  watch.follow(h);
-  env.book.hold(h);
-  insert_time(env, h, safe_tick(env) + 2);
-  env.wait_until([&] { return !watch.requests.empty(); }, 60000, format("the request of h=%u", h));
-  mg::Request first = watch.requests[0].second;
+  mg::Request first = held_request(env, watch, h, 60000);
 
   bool repop = env.rng() % 5 < 2;
   uint64_t moved = repop ? safe_tick(env) + 1 + env.rng() % 3 : safe_tick(env) + 2000 + env.rng() % 2000;
@@ -503,11 +538,7 @@ const char* then_name(Then then) {
 void reuse_case(Env& env, Watch& watch, unsigned h, const ReuseCase& c, const std::vector<unsigned>& fillers,
                  unsigned spare, bool exact) {
   std::string name = case_name(c);
-  watch.follow(h);
-  env.book.hold(h);
-  insert_time(env, h, safe_tick(env) + 2);
-  env.wait_until([&] { return !watch.requests.empty(); }, 40000, format("the request for h=%u", h));
-  mg::Request first = watch.requests[0].second;
+  mg::Request first = held_request(env, watch, h, 40000);
 
   auto spacer = [&](size_t k) {
     if (fillers.empty()) return Event::remove(mg::kCancel, spare, 0);
@@ -575,13 +606,7 @@ void reuse_case(Env& env, Watch& watch, unsigned h, const ReuseCase& c, const st
   // The new order expires at its own tick and nothing else of h is requested
   uint64_t tick = mg::tick_of_expiry(reuse.expiry());
   run_to_tick(env, tick + 1);
-  env.wait_until([&] { return watch.requests.size() >= 2; }, 20000,
-                 format("%s: the request for the reused h=%u g=%u", name.c_str(), h, reuse.gen()));
-  env.run(100);
-  const mg::Request& second = watch.requests[1].second;
-  if (watch.requests.size() != 2 || second.gen != reuse.gen() || second.key != uint32_t(tick))
-    throw Fail(format("%s: %zu requests for h=%u, the second g=%u key=%u, expected g=%u key=%" PRIu64, name.c_str(),
-                      watch.requests.size(), h, second.gen, second.key, reuse.gen(), tick));
+  expect_reused(env, watch, name, reuse, tick, 20000);
 }
 
 void test_reuse_after_accept(Env& env) {
@@ -632,11 +657,7 @@ void test_model_reuse_before_unlink(Env& env) {
   unsigned handle = 3000;
   for (unsigned lag : {0u, 1u, 2u, 4u, 8u}) {
     unsigned h = handle++;
-    watch.follow(h);
-    env.book.hold(h);
-    insert_time(env, h, safe_tick(env) + 2);
-    env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
-    mg::Request first = watch.requests[0].second;
+    mg::Request first = held_request(env, watch, h, 20000);
 
     // AMEND to a far tick, applied while the request is out
     env.send(env.book.amend(h, far_time(env, safe_tick(env) + 3000)));
@@ -644,16 +665,7 @@ void test_model_reuse_before_unlink(Env& env) {
     env.run(150);
     if (!watch.replies.empty()) throw Fail(format("h=%u answered before the test's accept", h));
 
-    // Accept, then the INSERT that reuses the handle with its last beat lag
-    // cycles after the accept's handshake
-    env.book.remove(h, env.cycle());
-    env.inject_reply(reply_word(first, true), 0);
-    env.wait_until([&] { return !watch.replies.empty(); }, 100, format("the accept of h=%u", h));
-    uint64_t accepted = watch.replies[0].first;
-    if (accepted + lag > env.cycle() + 2) env.run(accepted + lag - env.cycle() - 2);
-    Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 30), env.cycle());
-    env.send(reuse);
-    env.wait_events_sent();
+    Event reuse = accept_and_reuse(env, watch, first, lag);
     size_t before = watch.requests.size();
     expect_reuse_filed(env, watch, reuse, before, format("lag %u", lag).c_str());
   }
@@ -661,11 +673,7 @@ void test_model_reuse_before_unlink(Env& env) {
   // Again while a forward step drains 80 one-order lists, which keeps the
   // drain sequencer busy and the UNLINK waiting
   unsigned h = handle++;
-  watch.follow(h);
-  env.book.hold(h);
-  insert_time(env, h, safe_tick(env) + 2);
-  env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
-  mg::Request first = watch.requests[0].second;
+  mg::Request first = held_request(env, watch, h, 20000);
   env.send(env.book.amend(h, far_time(env, safe_tick(env) + 3000)));
   uint64_t base = safe_tick(env) + 20;
   for (unsigned k = 0; k < 80; ++k) insert_time(env, 3300 + k, base + k);
@@ -675,12 +683,7 @@ void test_model_reuse_before_unlink(Env& env) {
   uint64_t at = env.jump_time((base + 90) * kNsPerTick + 1);
   env.wait_until([&] { return env.cycle() >= at && env.requests_sent >= sent + 5; }, 20000,
                  "the drains after the step");
-  env.book.remove(h, env.cycle());
-  env.inject_reply(reply_word(first, true), 0);
-  env.wait_until([&] { return !watch.replies.empty(); }, 100, format("the accept of h=%u", h));
-  Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 30), env.cycle());
-  env.send(reuse);
-  env.wait_events_sent();
+  Event reuse = accept_and_reuse(env, watch, first, 0);
   expect_reuse_filed(env, watch, reuse, watch.requests.size(), "busy drain");
 
   detach(env);
@@ -700,11 +703,7 @@ void test_model_reuse_in_repop(Env& env) {
   unsigned handle = 3100;
   for (unsigned lag : {0u, 3u, 20u}) {
     unsigned h = handle++;
-    watch.follow(h);
-    env.book.hold(h);
-    insert_time(env, h, safe_tick(env) + 2);
-    env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request for h=%u", h));
-    mg::Request first = watch.requests[0].second;
+    mg::Request first = held_request(env, watch, h, 20000);
 
     // The new tick comes due while the first request is unanswered
     uint64_t moved = safe_tick(env) + 1;
@@ -717,14 +716,7 @@ void test_model_reuse_in_repop(Env& env) {
       throw Fail(format("h=%u: %zu requests and %zu replies before the accept", h, watch.requests.size(),
                         watch.replies.size()));
 
-    env.book.remove(h, env.cycle());
-    env.inject_reply(reply_word(first, true), 0);
-    env.wait_until([&] { return !watch.replies.empty(); }, 100, format("the accept of h=%u", h));
-    uint64_t accepted = watch.replies[0].first;
-    if (accepted + lag > env.cycle() + 2) env.run(accepted + lag - env.cycle() - 2);
-    Event reuse = env.book.insert_time(h, expiry_in(env, safe_tick(env) + 30), env.cycle());
-    env.send(reuse);
-    env.wait_events_sent();
+    Event reuse = accept_and_reuse(env, watch, first, lag);
     expect_reuse_filed(env, watch, reuse, 0, format("lag %u", lag).c_str());
 
     // The second request of the old order leaves and is stale-rejected
@@ -754,11 +746,7 @@ void test_stale_reuse(Env& env) {
   // behind it files the handle again, although the reply is still held.
   for (int gap : {1, 3, 8}) {
     ++h;
-    watch.follow(h);
-    env.book.hold(h);
-    insert_time(env, h, safe_tick(env) + 2);
-    env.wait_until([&] { return !watch.requests.empty(); }, 20000, format("the request of h=%u", h));
-    mg::Request sent = watch.requests[0].second;
+    mg::Request sent = held_request(env, watch, h, 20000);
     uint64_t cur = env.model.cur_lo();
     BookOrder elapsed;
     elapsed.cls = mg::kTime;
@@ -815,18 +803,7 @@ void test_reuse_refiled_linked(Env& env) {
   Watch watch;
   watch.attach(env);
   unsigned h = 500;
-  watch.follow(h);
-  env.book.hold(h);
-  insert_time(env, h, safe_tick(env) + 2);
-  env.wait_events_sent();
-  env.set_grant(Grant::kOff);
-  env.wait_until([&] { return env.request_waiting(); }, 20000, format("the first request of h=%u", h));
-  env.send(env.book.amend(h, far_time(env, safe_tick(env) + 5000)));
-  env.wait_events_sent();
-  env.run(20);
-  env.set_grant(Grant::kAlways);
-  env.wait_until([&] { return watch.requests.size() == 1; }, 2000, format("the first request of h=%u", h));
-  mg::Request first = watch.requests[0].second;
+  mg::Request first = refile_waiting(env, watch, h, 5000).first;
 
   // A due list longer than the prefetch queue behind the withheld grant
   env.set_grant(Grant::kOff);
@@ -984,18 +961,7 @@ void test_reuse_ahead_of_unlink(Env& env) {
   for (Then then : {Then::kNothing, Then::kCancel, Then::kAmend}) {
     for (unsigned lead : {0u, 6u, 16u}) {
       ++h;
-      watch.follow(h);
-      env.book.hold(h);
-      insert_time(env, h, safe_tick(env) + 2);
-      env.wait_events_sent();
-      env.set_grant(Grant::kOff);
-      env.wait_until([&] { return env.request_waiting(); }, 20000, format("the first request of h=%u", h));
-      env.send(env.book.amend(h, far_time(env, safe_tick(env) + 3000)));
-      env.wait_events_sent();
-      env.run(20);
-      env.set_grant(Grant::kAlways);
-      env.wait_until([&] { return watch.requests.size() == 1; }, 2000, format("the first request of h=%u", h));
-      mg::Request first = watch.requests[0].second;
+      mg::Request first = refile_waiting(env, watch, h, 3000).first;
 
       // The drain starts at the edge of its tick, and the k-th event of the
       // stream has its last beat at begin + 2k
