@@ -166,7 +166,8 @@ CLOSE       front end                         none                              
 ROLL        front end                         none                               none
 ADVANCE     tick engine                       none                               none
 SCRUB       audit (scrubber)                  all three words of the node,       walked list, corrected,
-                                              corrected, with the walk's mark    polarity at the tail
+                                              corrected, with the walk's mark    polarity inverted at the
+                                                                                 walk's start
 CHECKOUT    emitter, cascade                  none                               register loaded
 CHECKIN     emitter, cascade                  none                               RAM from register
 CLEAR       audit                             all three words of the node        list emptied
@@ -288,7 +289,9 @@ The arbiter grants in this order:
 6. The front end whenever its queue is above 8.
 7. Otherwise the front end and background work alternate. Background order is
    emitter, tick engine.
-8. The audit unit's scrubber steps take only slots that nobody else asks for.
+8. The audit unit's scrubber steps take only slots that nobody else asks
+   for, except that a step that has waited 64 cycles goes first in the
+   background turn of rule 7.
 
 The pair lock comes first because a fault result can arrive at S5 in the
 cycle of an UNLINK half's grant, from any requestor's operation or from the
@@ -858,48 +861,71 @@ Scrubber
 ~~~~~~~~
 
 While SCRUB_EN is set, the audit unit walks the lists in list-id order with
-SCRUB operations. One step is in flight at a time, and the next one issues
-no earlier than SCRUB_INTERVAL cycles after it, in a slot that no other
-requestor wants. The walk keeps its list, the next node to visit, the last
-visited node, the number of visited nodes still in the list and the walk's
-mark E. A SCRUB carries its step kind in the class field.
+SCRUB operations. A pass from list 0 to list 511 is a round. One step is in
+flight at a time, and the next one may issue SCRUB_INTERVAL + 1 cycles after
+it once its result is back, which is 7 cycles after its issue at the
+earliest. A step takes a slot that no other requestor wants. Once it has
+waited 64 cycles (SCRUB_GUARD) it joins the background turn ahead of the
+emitter and the tick engine. The guard is needed because a drain or a
+cascade beside full-rate events can take every background slot for as long
+as the traffic lasts. The guarded step still waits for the pair lock, the
+first-expiry path and the front end's own turn.
 
-========  ====================  ===========================================  ==============================
-Step      Node read             Checks                                       Writes
-========  ====================  ===========================================  ==============================
-entry     none                  entry codeword, zero head and tail when      entry, corrected
-                                the count is zero
-node      next node             codewords, LINKED in the walked list, prev   node words, corrected, info
-                                is the last visited node (the node is the    with mark E, and the entry,
-                                head when there is none)                     with polarity E at the tail
-revisit   last visited node     codewords, LINKED in the walked list         as a node step
-========  ====================  ===========================================  ==============================
+The walk keeps its list, its mark E, the next node to visit, the last
+visited node, the walk count and the first node linked since the walk
+started (the first new node). A SCRUB carries its step kind in the class
+field.
 
-A walk starts with an entry step, which takes E as the opposite of the list's
-polarity. Every visited node gets mark E and the step at the tail writes E as
-the list's polarity, so when a walk ends every node of the list carries the
-list's polarity, and so does every node that a LINK or MOVE adds later. In
-the next walk a node with mark E has therefore been visited and any other
-node has not. At the tail the list's count must equal the number of visited
-nodes.
+=====  =========  ============================================  ==============================
+Step   Node read  Checks                                        Writes
+=====  =========  ============================================  ==============================
+start  none       entry codeword, zero head and tail when the   entry, corrected, with its
+                  count is zero                                 polarity inverted
+node   next node  codewords, LINKED in the walked list, mark    node words, corrected, info
+                  not yet E, prev is the last visited node      with mark E, entry corrected
+                  (the node is the head when there is none)
+=====  =========  ============================================  ==============================
 
-Traffic on the walked list does not restart the walk. The pipeline gives the
-audit unit a notice at S5 for every UNLINK of a LINKED node (its list, mark,
-prev and next, and whether it was head or tail) and for every CHECKOUT, and
-the walk is corrected in place.
+A walk starts with the start step, which inverts the list's polarity at S5
+and takes the new polarity as E. Before that step every node of the list
+carries the old polarity. The last walk of the list either left each of its
+nodes with its mark or handed the list over, and then the list came back
+empty. Every node linked since took the list's polarity. From the start
+step on, a LINK or MOVE into the list takes the new polarity as its mark at
+S5, as it always does, so a node linked behind the walk is born with mark E
+and the LINK itself does not change. Every append goes to the tail, so during
+a walk the list reads, from the head, the visited nodes, the old nodes still
+to visit and then the new nodes in link order. The walk ends where the old
+nodes end, at the tail or at the node in front of the first new node.
 
-- A visited node leaves. The visited count drops by one. When it was the last
+The walk count is the number of nodes in the list that carry E. A passing
+node step adds one, and so does every LINK or MOVE into the walked list,
+which the list engine reports with an append notice at S5. The audit unit
+keeps the node of the first such append as the first new node. When the walk
+ends, every node of the list carries E, so the list's count must equal the
+walk count. Nodes linked behind the walk are counted but not visited, and the
+next round visits them.
+
+Traffic on the walked list never restarts the walk. The list engine gives
+the audit unit a notice at S5 for every append (list and node), for every
+UNLINK of a LINKED node (list, mark, prev and next, whether it was head or
+tail, and the count it leaves in the entry) and for every CHECKOUT. The walk
+is corrected in place.
+
+- A LINK or MOVE appends to the walked list. The walk count rises by one, and
+  the node becomes the first new node when there is none.
+- A node with mark E leaves. The walk count drops by one. When it was the last
   visited node, its prev takes that place (nobody, when it was the head).
-- The unvisited next node leaves. The walk goes on with that node's next. When
-  it was the tail, the walk revisits its last visited node, or takes an entry
-  step when there is none, to see whether something was linked behind it.
-- The list is checked out. The walk is skipped, not counted, and goes on with
-  the next list. A POP or a MOVE out of a list always follows a CHECKOUT, so
-  neither reaches a walk.
+  When it was the first new node, its next takes that place (none, when it
+  was the tail).
+- The old node that the walk visits next leaves. The walk goes on with that
+  node's next. When the node was the tail or its next is the first new node,
+  no old node is left, and the walk ends at once. Its count check then uses
+  the count that the UNLINK left in the entry.
+- The list is checked out. The walk hands the list over (see below).
 
-A LINK or MOVE into the walked list needs no notice. The new node is the
-tail and carries the unvisited mark, and the step at the old tail sees the
-new tail at S5 and goes on to it.
+A POP, or a MOVE out of a list, always follows a CHECKOUT, so neither reaches
+a walk that is still running.
 
 A step that issued before a notice moved the walk would check the wrong node
 or the wrong back pointer. The audit unit therefore compares the step it
@@ -908,29 +934,117 @@ longer the walk's next step (result STALE, nothing written or counted). The
 audit unit issues it again. To keep the execute stage off the walk registers,
 the audit unit registers every result and notice and applies it one cycle
 later, and the request, the live check and the back pointer given to S5 all
-use the walk with that last event already applied. Notices of every older
-operation have therefore reached the walk by the time a step is at S5, so a
-live step checks against the current walk, and its own writes reach younger
-operations through the usual forwarding. A mismatch puts the block in FAULT
-one cycle after the step's result.
+use the walk with that last event already applied. Only one operation is at
+S5 in a cycle, so the walk takes results and notices in exactly the order of
+S5. Every notice of an older operation has therefore reached the walk when a
+step's result arrives, and a node step ends the walk when its node was the
+tail at S5 or its next pointer names the first new node. A mismatch puts
+the block in FAULT one cycle after the step's result.
 
-For example, take list 5 holding A, B and C with E = 1. The step at A passes,
-and the step at B is in flight when the UNLINK of B reaches S5. B is not
-marked, so the walk's next node becomes C and the step at B comes back STALE.
-The step at C then finds C.prev = A, which the UNLINK wrote, and C is the
-tail with a count of 2, which equals the two visited nodes.
+For example, take list 5 holding A, B and C with polarity 0. The start step
+sets the polarity to 1, so E = 1. The step at A passes, which makes the walk
+count 1. An INSERT links D behind C with mark 1, so the count is 2 and D is
+the first new node. The step at B is in flight when the UNLINK of B reaches S5.
+B has mark 0 and is the walk's next node, so the walk goes on with C and the
+step at B comes back STALE. The step at C then finds C.prev = A, which the
+UNLINK wrote, and reads C.next = D. The walk ends there with a walk count of
+3 (A, C and D), which equals the list's count.
 
-A round therefore takes one entry step per list and one node step per node,
-plus one revisit or repeated step for each notice that moved the walk. A
-single-bit error that a step finds is counted and written back by the step.
+A list that a drain or a cascade checks out is handed over. A start step on
+a checked-out list comes back SKIP, and a CHECKOUT notice ends a walk in
+progress. Either way the walk goes on with the next list, and CNT_SCRUB_LISTS
+counts the handed-over list as finished for the round without a count check.
+We do not wait for the CHECKIN, because a drain that the book does not grant,
+or a cascade whose page keeps receiving inserts, can keep a list checked out
+for as long as that traffic lasts. The nodes of a handed-over list leave it
+by POP or MOVE. A cascade moves them to lower list ids, which the next round
+walks. Note that the marks rely on a checked-out list coming back empty. The
+emitter and the cascade check a list in only when it is empty, except at a
+fault, and the clear pass follows every fault.
+
+We charge every node step to an old node, that is, to a node that was in the
+list when its walk started. A passing step is charged to the node it visits.
+A stale step is charged to the old node whose UNLINK moved the walk, or, when
+a CHECKOUT ended the walk, to the node it was aimed at, which the walk then
+never visits. A node leaves its list at most once during a walk, so no old
+node is charged more than twice, and the walk of a list that held N nodes at
+its start takes at most 2N + 1 steps. New nodes are never charged, however
+fast they arrive. Over a round the old nodes of all walks add up to at most
+2^NODE_AW, unless an INSERT or AMEND files an order on a handle that the
+round has already met into a list whose walk has not started yet. Cascades move nodes
+only to lower list ids, so they never do that. The bound on a round that
+follows from this is given in the Scrubber section of the interface
+specification.
+
+The rules above give the following in the corner cases.
+
+=====================================  ==================================================
+Case                                   Walk
+=====================================  ==================================================
+a drain empties the walked list and    The drain's CHECKOUT hands the list over. It comes
+it is refilled                         back empty with polarity E, so the nodes that
+                                       refill it carry E and are old nodes to the next
+                                       round.
+cancels empty the walked list and      Each old node that leaves moves the walk on. The
+inserts refill it                      UNLINK of the last one, as tail or in front of
+                                       the first new node, ends the walk, and the count
+                                       it leaves (the new nodes) equals the walk count.
+UNLINK of the last visited node        Its prev becomes the last visited node and the
+                                       walk count drops by one. A step in flight carries
+                                       the old back pointer, comes back STALE and is
+                                       issued again.
+UNLINK of the node a step is aimed at  The walk goes on with its next, or ends when no
+                                       old node is left. The step comes back STALE.
+AMEND of the walked node               Its UNLINK half acts as above. Its LINK half is an
+                                       append. Into the walked list the node is new.
+                                       Into a list already walked in this round it takes
+                                       that list's polarity like any LINK. Into a list
+                                       whose walk has not started it is met again there.
+CLOSE or ROLL on the walked session    Both change only bindings, never nodes or
+list                                   entries, so the walk goes on. A closed list is
+                                       handed over when its drain checks it out. A ROLL
+                                       only changes which events append to the list.
+fault and rebuild mid-walk             The walk stops in FAULT and has no step in flight
+                                       any more, so a step still in the pipeline comes
+                                       back STALE and writes nothing. The clear pass sets
+                                       every mark and polarity to 0, and the next round
+                                       starts at list 0 after SNAP_END. Lists finished
+                                       before the fault stay counted.
+single-bit error in the walked node    The step checks the corrected words, the mark
+                                       included, counts the error and writes the words
+                                       back. An error in the next pointer of the last
+                                       old node is corrected before it is compared with
+                                       the first new node.
+=====================================  ==================================================
+
+A LINK and a step are never at S5 in the same cycle, and their order at S5
+decides. Take a LINK of node b behind the tail t of the walked list.
+
+==========================  ======================================================
+Issue order                 Outcome
+==========================  ======================================================
+LINK 6 or more cycles       As below, with the LINK's words already in the RAM.
+ahead of the step
+LINK 1 to 5 cycles ahead    The step sees t.next = b and the new count through
+of the step                 forwarding, and the LINK's notice reaches the walk
+                            before the step's result. A start step sees b as an
+                            old node with the old polarity. A node step at t ends
+                            the walk at b, the first new node, with b in both
+                            counts.
+step 1 to 5 cycles ahead    The step passes S5 first. The LINK sees the polarity
+of the LINK                 that a start step inverted, so b is new and its
+                            notice counts it. A node step at t finds t the tail
+                            and ends the walk without b in either count, and b
+                            keeps mark E for the next round. The LINK sees the
+                            step's write-back of t by forwarding, so its own
+                            t.next = b is written last.
+==========================  ======================================================
+
+A single-bit error that a step finds is counted and written back by the step.
 A double-bit error is a fault of cause 1, and a failed check or a count that
-differs from the walked length is a fault of cause 2, both with source 3.
-The walk stops in FAULT and starts again at list 0 after SNAP_END, after the
+differs from the walk count is a fault of cause 2, both with source 3. The
+walk stops in FAULT and starts again at list 0 after SNAP_END, after the
 clear pass has set every mark and polarity to 0.
-
-Note that the marks rely on a checked-out list coming back empty. The emitter
-and the cascade check a list in only when it is empty, except at a fault, and
-the clear pass follows every fault.
 
 A rebuild runs the init pass again and then files the book's snapshot into the
 emptied lists. The audit unit steps through the states below.

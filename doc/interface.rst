@@ -488,7 +488,7 @@ Offset  Name                  Access  Reset        Content
 0x05C   CNT_CORRECTED         RO      0            single-bit errors corrected
 0x060   CNT_UNCORRECTABLE     RO      0            double-bit errors found
 0x064   CNT_DROPPED           RO      0            waiting requests dropped by a CANCEL, FILL or AMEND
-0x068   CNT_SCRUB_LISTS       RO      0            lists checked by the scrubber
+0x068   CNT_SCRUB_LISTS       RO      0            lists finished by the scrubber
 0x06C   CNT_SCRUB_MISMATCH    RO      0            scrubber mismatches
 0x070   CNT_ERRLOG_LOST       RO      0            error log entries lost
 0x074   SKID_HIGH_WATER       RO      0            highest skid queue level
@@ -515,7 +515,7 @@ CTRL:
 Bit   Name             Use
 ====  ===============  =========================================================
 0     ENABLE           1 accepts events. The first 0 to 1 sets cur to now_tick.
-1     SCRUB_EN         1 runs the scrubber in idle list slots
+1     SCRUB_EN         1 runs the scrubber
 8     REBUILD_REQ      write 1 in FAULT to start a rebuild, reads 0
 9     COUNTER_CLEAR    write 1 to clear every counter, reads 0
 ====  ===============  =========================================================
@@ -564,31 +564,76 @@ Scrubber
 --------
 
 While CTRL.SCRUB_EN is set the block checks its lists in the background, one
-list at a time and in list-id order, with list slots that no event, tick or
-request needs. A step takes one such slot, and steps are at least
-SCRUB_INTERVAL cycles apart (0 allows one in every free slot). A walk starts at
-the head and follows the next pointers. Each step reads one node and checks
-its codewords, that its info word names the list with the state LINKED, and
-that its prev pointer names the node walked before it. At the tail the number
-of nodes walked is compared with the list's count. An empty list takes one
-step, which checks its entry. Every list whose walk ends without a mismatch
-counts once in CNT_SCRUB_LISTS, and after the last list the scrubber starts
-again at list 0.
+list at a time and in list-id order. A pass from list 0 to list 511 is a
+round. A round starts at list 0 after reset and after SNAP_END, so after
+reset round k ends when CNT_SCRUB_LISTS reaches 512k, as long as no rebuild
+or COUNTER_CLEAR comes in between.
 
-Events, ticks and drains that link, unlink or pop nodes of the list being
-walked do not restart the walk. A round over every list takes 2^NODE_AW + 512
-steps, plus one step for each operation on the walked list that overtakes a
-step in flight and one for each node that a cascade moves into a list the
-round has not reached yet. A list that is checked out by a drain
-or a cascade when the walk reaches it, or during its walk, is skipped for the
-round and is not counted. A single-bit error that a step finds is corrected in
-the RAM and counted in CNT_CORRECTED. A double-bit error is handled like one
-met by any list operation (FAULT_INFO cause 1, source 3). A wrong list id,
-state or back pointer, or a count that differs from the walked length, is a
-mismatch: it is counted in CNT_SCRUB_MISMATCH, sets IRQ_STATUS.SCRUB_MISMATCH
-and puts the block in FAULT with FAULT_INFO cause 2, source 3. The scrubber
-never changes which orders are requested or in what order. It stops in FAULT
-and resumes at list 0 after SNAP_END.
+A walk starts at the head and follows the next pointers. Each step reads one
+node and checks its codewords, that its info word names the list with the
+state LINKED, that its prev pointer names the node walked before it and that
+the walk has not met the node before. A walk covers the nodes that rest in
+the list when it starts. A node linked into the list during the walk is
+counted but not visited, and the walk ends at the tail or at the last node
+that was there at its start. The walked nodes still in the list and the
+nodes linked since the start must then add up to the list's count. An empty
+list takes one step, which checks its entry. Nodes linked during a walk are
+visited in the next round.
+
+Steps use list slots that no event, tick or request needs. A step issues at
+least SCRUB_INTERVAL + 1 cycles after the one before it, and never sooner
+than 7 cycles after it, because one step is in flight at a time. A step that
+has waited 64 cycles for a slot goes ahead of drains and cascades, and then
+waits only for events, ticks and the first request of a due list.
+
+A list that a drain or a cascade has checked out when the walk reaches it,
+or checks out during its walk, is handed over. The walk goes on with the next
+list and does not check that list's count in this round. CNT_SCRUB_LISTS
+counts each list that a round finishes, walked without a mismatch or handed
+over, so it grows by exactly 512 in every round.
+
+A round is bounded under any traffic while SCRUB_EN stays set and the block
+stays out of FAULT.
+
+=======================  =====================================================
+Quantity                 Bound
+=======================  =====================================================
+steps in a round         512 + 2 x (2^NODE_AW + F)
+steps in a round, with   512 x (2 x 2^NODE_AW + 1)
+any F
+cycles in a round        steps x (max(SCRUB_INTERVAL + 1, 7) + 64) + H
+=======================  =====================================================
+
+F is the number of times a round meets a handle that it has already met. A
+round meets a handle in a list when an order with that handle rests there as
+the walk of that list starts. It can meet the handle again only when an INSERT
+or AMEND later files an order with that handle into a list whose walk has not
+started yet. F is 0 for traffic that files nothing ahead of the walk on a
+handle that the walk has met, and expiries and cascades never add to it.
+Because no list holds more than 2^NODE_AW orders when its walk starts, the
+second bound holds whatever F is.
+
+H is the number of cycles in which a step that has waited 64 cycles loses its
+slot to an event, a tick or the first request of a due list. With no events it
+counts only ticks and those first requests. A stream of amends at the full
+event rate takes every list slot (see Throughput), so it holds the scrubber
+for as long as it lasts and adds every one of its cycles to H.
+
+For example, at full size with SCRUB_INTERVAL 64 and F = 0, a round takes at
+most 131,584 steps and 16,974,336 cycles (28.3 ms at 600 MHz) plus H. A
+block at rest with all 65,536 handles filed finishes a round in 66,048
+steps.
+
+A single-bit error that a step finds is corrected in the RAM and counted in
+CNT_CORRECTED. A double-bit error is handled like one met by any list
+operation (FAULT_INFO cause 1, source 3). A wrong list id, state, back pointer
+or repeated node, or a count that differs from the nodes the walk counted, is
+a mismatch. It is counted in CNT_SCRUB_MISMATCH, sets
+IRQ_STATUS.SCRUB_MISMATCH and puts the block in FAULT with FAULT_INFO cause 2,
+source 3. The scrubber never changes the order of requests. A step that goes
+ahead of a drain delays it by one list slot, which can shift the timing races
+of Races and ordering by a cycle. The scrubber stops in FAULT and resumes at
+list 0 after SNAP_END.
 
 Faults and rebuild
 ------------------
