@@ -288,10 +288,8 @@ The arbiter grants in this order:
    the front end, unless the skid queue is nearly full (above 12).
 6. The front end whenever its queue is above 8.
 7. Otherwise the front end and background work alternate. Background order is
-   emitter, tick engine.
-8. The audit unit's scrubber steps take only slots that nobody else asks
-   for, except that a step that has waited 64 cycles goes first in the
-   background turn of rule 7.
+   a guarded scrubber step (see Scrubber), emitter, tick engine.
+8. Other scrubber steps take only slots that nobody else asks for.
 
 The pair lock comes first because a fault result can arrive at S5 in the
 cycle of an UNLINK half's grant, from any requestor's operation or from the
@@ -861,19 +859,23 @@ Scrubber
 ~~~~~~~~
 
 While SCRUB_EN is set, the audit unit walks the lists in list-id order with
-SCRUB operations. A pass from list 0 to list 511 is a round. One step is in
-flight at a time, and the next one may issue SCRUB_INTERVAL + 1 cycles after
-it once its result is back, which is 7 cycles after its issue at the
-earliest. A step takes a slot that no other requestor wants. Once it has
-waited 64 cycles (SCRUB_GUARD) it joins the background turn ahead of the
-emitter and the tick engine. The guard is needed because a drain or a
-cascade beside full-rate events can take every background slot for as long
-as the traffic lasts. The guarded step still waits for the pair lock, the
-first-expiry path and the front end's own turn.
+SCRUB operations. It starts after INIT_DONE, and a pass from list 0 to list
+511 is a round. One step is in flight at a time, and the spacing of steps is
+given in the Scrubber section of the interface specification. A step takes a
+slot that no other requestor wants. Once its request has been up for
+SCRUB_GUARD cycles it is guarded, and rule 7 of Arbitration treats it as
+background work ahead of the emitter and the tick engine. The guard is needed
+because a drain or a cascade beside full-rate events can take every
+background slot for as long as the traffic lasts.
 
-The walk keeps its list, its mark E, the next node to visit, the last
-visited node, the walk count and the first node linked since the walk
-started (the first new node). A SCRUB carries its step kind in the class
+Clearing SCRUB_EN only stops new steps. The walk keeps taking results,
+notices and handovers and resumes where it stopped when SCRUB_EN is set
+again. We never restart a partly walked list, because its visited nodes
+already carry the new mark and would look like repeated nodes.
+
+The walk keeps its list, its step kind, its mark E, the next node to visit,
+the last visited node, the walk count and the first node linked since the
+walk started (the first new node). A SCRUB carries its step kind in the class
 field.
 
 =====  =========  ============================================  ==============================
@@ -883,63 +885,82 @@ start  none       entry codeword, zero head and tail when the   entry, corrected
                   count is zero                                 polarity inverted
 node   next node  codewords, LINKED in the walked list, mark    node words, corrected, info
                   not yet E, prev is the last visited node      with mark E, entry corrected
-                  (the node is the head when there is none)
+                  (the node is the head when there is none),
+                  the count when the walk ends here
+end    none       entry codeword, the count, zero head and      entry, corrected
+                  tail when the count is zero
 =====  =========  ============================================  ==============================
 
-A walk starts with the start step, which inverts the list's polarity at S5
-and takes the new polarity as E. Before that step every node of the list
-carries the old polarity. The last walk of the list either left each of its
-nodes with its mark or handed the list over, and then the list came back
-empty. Every node linked since took the list's polarity. From the start
-step on, a LINK or MOVE into the list takes the new polarity as its mark at
-S5, as it always does, so a node linked behind the walk is born with mark E
-and the LINK itself does not change. Every append goes to the tail, so during
-a walk the list reads, from the head, the visited nodes, the old nodes still
-to visit and then the new nodes in link order. The walk ends where the old
-nodes end, at the tail or at the node in front of the first new node.
+The walk of a list begins when the walk moves to it, and the result of its
+start step at S5 starts it. The start step inverts the list's polarity and
+takes the new polarity as E. Its result sets the walk count to 0, the first
+new node and the last visited node to none and the next node to the list's
+head, so the walk drops every notice of the list that reached S5 before it,
+except a CHECKOUT (see below). The nodes in the list at that point are the
+old nodes, and all of them carry the old polarity. The last walk of the list
+either left each of its nodes with its mark or handed the list over, and then
+the list came back empty. Every node linked since took the list's polarity.
+
+A LINK or MOVE that reaches S5 after the start step takes the new polarity as
+its mark, as it always does, so a node linked behind the walk is born with
+mark E and the LINK itself does not change. Every append goes to the tail, so
+during a walk the list reads, from the head, the visited nodes, the old nodes
+still to visit and then the new nodes in link order. The walk ends where the
+old nodes end, at the tail or at the node in front of the first new node.
 
 The walk count is the number of nodes in the list that carry E. A passing
-node step adds one, and so does every LINK or MOVE into the walked list,
-which the list engine reports with an append notice at S5. The audit unit
-keeps the node of the first such append as the first new node. When the walk
-ends, every node of the list carries E, so the list's count must equal the
-walk count. Nodes linked behind the walk are counted but not visited, and the
-next round visits them.
+node step adds one, and so does every LINK or MOVE that links its node into
+the walked list, which the list engine reports with an append notice at S5.
+The audit unit keeps the node of the first such append as the first new
+node. When the walk ends, every node of the list carries E, so the list's
+count must equal the walk count. Nodes linked behind the walk are counted but
+not visited, and the next round visits them.
 
 Traffic on the walked list never restarts the walk. The list engine gives
-the audit unit a notice at S5 for every append (list and node), for every
-UNLINK of a LINKED node (list, mark, prev and next, whether it was head or
-tail, and the count it leaves in the entry) and for every CHECKOUT. The walk
-is corrected in place.
+the audit unit a notice at S5 for every LINK or MOVE that links its node
+(list and node), for every UNLINK that removes its node (list, node, mark,
+prev and next, and whether it was the head or the tail) and for every
+CHECKOUT. An UNLINK that finds its node with another generation, a LINK
+refused with HANDLE_LIVE and a MOVE with a mismatching head change no list,
+so they give no notice. The walk is corrected in place.
 
 - A LINK or MOVE appends to the walked list. The walk count rises by one, and
   the node becomes the first new node when there is none.
 - A node with mark E leaves. The walk count drops by one. When it was the last
-  visited node, its prev takes that place (nobody, when it was the head).
+  visited node, its prev takes that place (none, when it was the head).
   When it was the first new node, its next takes that place (none, when it
   was the tail).
 - The old node that the walk visits next leaves. The walk goes on with that
   node's next. When the node was the tail or its next is the first new node,
-  no old node is left, and the walk ends at once. Its count check then uses
-  the count that the UNLINK left in the entry.
+  no old node is left, and the walk takes an end step, which checks the
+  list's count against the walk count.
 - The list is checked out. The walk hands the list over (see below).
 
 A POP, or a MOVE out of a list, always follows a CHECKOUT, so neither reaches
 a walk that is still running.
 
 A step that issued before a notice moved the walk would check the wrong node
-or the wrong back pointer. The audit unit therefore compares the step it
-issued with the walk as it stands, and the pipeline drops a step that is no
-longer the walk's next step (result STALE, nothing written or counted). The
-audit unit issues it again. To keep the execute stage off the walk registers,
-the audit unit registers every result and notice and applies it one cycle
-later, and the request, the live check and the back pointer given to S5 all
-use the walk with that last event already applied. Only one operation is at
-S5 in a cycle, so the walk takes results and notices in exactly the order of
-S5. Every notice of an older operation has therefore reached the walk when a
-step's result arrives, and a node step ends the walk when its node was the
-tail at S5 or its next pointer names the first new node. A mismatch puts
-the block in FAULT one cycle after the step's result.
+or the wrong back pointer. The audit unit keeps the list, step kind, node and
+back pointer of the step in flight, and the step is live while those four
+match the walk. An append changes none of them, so a node linked behind the
+walk never holds the walk up. The pipeline drops a step that is no longer
+live (result STALE, nothing written or counted), and the audit unit issues
+the walk's next step again. The back pointer that S5 checks is the one the
+step issued with, which the live check keeps equal to the walk's.
+
+To keep the execute stage off the walk registers, the audit unit registers
+every result and notice and applies it one cycle later. The request, the live
+check and the walk count and first new node given to S5 all use the walk with
+that last event already applied. Only one operation is at S5 in a cycle, so
+the walk takes results and notices in exactly the order of S5, and every
+notice of an older operation has reached the walk when a step is at S5. A
+node step ends the walk when its node is the tail or its next pointer names
+the first new node, and the list's count must then be the walk count plus
+one. Every check is made at the step's S5, so a failed check is a fault
+result at S5 like a double-bit error. The step writes nothing, and the block
+goes to FAULT with the cause of a mismatch. A STALE or SKIP step uses none of
+the words it read, so it neither counts nor reports an error in them. The
+step issued again reads them.
 
 For example, take list 5 holding A, B and C with polarity 0. The start step
 sets the polarity to 1, so E = 1. The step at A passes, which makes the walk
@@ -950,31 +971,34 @@ step at B comes back STALE. The step at C then finds C.prev = A, which the
 UNLINK wrote, and reads C.next = D. The walk ends there with a walk count of
 3 (A, C and D), which equals the list's count.
 
-A list that a drain or a cascade checks out is handed over. A start step on
-a checked-out list comes back SKIP, and a CHECKOUT notice ends a walk in
-progress. Either way the walk goes on with the next list, and CNT_SCRUB_LISTS
-counts the handed-over list as finished for the round without a count check.
-We do not wait for the CHECKIN, because a drain that the book does not grant,
-or a cascade whose page keeps receiving inserts, can keep a list checked out
-for as long as that traffic lasts. The nodes of a handed-over list leave it
-by POP or MOVE. A cascade moves them to lower list ids, which the next round
-walks. Note that the marks rely on a checked-out list coming back empty. The
-emitter and the cascade check a list in only when it is empty, except at a
-fault, and the clear pass follows every fault.
+A list that a drain or a cascade checks out is handed over. A CHECKOUT notice
+ends the walk from the moment the walk moves to the list, also before its
+start step's result, and a start step that finds the list checked out comes
+back SKIP. Either way the walk goes on with the next list, a start step still
+in flight comes back STALE, and CNT_SCRUB_LISTS counts the handed-over list
+as finished for the round without a count check. We do not wait for the
+CHECKIN, because a drain that the book does not grant, or a cascade whose
+page keeps receiving inserts, can keep a list checked out for as long as that
+traffic lasts. The nodes of a handed-over list leave it by POP or MOVE. A
+cascade moves them to lower list ids, which the next round walks. Note that
+the marks rely on a checked-out list coming back empty. The emitter and the
+cascade check a list in only when it is empty, except at a fault, and the
+clear pass follows every fault.
 
-We charge every node step to an old node, that is, to a node that was in the
-list when its walk started. A passing step is charged to the node it visits.
-A stale step is charged to the old node whose UNLINK moved the walk, or, when
-a CHECKOUT ended the walk, to the node it was aimed at, which the walk then
-never visits. A node leaves its list at most once during a walk, so no old
-node is charged more than twice, and the walk of a list that held N nodes at
-its start takes at most 2N + 1 steps. New nodes are never charged, however
-fast they arrive. Over a round the old nodes of all walks add up to at most
+We charge every step after the start step to an old node. A passing step is
+charged to the node it visits. A stale step is charged to the old node whose
+UNLINK moved the walk, or, when a CHECKOUT ended the walk, to the node it was
+aimed at, which the walk then never visits. An end step is charged to the old
+node whose UNLINK left no old node to visit, which the walk never visited
+either. A node leaves its list at most once during a walk, so no old node is
+charged more than twice, and the walk of a list that held N nodes at its
+start takes at most 2N + 1 steps. New nodes are never charged, however fast
+they arrive. Over a round the old nodes of all walks add up to at most
 2^NODE_AW, unless an INSERT or AMEND files an order on a handle that the
-round has already met into a list whose walk has not started yet. Cascades move nodes
-only to lower list ids, so they never do that. The bound on a round that
-follows from this is given in the Scrubber section of the interface
-specification.
+round has already met into a list whose walk has not started yet. Cascades
+move nodes only to lower list ids, so they never do that. The bound on a
+round that follows from this is given in the Scrubber section of the
+interface specification.
 
 The rules above give the following in the corner cases.
 
@@ -985,16 +1009,20 @@ a drain empties the walked list and    The drain's CHECKOUT hands the list over.
 it is refilled                         back empty with polarity E, so the nodes that
                                        refill it carry E and are old nodes to the next
                                        round.
-cancels empty the walked list and      Each old node that leaves moves the walk on. The
-inserts refill it                      UNLINK of the last one, as tail or in front of
-                                       the first new node, ends the walk, and the count
-                                       it leaves (the new nodes) equals the walk count.
+a cascade checks the list out 1 or 2   The CHECKOUT notice reaches the walk ahead of the
+cycles ahead of its start step         start step's result and hands the list over, so
+                                       the start step comes back STALE.
+cancels empty the walked list and      Each old node that leaves moves the walk on. After
+inserts refill it                      the UNLINK of the last one, as tail or in front of
+                                       the first new node, the end step finds a count
+                                       (the new nodes) equal to the walk count.
 UNLINK of the last visited node        Its prev becomes the last visited node and the
                                        walk count drops by one. A step in flight carries
                                        the old back pointer, comes back STALE and is
                                        issued again.
-UNLINK of the node a step is aimed at  The walk goes on with its next, or ends when no
-                                       old node is left. The step comes back STALE.
+UNLINK of the node a step is aimed at  The walk goes on with its next, or takes an end
+                                       step when no old node is left. The step comes
+                                       back STALE.
 AMEND of the walked node               Its UNLINK half acts as above. Its LINK half is an
                                        append. Into the walked list the node is new.
                                        Into a list already walked in this round it takes
@@ -1004,6 +1032,9 @@ CLOSE or ROLL on the walked session    Both change only bindings, never nodes or
 list                                   entries, so the walk goes on. A closed list is
                                        handed over when its drain checks it out. A ROLL
                                        only changes which events append to the list.
+SCRUB_EN cleared mid-walk              A step in flight finishes. The walk keeps its
+                                       place and takes notices, and goes on with its next
+                                       step when SCRUB_EN is set again.
 fault and rebuild mid-walk             The walk stops in FAULT and has no step in flight
                                        any more, so a step still in the pipeline comes
                                        back STALE and writes nothing. The clear pass sets
@@ -1027,10 +1058,10 @@ LINK 6 or more cycles       As below, with the LINK's words already in the RAM.
 ahead of the step
 LINK 1 to 5 cycles ahead    The step sees t.next = b and the new count through
 of the step                 forwarding, and the LINK's notice reaches the walk
-                            before the step's result. A start step sees b as an
-                            old node with the old polarity. A node step at t ends
-                            the walk at b, the first new node, with b in both
-                            counts.
+                            before the step is at S5. A start step sees b as an
+                            old node with the old polarity and the walk drops the
+                            notice. A node step at t ends the walk at b, the
+                            first new node, with b in both counts.
 step 1 to 5 cycles ahead    The step passes S5 first. The LINK sees the polarity
 of the LINK                 that a start step inverted, so b is new and its
                             notice counts it. A node step at t finds t the tail

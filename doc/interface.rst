@@ -474,7 +474,7 @@ Offset  Name                  Access  Reset        Content
 0x024   NOW_TICK_HI           RO      0            now_tick, bits 44:32
 0x028   DATE                  RW      0            current trading date D, writable until the first enable
 0x02C   BUCKETS               RO      0x000000FF   bit k is 1 while bucket k is open
-0x030   SCRUB_INTERVAL        RW      64           cycles between scrubber steps (15:0)
+0x030   SCRUB_INTERVAL        RW      64           scrubber step spacing (15:0), see Scrubber
 0x034   POOL                  RO      see text     free pool lists
 0x038   FAULT_INFO            RO      0            cause of the last FAULT
 0x03C   LEVELS                RO      0            window 5:0, unretired due lists 15:8, skid queue 20:16
@@ -515,7 +515,7 @@ CTRL:
 Bit   Name             Use
 ====  ===============  =========================================================
 0     ENABLE           1 accepts events. The first 0 to 1 sets cur to now_tick.
-1     SCRUB_EN         1 runs the scrubber
+1     SCRUB_EN         1 runs the scrubber, 0 pauses it where it stands
 8     REBUILD_REQ      write 1 in FAULT to start a rebuild, reads 0
 9     COUNTER_CLEAR    write 1 to clear every counter, reads 0
 ====  ===============  =========================================================
@@ -564,27 +564,33 @@ Scrubber
 --------
 
 While CTRL.SCRUB_EN is set the block checks its lists in the background, one
-list at a time and in list-id order. A pass from list 0 to list 511 is a
-round. A round starts at list 0 after reset and after SNAP_END, so after
-reset round k ends when CNT_SCRUB_LISTS reaches 512k, as long as no rebuild
-or COUNTER_CLEAR comes in between.
+list at a time and in list-id order. The scrubber starts once INIT_DONE is
+set, and a pass from list 0 to list 511 is a round. A round starts at list 0
+after reset and after SNAP_END, so after reset round k ends when
+CNT_SCRUB_LISTS reaches 512k, as long as no rebuild or COUNTER_CLEAR comes in
+between. Clearing SCRUB_EN pauses the scrubber, and setting it again resumes
+the walk where it stopped.
 
-A walk starts at the head and follows the next pointers. Each step reads one
+A walk starts when its first step, which reads the list's entry, takes effect.
+The nodes in the list at that point are its old nodes. The walk starts at the
+head and follows the next pointers over the old nodes. Each step reads one
 node and checks its codewords, that its info word names the list with the
 state LINKED, that its prev pointer names the node walked before it and that
-the walk has not met the node before. A walk covers the nodes that rest in
-the list when it starts. A node linked into the list during the walk is
-counted but not visited, and the walk ends at the tail or at the last node
-that was there at its start. The walked nodes still in the list and the
-nodes linked since the start must then add up to the list's count. An empty
-list takes one step, which checks its entry. Nodes linked during a walk are
-visited in the next round.
+the walk has not met the node before. A node linked into the list after the
+walk starts is counted but not visited, and it is visited in the next round.
+The walk ends at the last old node still in the list, which is the tail or
+the node in front of the first node linked since the start. The old nodes
+that the walk visited and that are still in the list and the nodes linked
+since the start must then add up to the list's count. An empty list takes
+one step, which checks its entry. When the last old nodes leave before the
+walk reaches them, one more step reads the entry and checks the count.
 
 Steps use list slots that no event, tick or request needs. A step issues at
 least SCRUB_INTERVAL + 1 cycles after the one before it, and never sooner
-than 7 cycles after it, because one step is in flight at a time. A step that
-has waited 64 cycles for a slot goes ahead of drains and cascades, and then
-waits only for events, ticks and the first request of a due list.
+than 7 cycles after it, because one step is in flight at a time. A step whose
+request has waited 64 cycles for a slot is guarded. A guarded step goes ahead
+of drains and cascades and takes the background share of the list slots (see
+Throughput).
 
 A list that a drain or a cascade has checked out when the walk reaches it,
 or checks out during its walk, is handed over. The walk goes on with the next
@@ -592,8 +598,8 @@ list and does not check that list's count in this round. CNT_SCRUB_LISTS
 counts each list that a round finishes, walked without a mismatch or handed
 over, so it grows by exactly 512 in every round.
 
-A round is bounded under any traffic while SCRUB_EN stays set and the block
-stays out of FAULT.
+While SCRUB_EN stays set and the block stays out of FAULT, a round ends
+within the bounds below.
 
 =======================  =====================================================
 Quantity                 Bound
@@ -613,11 +619,15 @@ handle that the walk has met, and expiries and cascades never add to it.
 Because no list holds more than 2^NODE_AW orders when its walk starts, the
 second bound holds whatever F is.
 
-H is the number of cycles in which a step that has waited 64 cycles loses its
-slot to an event, a tick or the first request of a due list. With no events it
-counts only ticks and those first requests. A stream of amends at the full
-event rate takes every list slot (see Throughput), so it holds the scrubber
-for as long as it lasts and adds every one of its cycles to H.
+H is the number of cycles in which a guarded step loses its slot. It loses
+the slot to the second half of an AMEND or of an INSERT that reuses a
+handle, to a tick or the first request of a due list, to an event while more
+than 8 events wait in the skid queue, and to an event in the events' own turn
+of the alternation. With no events H counts only ticks and those first
+requests. H is bounded only while the amend share stays below 1 and the skid
+queue falls back to 8 events or fewer. A stream of amends at the full event
+rate takes every list slot, so it holds the scrubber for as long as it lasts
+and adds every one of its cycles to H.
 
 For example, at full size with SCRUB_INTERVAL 64 and F = 0, a round takes at
 most 131,584 steps and 16,974,336 cycles (28.3 ms at 600 MHz) plus H. A
@@ -628,7 +638,8 @@ A single-bit error that a step finds is corrected in the RAM and counted in
 CNT_CORRECTED. A double-bit error is handled like one met by any list
 operation (FAULT_INFO cause 1, source 3). A wrong list id, state, back pointer
 or repeated node, or a count that differs from the nodes the walk counted, is
-a mismatch. It is counted in CNT_SCRUB_MISMATCH, sets
+a mismatch. The step that finds it is handled like an operation that meets a
+double-bit error. It changes nothing, is counted in CNT_SCRUB_MISMATCH, sets
 IRQ_STATUS.SCRUB_MISMATCH and puts the block in FAULT with FAULT_INFO cause 2,
 source 3. The scrubber never changes the order of requests. A step that goes
 ahead of a drain delays it by one list slot, which can shift the timing races
