@@ -1,10 +1,9 @@
-// Audit unit. After reset we hold the list engine and issue one CLEAR per
-// grant until every node word and list entry has been written, and we report
-// INIT_DONE once the pipeline has drained and the tick has converged. A FAULT
-// result holds the lists until software asks for a rebuild, which repeats the
-// clear pass and defers ticks and drains until SNAP_END. In idle slots the
-// scrubber walks one list at a time, and the mark it leaves on visited nodes
-// lets the UNLINK notices from S5 keep its count and neighbours right.
+// Audit unit.
+// After reset we issue one CLEAR per grant under the hold until every node
+// and list is written, then report INIT_DONE. A fault result holds the lists
+// until software asks for a rebuild, which runs the same clear pass and waits
+// for the snapshot. In between, the scrubber walks one list at a time, kept
+// in place by the append, UNLINK and CHECKOUT notices from S5.
 module mg_audit (
     clk,
     rst_n,
@@ -13,6 +12,7 @@ module mg_audit (
     au_op_node,
     au_op_list,
     au_op_step,
+    au_op_guard,
     le_au_grant,
     le_res_valid,
     le_res_src,
@@ -21,9 +21,9 @@ module mg_audit (
     le_res_node,
     le_res_list,
     le_res_head,
-    le_res_count,
     le_res_last,
     le_res_mark,
+    le_walk_append,
     le_walk_unlink,
     le_walk_checkout,
     le_walk_mark,
@@ -44,6 +44,9 @@ module mg_audit (
     au_walk_prev,
     au_walk_prev_valid,
     au_walk_mark,
+    au_walk_first,
+    au_walk_first_valid,
+    au_walk_expect,
     au_defer,
     au_fault,
     au_clearing,
@@ -79,6 +82,7 @@ module mg_audit (
   output [NODE_AW-1:0] au_op_node;
   output [LIST_W-1:0] au_op_list;
   output [CLASS_W-1:0] au_op_step;
+  output au_op_guard;
   input le_au_grant;
   input le_res_valid;
   input [SRC_W-1:0] le_res_src;
@@ -87,9 +91,9 @@ module mg_audit (
   input [NODE_AW-1:0] le_res_node;
   input [LIST_W-1:0] le_res_list;
   input [NODE_AW-1:0] le_res_head;
-  input [COUNT_W-1:0] le_res_count;
   input le_res_last;
   input le_res_mark;
+  input le_walk_append;
   input le_walk_unlink;
   input le_walk_checkout;
   input le_walk_mark;
@@ -114,6 +118,9 @@ module mg_audit (
   output [NODE_AW-1:0] au_walk_prev;
   output au_walk_prev_valid;
   output au_walk_mark;
+  output [NODE_AW-1:0] au_walk_first;
+  output au_walk_first_valid;
+  output [COUNT_W-1:0] au_walk_expect;
   output au_defer;
   output au_fault;
   output au_clearing;
@@ -153,6 +160,10 @@ module mg_audit (
   localparam [NODE_AW-1:0] NODE_LAST = NODE_COUNT - 1;
   localparam [LIST_W-1:0] LIST_LAST = LIST_COUNT - 1;
 
+  // Scrubber guard counter
+  localparam GUARD_W = mg_clog2(SCRUB_GUARD + 1);
+  localparam [GUARD_W-1:0] GUARD_FULL = SCRUB_GUARD;
+
   reg [AU_STATE_W-1:0] au_state;
   reg au_clear_valid;
   reg [NODE_AW-1:0] au_clear_node;
@@ -170,23 +181,23 @@ module mg_audit (
 
   // Walk state
   reg [LIST_W-1:0] au_walk_list;
-  reg au_walk_fresh;
   reg [CLASS_W-1:0] au_walk_step;
   reg au_walk_mark_q;
   reg [NODE_AW-1:0] au_walk_next;
   reg [NODE_AW-1:0] au_walk_prev_q;
   reg au_walk_prev_valid_q;
+  reg [NODE_AW-1:0] au_walk_first_q;
+  reg au_walk_first_valid_q;
   reg [COUNT_W-1:0] au_walk_count;
   reg [LIST_W-1:0] au_walk_list_next;
-  reg au_walk_fresh_next;
   reg [CLASS_W-1:0] au_walk_step_next;
   reg au_walk_mark_next;
   reg [NODE_AW-1:0] au_walk_next_next;
   reg [NODE_AW-1:0] au_walk_prev_next;
   reg au_walk_prev_valid_next;
+  reg [NODE_AW-1:0] au_walk_first_next;
+  reg au_walk_first_valid_next;
   reg [COUNT_W-1:0] au_walk_count_next;
-  wire [NODE_AW-1:0] au_walk_node_next = (au_walk_step_next == SCRUB_REVISIT) ? au_walk_prev_next :
-    au_walk_next_next;
 
   // The step in flight, as it was issued
   reg au_step_busy;
@@ -196,6 +207,7 @@ module mg_audit (
   reg [NODE_AW-1:0] au_step_prev;
   reg au_step_prev_valid;
   reg [15:0] au_step_wait;
+  reg [GUARD_W-1:0] au_guard_count;
   reg au_cnt_scrub_list;
   reg au_cnt_scrub_mismatch;
 
@@ -208,9 +220,9 @@ module mg_audit (
   reg [NODE_AW-1:0] au_res_node_q;
   reg [LIST_W-1:0] au_res_list_q;
   reg [NODE_AW-1:0] au_res_head_q;
-  reg [COUNT_W-1:0] au_res_count_q;
   reg au_res_last_q;
   reg au_res_mark_q;
+  reg au_notice_append_q;
   reg au_notice_unlink_q;
   reg au_notice_checkout_q;
   reg au_notice_mark_q;
@@ -228,9 +240,9 @@ module mg_audit (
       au_res_node_q <= {NODE_AW{1'b0}};
       au_res_list_q <= {LIST_W{1'b0}};
       au_res_head_q <= {NODE_AW{1'b0}};
-      au_res_count_q <= {COUNT_W{1'b0}};
       au_res_last_q <= 1'b0;
       au_res_mark_q <= 1'b0;
+      au_notice_append_q <= 1'b0;
       au_notice_unlink_q <= 1'b0;
       au_notice_checkout_q <= 1'b0;
       au_notice_mark_q <= 1'b0;
@@ -246,9 +258,9 @@ module mg_audit (
       au_res_node_q <= le_res_node;
       au_res_list_q <= le_res_list;
       au_res_head_q <= le_res_head;
-      au_res_count_q <= le_res_count;
       au_res_last_q <= le_res_last;
       au_res_mark_q <= le_res_mark;
+      au_notice_append_q <= le_walk_append;
       au_notice_unlink_q <= le_walk_unlink;
       au_notice_checkout_q <= le_walk_checkout;
       au_notice_mark_q <= le_walk_mark;
@@ -260,21 +272,26 @@ module mg_audit (
   end
 
   // Scrubber request
-  // A node step visits the walk's next node, a revisit the last visited node
-  // when the node after it has gone. The request follows the walk with the
-  // result or notice of the last cycle applied.
+  // The request follows the walk with the result or notice of the last cycle
+  // applied. Once it has waited SCRUB_GUARD cycles it is guarded.
   wire au_scrub_request = (au_state == AU_RUN) & rg_scrub_en & ~au_step_busy &
     (au_step_wait == 16'd0);
 
   assign au_op_valid = au_clear_valid | au_scrub_request;
   assign au_op_code = au_clear_valid ? LOP_CLEAR : LOP_SCRUB;
-  assign au_op_node = au_clear_valid ? au_clear_node : au_walk_node_next;
+  assign au_op_node = au_clear_valid ? au_clear_node : au_walk_next_next;
   assign au_op_list = au_clear_valid ? au_clear_list : au_walk_list_next;
   assign au_op_step = au_walk_step_next;
-  assign au_walk_prev = au_walk_prev_next;
-  assign au_walk_prev_valid = au_walk_prev_valid_next;
-  assign au_walk_mark = au_walk_mark_next;
+  assign au_op_guard = au_guard_count[GUARD_W-1];
 
+  // Walk values for the step at S5
+  // The back pointer and the mark are those the step issued with, which the
+  // live check keeps equal to the walk's.
+  assign au_walk_prev = au_step_prev;
+  assign au_walk_prev_valid = au_step_prev_valid;
+  assign au_walk_mark = au_walk_mark_q;
+  assign au_walk_first = au_walk_first_next;
+  assign au_walk_first_valid = au_walk_first_valid_next;
 
   // Clear pass progress
   wire au_issue = au_clear_valid & le_au_grant;
@@ -306,37 +323,57 @@ module mg_audit (
   (* keep *) wire [LIST_W-1:0] au_clear_list_after = au_list_last ? {LIST_W{1'b0}} :
     au_clear_list_plus;
 
-  // Scrubber results and notices
-  wire au_scrub_result = au_res_valid_q & (au_res_src_q == SRC_AU) & (au_res_code_q == LOP_SCRUB) &
-    (au_state == AU_RUN);
-  wire au_scrub_ok = au_scrub_result & (au_res_status_q == RES_OK);
+  // Scrubber results
+  // A step that fails a check is a fault result at S5. Only passing, STALE
+  // and SKIP steps reach the walk.
   wire au_scrub_returned = au_res_valid_q & (au_res_src_q == SRC_AU) & (au_res_code_q == LOP_SCRUB);
+  wire au_scrub_result = au_scrub_returned & (au_state == AU_RUN);
+  wire au_scrub_ok = au_scrub_result & (au_res_status_q == RES_OK);
+  wire au_walk_end = au_scrub_ok & au_res_last_q;
+  wire au_walk_skip = au_scrub_result & (au_res_status_q == RES_SKIP);
+  wire au_scrub_mismatch = le_res_valid & (le_res_src == SRC_AU) & (le_res_code == LOP_SCRUB) &
+    (le_res_status == RES_MISMATCH);
+
+  // Notices
+  // Until its start step is back the walk of a list takes only a CHECKOUT.
+  wire au_notice_on = (au_state == AU_RUN) & au_res_valid_q & (au_res_list_q == au_walk_list);
+  wire au_walk_started = au_walk_step != SCRUB_START;
+  wire au_notice_checkout = au_notice_on & au_notice_checkout_q;
+  wire au_notice_append = au_notice_on & au_walk_started & au_notice_append_q;
+  wire au_notice_unlink = au_notice_on & au_walk_started & au_notice_unlink_q;
+  wire au_notice_marked = au_notice_mark_q == au_walk_mark_q;
+  wire au_notice_prev = au_notice_unlink & au_notice_marked & au_walk_prev_valid_q &
+    (au_res_node_q == au_walk_prev_q);
+  wire au_notice_first = au_notice_unlink & au_notice_marked & au_walk_first_valid_q &
+    (au_res_node_q == au_walk_first_q);
+  wire au_notice_next = au_notice_unlink & ~au_notice_marked & (au_walk_step == SCRUB_NODE) &
+    (au_res_node_q == au_walk_next);
+  wire au_notice_last_old = au_notice_tail_q |
+    (au_walk_first_valid_q & (au_notice_next_q == au_walk_first_q));
+  wire au_walk_done = au_walk_end | au_walk_skip | au_notice_checkout;
+  wire [LIST_W-1:0] au_list_after = (au_walk_list == LIST_LAST) ? {LIST_W{1'b0}} :
+    au_walk_list + 1'b1;
+
+  // Walk counts
+  // The count that the list must hold when a step at S5 ends the walk is
+  // chosen from counts taken off the walk register, so only the notice of
+  // the last cycle selects it.
   wire [COUNT_W-1:0] au_count_one = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   wire [COUNT_W-1:0] au_walk_count_up = au_walk_count + au_count_one;
   wire [COUNT_W-1:0] au_walk_count_down = au_walk_count - au_count_one;
-  wire [COUNT_W-1:0] au_walk_expect = (au_walk_step == SCRUB_NODE) ? au_walk_count_up : au_walk_count;
-  wire au_walk_end = au_scrub_ok & au_res_last_q;
-  wire au_walk_count_bad = au_walk_end & (au_res_count_q != au_walk_expect);
-  wire au_walk_pass = au_walk_end & ~au_walk_count_bad;
-  wire au_walk_skip = au_scrub_result & (au_res_status_q == RES_SKIP);
-  wire au_scrub_mismatch = (au_scrub_result & (au_res_status_q == RES_MISMATCH)) | au_walk_count_bad;
-
-  wire au_notice_on = (au_state == AU_RUN) & au_res_valid_q & ~au_walk_fresh & (au_res_list_q == au_walk_list);
-  wire au_notice_checkout = au_notice_on & au_notice_checkout_q;
-  wire au_notice_unlink = au_notice_on & au_notice_unlink_q;
-  wire au_notice_visited = au_notice_mark_q == au_walk_mark_q;
-  wire au_notice_prev = au_notice_unlink & au_notice_visited & au_walk_prev_valid_q &
-    (au_res_node_q == au_walk_prev_q);
-  wire au_notice_next = au_notice_unlink & ~au_notice_visited & (au_walk_step == SCRUB_NODE) &
-    (au_res_node_q == au_walk_next);
-  wire au_walk_done = au_walk_pass | au_walk_skip | au_notice_checkout;
-  wire [LIST_W-1:0] au_list_after = (au_walk_list == LIST_LAST) ? {LIST_W{1'b0}} :
-    au_walk_list + 1'b1;
+  wire [COUNT_W-1:0] au_walk_count_up2 = au_walk_count + {{(COUNT_W - 2) {1'b0}}, 2'd2};
+  wire au_count_rise = au_notice_append;
+  wire au_count_fall = au_notice_unlink & au_notice_marked;
+  wire [COUNT_W-1:0] au_expect_node = au_count_rise ? au_walk_count_up2 :
+    au_count_fall ? au_walk_count : au_walk_count_up;
+  wire [COUNT_W-1:0] au_expect_end = au_count_rise ? au_walk_count_up :
+    au_count_fall ? au_walk_count_down : au_walk_count;
+  assign au_walk_expect = (au_step_kind == SCRUB_NODE) ? au_expect_node : au_expect_end;
 
   // Fault detection
   // Operations issued before a rebuild have left the pipeline by the time the
   // clear pass starts, so a fault result in CLEAR, READY or SNAP is a new one.
-  wire au_fault_hit = (le_res_valid & (le_res_status == RES_FAULT)) | au_scrub_mismatch;
+  wire au_fault_hit = le_res_valid & ((le_res_status == RES_FAULT) | au_scrub_mismatch);
   wire au_watching = au_state == AU_RUN || au_state == AU_CLEAR || au_state == AU_SETTLE ||
     au_state == AU_READY || au_state == AU_SNAP;
 
@@ -376,7 +413,7 @@ module mg_audit (
       au_pipe_wait <= 1'b0;
       au_fault_info[FAULT_CAUSE_LSB+:FAULT_CAUSE_W] <= au_scrub_mismatch ? FAULT_CAUSE_MISMATCH :
         FAULT_CAUSE_UNCORRECTABLE;
-      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= au_scrub_mismatch ? SRC_AU : le_res_src;
+      au_fault_info[FAULT_SRC_LSB+:SRC_W] <= le_res_src;
       au_state <= AU_FAULT;
     end else begin
       case (au_state)
@@ -451,68 +488,70 @@ module mg_audit (
   // Walk after the result or notice of the last cycle
   always @(*) begin
     au_walk_list_next = au_walk_list;
-    au_walk_fresh_next = au_walk_fresh;
     au_walk_step_next = au_walk_step;
     au_walk_mark_next = au_walk_mark_q;
     au_walk_next_next = au_walk_next;
     au_walk_prev_next = au_walk_prev_q;
     au_walk_prev_valid_next = au_walk_prev_valid_q;
+    au_walk_first_next = au_walk_first_q;
+    au_walk_first_valid_next = au_walk_first_valid_q;
     au_walk_count_next = au_walk_count;
     if (au_walk_done) begin
       au_walk_list_next = au_list_after;
-      au_walk_fresh_next = 1'b1;
-      au_walk_step_next = SCRUB_ENTRY;
+      au_walk_step_next = SCRUB_START;
       au_walk_prev_valid_next = 1'b0;
+      au_walk_first_valid_next = 1'b0;
       au_walk_count_next = {COUNT_W{1'b0}};
     end else if (au_scrub_ok) begin
-      if (au_walk_step == SCRUB_ENTRY) begin
-        if (au_walk_fresh) begin
-          au_walk_mark_next = ~au_res_mark_q;
-        end
-        au_walk_fresh_next = 1'b0;
+      if (au_walk_step == SCRUB_START) begin
         au_walk_step_next = SCRUB_NODE;
+        au_walk_mark_next = au_res_mark_q;
         au_walk_next_next = au_res_head_q;
         au_walk_prev_valid_next = 1'b0;
-      end else if (au_walk_step == SCRUB_NODE) begin
+        au_walk_first_valid_next = 1'b0;
+        au_walk_count_next = {COUNT_W{1'b0}};
+      end else begin
         au_walk_prev_next = au_walk_next;
         au_walk_prev_valid_next = 1'b1;
         au_walk_next_next = au_res_head_q;
         au_walk_count_next = au_walk_count_up;
-      end else begin
-        au_walk_step_next = SCRUB_NODE;
-        au_walk_next_next = au_res_head_q;
+      end
+    end else if (au_notice_append) begin
+      au_walk_count_next = au_walk_count_up;
+      if (!au_walk_first_valid_q) begin
+        au_walk_first_next = au_res_node_q;
+        au_walk_first_valid_next = 1'b1;
       end
     end else if (au_notice_unlink) begin
-      // A visited node leaves the walked part. When it was the last visited
-      // node, its predecessor takes its place.
-      if (au_notice_visited) begin
+      if (au_notice_marked) begin
         au_walk_count_next = au_walk_count_down;
       end
       if (au_notice_prev) begin
         au_walk_prev_next = au_notice_prev_q;
         au_walk_prev_valid_next = ~au_notice_head_q;
-        if ((au_walk_step == SCRUB_REVISIT) && au_notice_head_q) begin
-          au_walk_step_next = SCRUB_ENTRY;
-        end
+      end
+      if (au_notice_first) begin
+        au_walk_first_next = au_notice_next_q;
+        au_walk_first_valid_next = ~au_notice_tail_q;
       end
       if (au_notice_next) begin
         au_walk_next_next = au_notice_next_q;
-        if (au_notice_tail_q) begin
-          au_walk_step_next = au_walk_prev_valid_q ? SCRUB_REVISIT : SCRUB_ENTRY;
+        if (au_notice_last_old) begin
+          au_walk_step_next = SCRUB_END;
         end
       end
     end
   end
 
   // A step is live while the walk would still issue it, the result or
-  // notice of the last cycle included. Any notice that moved the walk since
-  // the step issued makes the pipeline drop it.
-  wire au_step_same_node = (au_walk_step_next == SCRUB_ENTRY) | (au_step_node == au_walk_node_next);
+  // notice of the last cycle included. Appends change none of the fields.
+  wire au_step_same_node = (au_walk_step_next != SCRUB_NODE) | (au_step_node == au_walk_next_next);
   wire au_step_same_prev = (au_walk_step_next != SCRUB_NODE) |
     ((au_step_prev_valid == au_walk_prev_valid_next) &
     (~au_walk_prev_valid_next | (au_step_prev == au_walk_prev_next)));
-  assign au_scrub_live = au_step_busy & ~au_scrub_returned & (au_step_list == au_walk_list_next) &
-    (au_step_kind == au_walk_step_next) & au_step_same_node & au_step_same_prev;
+  assign au_scrub_live = au_step_busy & ~au_scrub_returned &
+    (au_step_list == au_walk_list_next) & (au_step_kind == au_walk_step_next) &
+    au_step_same_node & au_step_same_prev;
 
   // Clear pass counters
   // They step on every CLEAR grant, also in the cycle of a fault, which a
@@ -532,50 +571,57 @@ module mg_audit (
   end
 
   // Walk sequencer
-  // A walk starts at list 0 after reset and after SNAP_END, and stops in
-  // FAULT. The first step of a list reads its entry and takes the walk's mark
-  // as the opposite of the list's polarity.
+  // A round starts at list 0 after reset and after SNAP_END, and the walk
+  // stops in FAULT. With SCRUB_EN clear the walk issues nothing but keeps
+  // taking results and notices.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       au_walk_list <= {LIST_W{1'b0}};
-      au_walk_fresh <= 1'b1;
-      au_walk_step <= SCRUB_ENTRY;
+      au_walk_step <= SCRUB_START;
       au_walk_mark_q <= 1'b0;
       au_walk_next <= {NODE_AW{1'b0}};
       au_walk_prev_q <= {NODE_AW{1'b0}};
       au_walk_prev_valid_q <= 1'b0;
+      au_walk_first_q <= {NODE_AW{1'b0}};
+      au_walk_first_valid_q <= 1'b0;
       au_walk_count <= {COUNT_W{1'b0}};
       au_step_busy <= 1'b0;
       au_step_list <= {LIST_W{1'b0}};
-      au_step_kind <= SCRUB_ENTRY;
+      au_step_kind <= SCRUB_START;
       au_step_node <= {NODE_AW{1'b0}};
       au_step_prev <= {NODE_AW{1'b0}};
       au_step_prev_valid <= 1'b0;
       au_step_wait <= 16'd0;
+      au_guard_count <= {GUARD_W{1'b0}};
       au_cnt_scrub_list <= 1'b0;
       au_cnt_scrub_mismatch <= 1'b0;
     end else begin
-      au_cnt_scrub_list <= au_walk_pass;
-      au_cnt_scrub_mismatch <= au_scrub_mismatch;
+      au_cnt_scrub_list <= au_walk_done;
+      au_cnt_scrub_mismatch <= au_watching & au_scrub_mismatch;
 
       if (au_step_wait != 16'd0) begin
         au_step_wait <= au_step_wait - 1'b1;
       end
 
+      if (!au_scrub_request || au_scrub_issue) begin
+        au_guard_count <= {GUARD_W{1'b0}};
+      end else if (au_guard_count != GUARD_FULL) begin
+        au_guard_count <= au_guard_count + 1'b1;
+      end
+
       if (au_state != AU_RUN) begin
         au_walk_list <= {LIST_W{1'b0}};
-        au_walk_fresh <= 1'b1;
-        au_walk_step <= SCRUB_ENTRY;
+        au_walk_step <= SCRUB_START;
         au_walk_prev_valid_q <= 1'b0;
+        au_walk_first_valid_q <= 1'b0;
         au_walk_count <= {COUNT_W{1'b0}};
         au_step_busy <= 1'b0;
       end else begin
-        // Issue
         if (au_scrub_issue) begin
           au_step_busy <= 1'b1;
           au_step_list <= au_walk_list_next;
           au_step_kind <= au_walk_step_next;
-          au_step_node <= au_walk_node_next;
+          au_step_node <= au_walk_next_next;
           au_step_prev <= au_walk_prev_next;
           au_step_prev_valid <= au_walk_prev_valid_next;
           au_step_wait <= rg_scrub_interval;
@@ -585,12 +631,13 @@ module mg_audit (
         end
 
         au_walk_list <= au_walk_list_next;
-        au_walk_fresh <= au_walk_fresh_next;
         au_walk_step <= au_walk_step_next;
         au_walk_mark_q <= au_walk_mark_next;
         au_walk_next <= au_walk_next_next;
         au_walk_prev_q <= au_walk_prev_next;
         au_walk_prev_valid_q <= au_walk_prev_valid_next;
+        au_walk_first_q <= au_walk_first_next;
+        au_walk_first_valid_q <= au_walk_first_valid_next;
         au_walk_count <= au_walk_count_next;
       end
     end

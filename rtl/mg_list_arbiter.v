@@ -20,6 +20,7 @@ module mg_list_arbiter (
     em_op_valid,
     em_op_first,
     au_op_valid,
+    au_op_guard,
     au_hold,
     le_sb_hit,
     le_casc_empty,
@@ -58,6 +59,7 @@ module mg_list_arbiter (
   input em_op_valid;
   input em_op_first;
   input au_op_valid;
+  input au_op_guard;
   input au_hold;
   input le_sb_hit;
   input le_casc_empty;
@@ -77,9 +79,11 @@ module mg_list_arbiter (
   wire le_em_ready = em_op_valid;
   wire le_au_ready = au_op_valid;
   wire le_first_ready = (le_te_ready & te_op_first) | (le_em_ready & em_op_first);
-  // Outside the hold the audit unit asks only for scrubber steps, which take
-  // slots that nobody else wants, so it never wins a turn from the front end.
-  wire le_background_ready = le_em_ready | le_te_ready;
+  // Outside the hold the audit unit asks only for scrubber steps. A step
+  // that has waited long enough is guarded and counts as background work
+  // ahead of the emitter. Any other step takes a slot that nobody wants.
+  wire le_au_guarded = au_op_valid & au_op_guard;
+  wire le_background_ready = le_em_ready | le_te_ready | le_au_guarded;
 
   // CLOSE and ROLL change only the session state, so they go ahead in every
   // audit state, the clear pass included.
@@ -104,6 +108,8 @@ module mg_list_arbiter (
       le_te_grant = ~(le_em_ready & em_op_first);
     end else if (le_fe_ready & (fe_urgent | ~(le_fe_last & le_background_ready))) begin
       le_fe_grant = 1'b1;
+    end else if (le_au_guarded) begin
+      le_au_grant = 1'b1;
     end else if (le_em_ready) begin
       le_em_grant = 1'b1;
     end else if (le_te_ready) begin

@@ -42,12 +42,16 @@ module mg_list_engine (
     au_op_node,
     au_op_list,
     au_op_step,
+    au_op_guard,
     le_au_grant,
     au_hold,
     au_scrub_live,
     au_walk_prev,
     au_walk_prev_valid,
     au_walk_mark,
+    au_walk_first,
+    au_walk_first_valid,
+    au_walk_expect,
     le_iss_valid,
     le_iss_src,
     le_iss_code,
@@ -67,6 +71,7 @@ module mg_list_engine (
     le_res_count,
     le_res_last,
     le_res_mark,
+    le_walk_append,
     le_walk_unlink,
     le_walk_checkout,
     le_walk_mark,
@@ -182,6 +187,7 @@ module mg_list_engine (
   input [NODE_AW-1:0] au_op_node;
   input [LIST_W-1:0] au_op_list;
   input [CLASS_W-1:0] au_op_step;
+  input au_op_guard;
   output le_au_grant;
   input au_hold;
 
@@ -190,6 +196,9 @@ module mg_list_engine (
   input [NODE_AW-1:0] au_walk_prev;
   input au_walk_prev_valid;
   input au_walk_mark;
+  input [NODE_AW-1:0] au_walk_first;
+  input au_walk_first_valid;
+  input [COUNT_W-1:0] au_walk_expect;
 
   // issue bus at S0
   output le_iss_valid;
@@ -215,6 +224,7 @@ module mg_list_engine (
   output le_res_mark;
 
   // walk notices at S5
+  output le_walk_append;
   output le_walk_unlink;
   output le_walk_checkout;
   output le_walk_mark;
@@ -316,6 +326,7 @@ module mg_list_engine (
       .em_op_valid(em_op_valid),
       .em_op_first(em_op_first),
       .au_op_valid(au_op_valid),
+      .au_op_guard(au_op_guard),
       .au_hold(au_hold),
       .le_sb_hit(le_sb_hit),
       .le_casc_empty(le_casc_empty),
@@ -395,6 +406,9 @@ module mg_list_engine (
       .au_walk_prev(au_walk_prev),
       .au_walk_prev_valid(au_walk_prev_valid),
       .au_walk_mark(au_walk_mark),
+      .au_walk_first(au_walk_first),
+      .au_walk_first_valid(au_walk_first_valid),
+      .au_walk_expect(au_walk_expect),
       .le_iss_valid(le_iss_valid),
       .le_iss_src(le_iss_src),
       .le_iss_code(le_iss_code),
@@ -416,6 +430,7 @@ module mg_list_engine (
       .le_res_count(le_res_count),
       .le_res_last(le_res_last),
       .le_res_mark(le_res_mark),
+      .le_walk_append(le_walk_append),
       .le_walk_unlink(le_walk_unlink),
       .le_walk_checkout(le_walk_checkout),
       .le_walk_mark(le_walk_mark),

@@ -33,6 +33,9 @@ module mg_list_execute (
     au_walk_prev,
     au_walk_prev_valid,
     au_walk_mark,
+    au_walk_first,
+    au_walk_first_valid,
+    au_walk_expect,
     le_next_we_s5,
     le_next_addr_s5,
     le_next_data_s5,
@@ -60,6 +63,7 @@ module mg_list_execute (
     le_res_key_s5,
     le_res_last_s5,
     le_res_mark_s5,
+    le_walk_append_s5,
     le_walk_unlink_s5,
     le_walk_checkout_s5,
     le_walk_mark_s5,
@@ -114,6 +118,9 @@ module mg_list_execute (
   input [NODE_AW-1:0] au_walk_prev;
   input au_walk_prev_valid;
   input au_walk_mark;
+  input [NODE_AW-1:0] au_walk_first;
+  input au_walk_first_valid;
+  input [COUNT_W-1:0] au_walk_expect;
   output le_next_we_s5;
   output [NODE_AW-1:0] le_next_addr_s5;
   output [NODE_AW-1:0] le_next_data_s5;
@@ -141,6 +148,7 @@ module mg_list_execute (
   output [KEY_W-1:0] le_res_key_s5;
   output le_res_last_s5;
   output le_res_mark_s5;
+  output le_walk_append_s5;
   output le_walk_unlink_s5;
   output le_walk_checkout_s5;
   output le_walk_mark_s5;
@@ -221,7 +229,8 @@ module mg_list_execute (
 
   // A SCRUB step uses its words only while it is still the walk's next step
   // and its list is not checked out. A node step reads all three node words.
-  wire le_scrub_node_step = le_is_scrub & (le_class_s5 != SCRUB_ENTRY);
+  wire le_scrub_start_step = le_is_scrub & (le_class_s5 == SCRUB_START);
+  wire le_scrub_node_step = le_is_scrub & (le_class_s5 == SCRUB_NODE);
   wire le_scrub_active = le_is_scrub & au_scrub_live & ~le_clear_held_s5;
   wire le_use_scrub_node = le_scrub_active & le_scrub_node_step;
 
@@ -235,16 +244,24 @@ module mg_list_execute (
   wire le_scrub_fault = (le_use_scrub_node & (|le_word_dbe_s5)) | (le_scrub_active & le_entry_dbe_s5);
   wire le_scrub_corrected = (le_use_scrub_node & (|le_word_sbe_s5)) | (le_scrub_active & le_entry_sbe_s5);
 
-  // Scrubber checks. A node must be LINKED in the walked list, and the node
-  // after the walk's last node must point back at it. With no walked node
-  // before it the node must be the head. An empty entry must be all zero.
+  // Scrubber checks
+  // A node must be LINKED in the walked list without the walk's mark, and
+  // point back at the walk's last node, or be the head when there is none.
+  // The walk ends at the tail or in front of the first new node, where the
+  // count must match the walk's. An end step checks only the count.
   wire le_scrub_member = (le_state == NODE_LINKED) & (le_info_list == le_list_s5);
+  wire le_scrub_unmarked = le_info_s5[INFO_MARK_BIT] != au_walk_mark;
   wire le_scrub_back = au_walk_prev_valid ? ((le_prev_s5 == au_walk_prev) & ~le_is_head) : le_is_head;
   wire le_scrub_empty_ok = ~le_list_empty | ((le_head == {NODE_AW{1'b0}}) & (le_tail == {NODE_AW{1'b0}}));
-  wire le_scrub_check = (le_class_s5 == SCRUB_ENTRY) ? le_scrub_empty_ok :
-    (le_class_s5 == SCRUB_NODE) ? (le_scrub_member & le_scrub_back & ~le_list_empty) :
-    (le_scrub_member & ~le_list_empty);
-  wire le_scrub_last = (le_class_s5 == SCRUB_ENTRY) ? le_list_empty : le_is_tail;
+  wire le_scrub_before_new = au_walk_first_valid & (le_next_s5 == au_walk_first);
+  wire le_scrub_node_last = le_is_tail | le_scrub_before_new;
+  wire le_scrub_count_ok = le_count == au_walk_expect;
+  wire le_scrub_node_ok = le_scrub_member & le_scrub_unmarked & le_scrub_back & ~le_list_empty &
+    (~le_scrub_node_last | le_scrub_count_ok);
+  wire le_scrub_check = (le_class_s5 == SCRUB_START) ? le_scrub_empty_ok :
+    (le_class_s5 == SCRUB_NODE) ? le_scrub_node_ok : (le_scrub_empty_ok & le_scrub_count_ok);
+  wire le_scrub_last = (le_class_s5 == SCRUB_START) ? le_list_empty :
+    (le_class_s5 == SCRUB_NODE) ? le_scrub_node_last : 1'b1;
 
   // Result code
   function [RES_W-1:0] result_code;
@@ -346,10 +363,9 @@ module mg_list_execute (
       le_next_s5, le_source_tail, le_source_down, le_source_polarity
   );
 
-  // The walk's last step writes the walk's mark as the list's polarity.
-  wire [ENTRY_W-1:0] le_scrub_entry = make_entry(
-      le_head, le_tail, le_count, (le_scrub_node_step & le_is_tail) ? au_walk_mark : le_polarity
-  );
+  // The start step inverts the polarity, which becomes the walk's mark.
+  wire le_scrub_polarity = le_scrub_start_step ^ le_polarity;
+  wire [ENTRY_W-1:0] le_scrub_entry = make_entry(le_head, le_tail, le_count, le_scrub_polarity);
 
   // Node word writes
   // A SCRUB node step writes its corrected words back.
@@ -444,9 +460,11 @@ module mg_list_execute (
 
   // Scrubber result and the walk notices. An UNLINK of a LINKED node with
   // the right generation always goes ahead, so its notice does not wait for
-  // the late emitter answer.
+  // the late emitter answer. An append notice goes to a register in the
+  // audit unit, so it may wait for that answer.
   assign le_res_last_s5 = le_scrub_last;
-  assign le_res_mark_s5 = le_polarity;
+  assign le_res_mark_s5 = le_scrub_polarity;
+  assign le_walk_append_s5 = le_do_append;
   assign le_walk_unlink_s5 = le_is_unlink & le_linked_match & ~le_fault_other;
   assign le_walk_checkout_s5 = le_is_checkout & ~le_fault_other;
   assign le_walk_mark_s5 = le_info_s5[INFO_MARK_BIT];

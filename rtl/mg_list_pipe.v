@@ -36,6 +36,9 @@ module mg_list_pipe (
     au_walk_prev,
     au_walk_prev_valid,
     au_walk_mark,
+    au_walk_first,
+    au_walk_first_valid,
+    au_walk_expect,
     le_iss_valid,
     le_iss_src,
     le_iss_code,
@@ -57,6 +60,7 @@ module mg_list_pipe (
     le_res_count,
     le_res_last,
     le_res_mark,
+    le_walk_append,
     le_walk_unlink,
     le_walk_checkout,
     le_walk_mark,
@@ -162,6 +166,9 @@ module mg_list_pipe (
   input [NODE_AW-1:0] au_walk_prev;
   input au_walk_prev_valid;
   input au_walk_mark;
+  input [NODE_AW-1:0] au_walk_first;
+  input au_walk_first_valid;
+  input [COUNT_W-1:0] au_walk_expect;
 
   // issue bus
   output le_iss_valid;
@@ -191,6 +198,7 @@ module mg_list_pipe (
   output le_res_mark;
 
   // walk notices
+  output le_walk_append;
   output le_walk_unlink;
   output le_walk_checkout;
   output le_walk_mark;
@@ -699,6 +707,9 @@ module mg_list_pipe (
       .au_walk_prev(au_walk_prev),
       .au_walk_prev_valid(au_walk_prev_valid),
       .au_walk_mark(au_walk_mark),
+      .au_walk_first(au_walk_first),
+      .au_walk_first_valid(au_walk_first_valid),
+      .au_walk_expect(au_walk_expect),
       .le_next_we_s5(le_next_we_s5),
       .le_next_addr_s5(le_next_addr_s5),
       .le_next_data_s5(le_next_data_s5),
@@ -726,6 +737,7 @@ module mg_list_pipe (
       .le_res_key_s5(le_res_key),
       .le_res_last_s5(le_res_last),
       .le_res_mark_s5(le_res_mark),
+      .le_walk_append_s5(le_walk_append),
       .le_walk_unlink_s5(le_walk_unlink),
       .le_walk_checkout_s5(le_walk_checkout),
       .le_walk_mark_s5(le_walk_mark),

@@ -176,10 +176,14 @@ module mg_sweeper (
   wire [NODE_AW-1:0] au_op_node;
   wire [LIST_W-1:0] au_op_list;
   wire [CLASS_W-1:0] au_op_step;
+  wire au_op_guard;
   wire au_scrub_live;
   wire [NODE_AW-1:0] au_walk_prev;
   wire au_walk_prev_valid;
   wire au_walk_mark;
+  wire [NODE_AW-1:0] au_walk_first;
+  wire au_walk_first_valid;
+  wire [COUNT_W-1:0] au_walk_expect;
   wire au_init_done;
   wire au_hold;
   wire au_defer;
@@ -228,6 +232,7 @@ module mg_sweeper (
   wire [COUNT_W-1:0] le_res_count;
   wire le_res_last;
   wire le_res_mark;
+  wire le_walk_append;
   wire le_walk_unlink;
   wire le_walk_checkout;
   wire le_walk_mark;
@@ -579,6 +584,7 @@ module mg_sweeper (
       .au_op_node           (au_op_node),
       .au_op_list           (au_op_list),
       .au_op_step           (au_op_step),
+      .au_op_guard          (au_op_guard),
       .le_au_grant          (le_au_grant),
       .le_res_valid         (le_res_valid),
       .le_res_src           (le_res_src),
@@ -587,9 +593,9 @@ module mg_sweeper (
       .le_res_node          (le_res_node),
       .le_res_list          (le_res_list),
       .le_res_head          (le_res_head),
-      .le_res_count         (le_res_count),
       .le_res_last          (le_res_last),
       .le_res_mark          (le_res_mark),
+      .le_walk_append       (le_walk_append),
       .le_walk_unlink       (le_walk_unlink),
       .le_walk_checkout     (le_walk_checkout),
       .le_walk_mark         (le_walk_mark),
@@ -610,6 +616,9 @@ module mg_sweeper (
       .au_walk_prev         (au_walk_prev),
       .au_walk_prev_valid   (au_walk_prev_valid),
       .au_walk_mark         (au_walk_mark),
+      .au_walk_first        (au_walk_first),
+      .au_walk_first_valid  (au_walk_first_valid),
+      .au_walk_expect       (au_walk_expect),
       .au_defer             (au_defer),
       .au_fault             (au_fault),
       .au_clearing          (au_clearing),
@@ -670,12 +679,16 @@ module mg_sweeper (
       .au_op_node      (au_op_node),
       .au_op_list      (au_op_list),
       .au_op_step      (au_op_step),
+      .au_op_guard     (au_op_guard),
       .le_au_grant     (le_au_grant),
       .au_hold         (au_hold),
       .au_scrub_live   (au_scrub_live),
       .au_walk_prev    (au_walk_prev),
       .au_walk_prev_valid(au_walk_prev_valid),
       .au_walk_mark    (au_walk_mark),
+      .au_walk_first   (au_walk_first),
+      .au_walk_first_valid(au_walk_first_valid),
+      .au_walk_expect  (au_walk_expect),
       .le_iss_valid    (le_iss_valid),
       .le_iss_src      (le_iss_src),
       .le_iss_code     (le_iss_code),
@@ -695,6 +708,7 @@ module mg_sweeper (
       .le_res_count    (le_res_count),
       .le_res_last     (le_res_last),
       .le_res_mark     (le_res_mark),
+      .le_walk_append  (le_walk_append),
       .le_walk_unlink  (le_walk_unlink),
       .le_walk_checkout(le_walk_checkout),
       .le_walk_mark    (le_walk_mark),

@@ -195,9 +195,12 @@ localparam [1:0] ST_WR_CHECKOUT = 2'd1;
 localparam [1:0] ST_WR_CHECKIN = 2'd2;
 
 // Scrubber steps, carried in the class field of a SCRUB
-localparam [CLASS_W-1:0] SCRUB_ENTRY = 2'd0;
+localparam [CLASS_W-1:0] SCRUB_START = 2'd0;
 localparam [CLASS_W-1:0] SCRUB_NODE = 2'd1;
-localparam [CLASS_W-1:0] SCRUB_REVISIT = 2'd2;
+localparam [CLASS_W-1:0] SCRUB_END = 2'd2;
+
+// Cycles a scrubber request waits before it is guarded
+localparam SCRUB_GUARD = 64;
 
 // Find-next-set levels and latency
 localparam [1:0] FNS_LEVEL0 = 2'd0;
