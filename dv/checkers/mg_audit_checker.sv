@@ -34,9 +34,14 @@ module mg_audit_checker (
     au_cnt_scrub_list,
     au_cnt_scrub_mismatch,
     au_scrub_live,
-    scrub_mismatch_q,
+    au_op_guard,
+    le_walk_checkout,
+    scrub_mismatch,
     walk_count,
-    walk_list
+    walk_list,
+    walk_step,
+    walk_prev_valid,
+    walk_first_valid
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -84,9 +89,14 @@ module mg_audit_checker (
   input logic au_cnt_scrub_list;
   input logic au_cnt_scrub_mismatch;
   input logic au_scrub_live;
-  input logic scrub_mismatch_q;
+  input logic au_op_guard;
+  input logic le_walk_checkout;
+  input logic scrub_mismatch;
   input logic [COUNT_W-1:0] walk_count;
   input logic [LIST_W-1:0] walk_list;
+  input logic [CLASS_W-1:0] walk_step;
+  input logic walk_prev_valid;
+  input logic walk_first_valid;
 
   localparam CLEAR_COUNT = (NODE_COUNT > LIST_COUNT) ? NODE_COUNT : LIST_COUNT;
   localparam CLEAR_W = mg_clog2(CLEAR_COUNT + 1);
@@ -168,7 +178,7 @@ module mg_audit_checker (
   wire repeat_clear = NODES_LEAD ? node_seen_op : list_seen_op;
   wire pass_complete = (int'(clear_count) == CLEAR_COUNT) && (int'(nodes_covered) == NODE_COUNT) &&
     (int'(lists_covered) == LIST_COUNT);
-  wire fault_result = le_res_valid && (le_res_status == RES_FAULT);
+  wire fault_result = le_res_valid && ((le_res_status == RES_FAULT) || scrub_mismatch);
 
   // Scrubber tracking
   // We count SCRUB steps in flight and the cycles since the last one, and
@@ -179,6 +189,10 @@ module mg_audit_checker (
   logic [16:0] scrub_gap;
   logic [15:0] scrub_interval_issued;
   logic scrub_seen;
+  logic [7:0] scrub_waited;
+
+  // A waiting SCRUB request counts its ungranted cycles for the guard.
+  wire scrub_waiting = au_op_valid && (au_op_code == LOP_SCRUB) && !le_au_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,7 +200,13 @@ module mg_audit_checker (
       scrub_gap <= '0;
       scrub_interval_issued <= '0;
       scrub_seen <= 1'b0;
+      scrub_waited <= '0;
     end else begin
+      if (!scrub_waiting) begin
+        scrub_waited <= '0;
+      end else if (scrub_waited != 8'hFF) begin
+        scrub_waited <= scrub_waited + 8'd1;
+      end
       scrub_outstanding <= scrub_outstanding + 2'(scrub_issue) - 2'(scrub_result);
       if (scrub_issue) begin
         scrub_gap <= 17'd1;
@@ -282,14 +302,14 @@ module mg_audit_checker (
   assert_fault_entry : assert property (@(posedge clk)
     !rst_n || !past_valid || !$past(au_init_done && fault_result) || (au_fault && au_hold && au_recovering));
   assert_fault_cause : assert property (@(posedge clk)
-    !rst_n || !past_valid || $past(au_fault) || !au_fault || $past(au_init_done && fault_result) ||
-      $past(scrub_mismatch_q));
+    !rst_n || !past_valid || $past(au_fault) || !au_fault || $past(au_init_done && fault_result));
   assert_fault_source : assert property (@(posedge clk)
     !rst_n || !past_valid || $past(au_fault) || !au_fault ||
-      (au_fault_info[FAULT_SRC_LSB+:SRC_W] == ($past(scrub_mismatch_q) ? SRC_AU : $past(le_res_src))));
+      (au_fault_info[FAULT_SRC_LSB+:SRC_W] == $past(le_res_src)));
   assert_fault_mismatch_cause : assert property (@(posedge clk)
     !rst_n || !past_valid || $past(au_fault) || !au_fault ||
-      ((au_fault_info[7:0] == 8'd2) == $past(scrub_mismatch_q)));
+      ((au_fault_info[7:0] == 8'd2) == $past(scrub_mismatch)));
+
   assert_fault_sticky : assert property (@(posedge clk)
     !rst_n || !past_valid || !$past(au_fault) || au_fault || $past(au_snapshot && fe_snap_end));
   assert_fault_recovering : assert property (@(posedge clk)
@@ -341,13 +361,14 @@ module mg_audit_checker (
     !rst_n || !past_valid || !(au_cnt_scrub_list && au_cnt_scrub_mismatch));
   assert_scrub_list_pass : assert property (@(posedge clk)
     !rst_n || !past2_valid || !au_cnt_scrub_list ||
-      $past(scrub_result && (le_res_status == RES_OK), 2));
+      $past((scrub_result && ((le_res_status == RES_OK) || (le_res_status == RES_SKIP))) ||
+        le_walk_checkout, 2));
   assert_scrub_mismatch_fault : assert property (@(posedge clk)
     !rst_n || !past_valid || !au_cnt_scrub_mismatch ||
       (au_fault && ($past(au_fault) || (au_fault_info[7:0] == 8'd2 &&
         au_fault_info[FAULT_SRC_LSB+:SRC_W] == SRC_AU))));
   assert_scrub_mismatch_cause : assert property (@(posedge clk)
-    !rst_n || !past2_valid || !$past(scrub_result && (le_res_status == RES_MISMATCH), 2) ||
+    !rst_n || !past_valid || !$past(scrub_result && (le_res_status == RES_MISMATCH)) ||
       au_cnt_scrub_mismatch);
   assert_scrub_count_bound : assert property (@(posedge clk)
     !rst_n || !past_valid || (int'(walk_count) <= NODE_COUNT));
@@ -355,6 +376,22 @@ module mg_audit_checker (
     !rst_n || !past_valid || (int'(walk_list) < LIST_COUNT));
   assert_scrub_restart : assert property (@(posedge clk)
     !rst_n || !past_valid || !$past(au_fault) || au_fault || (walk_list == '0));
+
+  // Walk state
+  // Before its start step is back a walk has counted nothing. The guard
+  // rises exactly when a request has waited SCRUB_GUARD cycles.
+  assert_walk_step_kind : assert property (@(posedge clk)
+    !rst_n || !past_valid || (walk_step == SCRUB_START) || (walk_step == SCRUB_NODE) ||
+      (walk_step == SCRUB_END));
+  assert_walk_start_clean : assert property (@(posedge clk)
+    !rst_n || !past_valid || (walk_step != SCRUB_START) ||
+      ((walk_count == '0) && !walk_prev_valid && !walk_first_valid));
+  assert_scrub_guard_late : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_op_guard || !au_op_valid || (au_op_code != LOP_SCRUB) ||
+      (int'(scrub_waited) >= SCRUB_GUARD));
+  assert_scrub_guard_rises : assert property (@(posedge clk)
+    !rst_n || !past_valid || !au_op_valid || (au_op_code != LOP_SCRUB) ||
+      (int'(scrub_waited) < SCRUB_GUARD) || au_op_guard);
 
   // verilog_format: on
 
@@ -402,7 +439,12 @@ bind mg_audit mg_audit_checker #(
     .au_cnt_scrub_list    (au_cnt_scrub_list),
     .au_cnt_scrub_mismatch(au_cnt_scrub_mismatch),
     .au_scrub_live        (au_scrub_live),
-    .scrub_mismatch_q     (au_scrub_mismatch),
+    .au_op_guard          (au_op_guard),
+    .le_walk_checkout     (le_walk_checkout),
+    .scrub_mismatch       (au_scrub_mismatch),
     .walk_count           (au_walk_count),
-    .walk_list            (au_walk_list)
+    .walk_list            (au_walk_list),
+    .walk_step            (au_walk_step),
+    .walk_prev_valid      (au_walk_prev_valid_q),
+    .walk_first_valid     (au_walk_first_valid_q)
 );

@@ -39,6 +39,8 @@ module mg_list_checker #(
     le_iss_valid,
     le_iss_src,
     le_iss_code,
+    le_iss_list,
+    le_iss_class,
     le_res_valid,
     le_res_src,
     le_res_code,
@@ -73,6 +75,7 @@ module mg_list_checker #(
     src_p2,
     ns_raw_next,
     list_p5,
+    class_p5,
     code_p2,
     entry_list_p2,
     next_fwd_p5,
@@ -119,6 +122,8 @@ module mg_list_checker #(
   input logic le_iss_valid;
   input logic [1:0] le_iss_src;
   input logic [3:0] le_iss_code;
+  input logic [LIST_W-1:0] le_iss_list;
+  input logic [CLASS_W-1:0] le_iss_class;
 
   // results
   input logic le_res_valid;
@@ -159,6 +164,7 @@ module mg_list_checker #(
   input logic [1:0] src_p2;
   input logic [NODE_AW-1:0] ns_raw_next;
   input logic [LIST_W-1:0] list_p5;
+  input logic [CLASS_W-1:0] class_p5;
   input logic [3:0] code_p2;
   input logic [LIST_W-1:0] entry_list_p2;
   input logic [NODE_AW-1:0] next_fwd_p5;
@@ -505,6 +511,59 @@ module mg_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     past_valid && $past(scrub_p5 && !entry_dbe_fwd_p5) && le_st_wr_en |->
       (le_st_wr_entry & ~polarity_mask) == ($past(entry_fwd_p5) & ~polarity_mask));
+  // Only the start step of a walk inverts the polarity.
+  a_scrub_polarity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(scrub_p5 && !entry_dbe_fwd_p5) && le_st_wr_en |->
+      le_st_wr_entry[ENTRY_POLARITY_BIT] ==
+        ($past(entry_fwd_p5[ENTRY_POLARITY_BIT]) ^ $past(class_p5 == SCRUB_START)));
+  a_scrub_node_words_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $past(scrub_p5 && class_p5 != SCRUB_NODE) |->
+      !(le_ns_next_we || le_ns_prev_we || le_ns_info_we));
+
+  // Scrubber walk length
+  // A walk takes at most 2N + 1 steps, N being the count that its start step
+  // found. The steps of one walk are those issued on its list in a row, and
+  // before its start step is back only the start step itself counts.
+  wire scrub_issue = le_iss_valid && le_iss_src == SRC_AU && le_iss_code == LOP_SCRUB;
+  wire scrub_back = le_res_valid && le_res_src == SRC_AU && le_res_code == LOP_SCRUB;
+  logic [LIST_W-1:0] walk_list;
+  logic walk_known;
+  logic [COUNT_W-1:0] walk_length;
+  logic [COUNT_W+1:0] walk_steps;
+  logic [CLASS_W-1:0] walk_step_class;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_list <= '0;
+      walk_known <= 1'b0;
+      walk_length <= '0;
+      walk_steps <= '0;
+      walk_step_class <= '0;
+    end else if (au_hold) begin
+      walk_known <= 1'b0;
+      walk_steps <= '0;
+    end else begin
+      if (scrub_issue) begin
+        walk_step_class <= le_iss_class;
+        if (walk_steps == '0 || le_iss_list != walk_list) begin
+          walk_list <= le_iss_list;
+          walk_known <= 1'b0;
+          walk_steps <= 1;
+        end else begin
+          walk_steps <= walk_steps + 1'b1;
+        end
+      end
+      if (scrub_back && le_res_status == RES_OK && walk_step_class == SCRUB_START) begin
+        walk_known <= 1'b1;
+        walk_length <= le_res_count;
+      end
+    end
+  end
+
+  a_scrub_walk_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid |-> walk_steps <= (walk_known ? 2 * walk_length + 1 : 1));
 
   a_link_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -554,6 +613,8 @@ bind mg_list_engine mg_list_checker #(
     .le_iss_valid(le_iss_valid),
     .le_iss_src(le_iss_src),
     .le_iss_code(le_iss_code),
+    .le_iss_list(le_iss_list),
+    .le_iss_class(le_iss_class),
     .le_res_valid(le_res_valid),
     .le_res_src(le_res_src),
     .le_res_code(le_res_code),
@@ -595,6 +656,7 @@ bind mg_list_engine mg_list_checker #(
     .src_p2(u_pipe.le_src_s2),
     .ns_raw_next(ns_raw_next),
     .list_p5(u_pipe.le_list_s5),
+    .class_p5(u_pipe.le_class_s5),
     .code_p2(u_pipe.le_code_s2),
     .entry_list_p2(u_pipe.le_entry_list_s2),
     .next_fwd_p5(u_pipe.le_next_fwd_s5),
