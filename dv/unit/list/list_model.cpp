@@ -171,28 +171,55 @@ void ListModel::take_one(Entry& e, unsigned list, const Op& op) {
 
 void ListModel::walk_next_list() {
   walk.list = (walk.list + 1) % unsigned(p.list_count);
-  walk.fresh = true;
-  walk.kind = SCRUB_ENTRY;
+  walk.kind = SCRUB_START;
   walk.prev_valid = false;
+  walk.first_valid = false;
   walk.count = 0;
+  walk.steps = 0;
+  walk.started = false;
 }
 
-// An UNLINK of a node of the walked list, after the walk's first step
+// A walk finishes by its count check or by a handover. Either way the round
+// counts the list.
+void ListModel::walk_finish(uint64_t cycle, bool handover) {
+  if (handover) scrub_handovers++;
+  scrub_passes++;
+  passes.push_back({walk.list, cycle});
+  pass_handed.push_back(handover);
+  walk_next_list();
+  walk_moved = cycle;
+}
+
+// A LINK or MOVE that links its node into the walked list, after the start step
+void ListModel::notice_append(uint32_t n, unsigned list, uint64_t cycle) {
+  (void)cycle;
+  if (!walk.active || walk.kind == SCRUB_START || list != walk.list) return;
+  walk.count++;
+  if (!walk.first_valid) {
+    walk.first = n;
+    walk.first_valid = true;
+  }
+}
+
+// An UNLINK that removes a node of the walked list, after the start step
 void ListModel::notice_unlink(uint32_t n, const Info& ni, const Entry& e, uint64_t cycle) {
-  if (!walk.active || walk.fresh || ni.list != walk.list) return;
+  if (!walk.active || walk.kind == SCRUB_START || ni.list != walk.list) return;
   bool head = e.head == n, tail = e.tail == n;
   if (ni.mark == walk.mark) {
-    if (walk.count == 0) self_errors.push_back("model self-check: walked count below zero");
+    if (walk.count == 0) self_errors.push_back("model self-check: walk count below zero");
     walk.count--;
     if (walk.prev_valid && walk.prev == n) {
       walk.prev_valid = !head;
       walk.prev = prev[n];
-      if (walk.kind == SCRUB_REVISIT && head) walk.kind = SCRUB_ENTRY;
       walk_moved = cycle;
+    }
+    if (walk.first_valid && walk.first == n) {
+      walk.first_valid = !tail;
+      walk.first = next[n];
     }
   } else if (walk.kind == SCRUB_NODE && walk.next == n) {
     walk.next = next[n];
-    if (tail) walk.kind = walk.prev_valid ? SCRUB_REVISIT : SCRUB_ENTRY;
+    if (tail || (walk.first_valid && next[n] == walk.first)) walk.kind = SCRUB_END;
     walk_moved = cycle;
   }
 }
@@ -202,17 +229,24 @@ void ListModel::scrub(const Op& op, uint64_t cycle, Expect& x) {
   x.scrub = true;
   scrub_steps++;
   int kind = int(op.cls);
+  if (walk.active && op.list == walk.list) {
+    walk.steps++;
+    if (walk.steps > walk_most_steps) walk_most_steps = walk.steps;
+    if (walk.started && walk.steps > 2 * walk.start_count + 1) walk_bound_errors++;
+  }
   bool live = walk.active && op.list == walk.list && kind == walk.kind &&
-              (kind == SCRUB_ENTRY || op.node == walk.node()) &&
-              (kind != SCRUB_NODE || (op.scrub_prev_valid == walk.prev_valid &&
+              (kind != SCRUB_NODE || (op.node == walk.next && op.scrub_prev_valid == walk.prev_valid &&
                                       (!walk.prev_valid || op.scrub_prev == walk.prev)));
   if (!live) {
     x.status = RES_STALE;
     scrub_stale++;
     if (walk.active && walk_moved + 5 < cycle) {
       char text[200];
-      std::snprintf(text, sizeof text, "model self-check: SCRUB %s list %u node %x kind %d issued, walk expects list %u node %x kind %d",
-                    "step", op.list, op.node, kind, walk.list, walk.node(), walk.kind);
+      std::snprintf(text, sizeof text,
+                    "model self-check: SCRUB step list %u node %x kind %d prev %x/%d issued, walk expects list %u node %x "
+                    "kind %d prev %x/%d",
+                    op.list, op.node, kind, op.scrub_prev, op.scrub_prev_valid, walk.list, walk.next, walk.kind,
+                    walk.prev, walk.prev_valid);
       self_errors.push_back(text);
     }
     return;
@@ -220,12 +254,11 @@ void ListModel::scrub(const Op& op, uint64_t cycle, Expect& x) {
   if (checked_out(op.list)) {
     x.status = RES_SKIP;
     scrub_skips++;
-    walk_next_list();
-    walk_moved = cycle;
+    walk_finish(cycle, true);
     return;
   }
   uint32_t n = op.node & (p.nodes - 1);
-  bool node_step = kind != SCRUB_ENTRY;
+  bool node_step = kind == SCRUB_NODE;
   std::vector<std::pair<int, uint32_t>> words = {{WORD_ENTRY, op.list}};
   if (node_step) words.insert(words.end(), {{WORD_NEXT, n}, {WORD_PREV, n}, {WORD_INFO, n}});
   for (auto& w : words) {
@@ -240,18 +273,27 @@ void ListModel::scrub(const Op& op, uint64_t cycle, Expect& x) {
   Entry& e = entry[op.list];
   Info& ni = info[n];
   bool empty = e.count == 0;
+  bool empty_ok = !empty || (e.head == 0 && e.tail == 0);
   bool ok;
-  if (kind == SCRUB_ENTRY) {
-    ok = !empty || (e.head == 0 && e.tail == 0);
-  } else {
+  if (kind == SCRUB_START) {
+    ok = empty_ok;
+    x.last = empty;
+    x.mark = !e.pol;
+  } else if (kind == SCRUB_NODE) {
     bool member = ni.state == NODE_LINKED && ni.list == op.list && !empty;
+    bool unmarked = ni.mark != walk.mark;
     bool back = walk.prev_valid ? (prev[n] == walk.prev && e.head != n) : e.head == n;
-    ok = member && (kind == SCRUB_REVISIT || back);
+    x.last = e.tail == n || (walk.first_valid && next[n] == walk.first);
+    ok = member && unmarked && back && (!x.last || e.count == walk.count + 1);
+    x.mark = e.pol;
+  } else {
+    x.last = true;
+    ok = empty_ok && e.count == walk.count;
+    x.mark = e.pol;
+    scrub_end_steps++;
   }
   x.has_count = true;
   x.count = e.count;
-  x.mark = e.pol;
-  x.last = kind == SCRUB_ENTRY ? empty : e.tail == n;
   if (!ok) {
     x.status = RES_MISMATCH;
     x.scrub_mismatch = true;
@@ -259,48 +301,38 @@ void ListModel::scrub(const Op& op, uint64_t cycle, Expect& x) {
     walk.active = false;
     return;
   }
-  x.has_head = !x.last;
-  x.head = kind == SCRUB_ENTRY ? e.head : next[n];
+  x.has_head = !x.last && kind != SCRUB_END;
+  x.head = kind == SCRUB_START ? e.head : next[n];
 
-  // write back and mark
+  // write back, mark and polarity
   clear_flip(WORD_ENTRY, op.list);
   if (node_step) {
     clear_flip(WORD_NEXT, n);
     clear_flip(WORD_PREV, n);
     ni.mark = walk.mark;
     set_info(n, cycle);
-    if (x.last) e.pol = walk.mark;
   }
+  if (kind == SCRUB_START) e.pol = !e.pol;
 
   walk_moved = cycle;
   if (x.last) {
-    uint32_t expect = walk.count + (kind == SCRUB_NODE ? 1 : 0);
-    if (e.count != expect) {
-      x.scrub_mismatch = true;
-      scrub_mismatches++;
-      walk.active = false;
-      return;
-    }
-    x.scrub_pass = true;
-    scrub_passes++;
-    passes.push_back({op.list, cycle});
-    walk_next_list();
+    walk_finish(cycle, false);
     return;
   }
-  if (kind == SCRUB_ENTRY) {
-    if (walk.fresh) walk.mark = !e.pol;
-    walk.fresh = false;
+  if (kind == SCRUB_START) {
     walk.kind = SCRUB_NODE;
+    walk.mark = e.pol;
     walk.next = e.head;
     walk.prev_valid = false;
-  } else if (kind == SCRUB_NODE) {
+    walk.first_valid = false;
+    walk.count = 0;
+    walk.start_count = e.count;
+    walk.started = true;
+  } else {
     walk.prev = n;
     walk.prev_valid = true;
     walk.next = next[n];
     walk.count++;
-  } else {
-    walk.kind = SCRUB_NODE;
-    walk.next = next[n];
   }
 }
 
@@ -437,6 +469,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
       e.tail = n;
       e.count++;
       if (!checked_out(op.list)) clear_flip(WORD_ENTRY, op.list);
+      notice_append(n, op.list, cycle);
       break;
     }
 
@@ -516,6 +549,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
         d.tail = n;
         d.count++;
         clear_flip(WORD_ENTRY, move_dst);
+        notice_append(n, move_dst, cycle);
         x.has_list = true;
         x.list = move_dst;
       }
@@ -546,10 +580,7 @@ Expect ListModel::execute(const Op& op, uint64_t cycle) {
       co[reg].valid = true;
       co[reg].list = op.list;
       co[reg].e = entry[op.list];
-      if (walk.active && !walk.fresh && walk.list == op.list) {
-        walk_next_list();
-        walk_moved = cycle;
-      }
+      if (walk.active && walk.list == op.list) walk_finish(cycle, true);
       x.has_count = true;
       x.count = co[reg].e.count;
       x.has_head = x.count > 0;
@@ -628,26 +659,33 @@ int ArbModel::range_hit(uint64_t cycle, uint32_t lo, uint32_t hi) const {
 std::set<int> ArbModel::choose(const ArbRequest& req, const bool* eligible, bool lock, int* rule) const {
   *rule = 0;
   if (lock) return {eligible[SRC_FE] ? SRC_FE : -1};
-  const int order[3] = {SRC_EM, SRC_TE, SRC_AU};
+  // A guarded scrubber step is background work ahead of the emitter. Any
+  // other audit request takes only slots that nobody else wants.
+  bool guarded = eligible[SRC_AU] && req.au_guard;
   int background = -1;
-  for (int s : order)
+  for (int s : {SRC_EM, SRC_TE, SRC_AU})
     if (eligible[s]) {
       background = s;
       break;
     }
-  // The audit unit takes only slots that nobody else wants.
-  int turn = -1;
+  int turn = guarded ? SRC_AU : -1;
   for (int s : {SRC_EM, SRC_TE})
-    if (eligible[s]) {
-      turn = s;
-      break;
-    }
+    if (turn < 0 && eligible[s]) turn = s;
   bool fe = eligible[SRC_FE];
   bool em_first = eligible[SRC_EM] && req.op[SRC_EM].first;
   bool te_first = eligible[SRC_TE] && req.op[SRC_TE].first;
 
   // A first-expiry op may also go ahead of the background order.
   if (!fe) {
+    if (guarded) {
+      if ((em_first || te_first) && !req.near_full) {
+        std::set<int> s;
+        if (eligible[SRC_EM]) s.insert(SRC_EM);
+        if (te_first) s.insert(SRC_TE);
+        return s;
+      }
+      return {SRC_AU};
+    }
     std::set<int> s = {background};
     if (te_first && !req.near_full) s.insert(SRC_TE);
     return s;

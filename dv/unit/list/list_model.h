@@ -51,18 +51,21 @@ struct Entry {
   explicit Entry(bool polarity) : pol(polarity) {}
 };
 
-enum { SCRUB_ENTRY = 0, SCRUB_NODE = 1, SCRUB_REVISIT = 2 };
+enum { SCRUB_START = 0, SCRUB_NODE = 1, SCRUB_END = 2 };
 
-// Scrubber walk as the specification describes it: one list at a time, the
-// visited part of a list marked with the walk's mark.
+// Scrubber walk as the design describes it: one list at a time, visited and
+// newly linked nodes carrying the walk's mark, nodes linked since the start
+// counted but not visited.
 struct Walk {
-  bool active = false, fresh = true;
+  bool active = false;
   unsigned list = 0;
-  int kind = SCRUB_ENTRY;
+  int kind = SCRUB_START;
   bool mark = false;
-  uint32_t next = 0, prev = 0, count = 0;
-  bool prev_valid = false;
-  uint32_t node() const { return kind == SCRUB_REVISIT ? prev : next; }
+  uint32_t next = 0, prev = 0, first = 0, count = 0;
+  bool prev_valid = false, first_valid = false;
+  // length at the start step and steps issued since the walk moved here
+  uint32_t start_count = 0, steps = 0;
+  bool started = false;
 };
 
 struct Op {
@@ -134,9 +137,12 @@ class ListModel {
   Walk walk;
   uint64_t walk_moved = 0;
   uint64_t scrub_passes = 0, scrub_mismatches = 0, scrub_skips = 0, scrub_stale = 0;
-  uint64_t scrub_steps = 0;
+  uint64_t scrub_steps = 0, scrub_handovers = 0, scrub_end_steps = 0, walk_bound_errors = 0;
+  uint32_t walk_most_steps = 0;
   std::vector<std::pair<unsigned, uint64_t>> passes;
+  std::vector<bool> pass_handed;
   void walk_next_list();
+  void walk_finish(uint64_t cycle, bool handover);
 
  private:
   struct RawWrite {
@@ -149,6 +155,7 @@ class ListModel {
   void take_one(Entry& e, unsigned list, const Op& op);
   void scrub(const Op& op, uint64_t cycle, Expect& x);
   void notice_unlink(uint32_t node, const Info& ni, const Entry& e, uint64_t cycle);
+  void notice_append(uint32_t node, unsigned list, uint64_t cycle);
   void clear_flip(int kind, uint32_t index);
   static uint64_t word_id(int kind, uint32_t index) { return (uint64_t(kind) << 32) | index; }
 
@@ -166,7 +173,7 @@ class ListModel {
 struct ArbRequest {
   bool valid[4] = {false, false, false, false};
   Op op[4];
-  bool urgent = false, near_full = false, hold = false;
+  bool urgent = false, near_full = false, hold = false, au_guard = false;
   bool casc_valid = false;
   uint32_t casc_count = 0;
 };

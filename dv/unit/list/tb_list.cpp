@@ -242,6 +242,9 @@ class Bench {
       au.scrub_prev = top->au_q_prev;
       au.scrub_prev_valid = top->au_q_prev_valid;
       req.hold = top->au_q_hold;
+      req.au_guard = top->au_q_guard;
+    } else {
+      req.au_guard = false;
     }
 
     // The lookup answer for the op at P5 was fixed when the model ran it.
@@ -1721,6 +1724,10 @@ static void expect_scrub_clean(Bench& b) {
                   b.top->au_fault, (unsigned long long)b.model->scrub_passes);
     b.fail(text);
   }
+  if (b.model->walk_bound_errors != 0) {
+    b.fail(std::to_string(b.model->walk_bound_errors) + " walks took more than 2N + 1 steps");
+    b.model->walk_bound_errors = 0;
+  }
 }
 
 static bool passed_list(Bench& b, unsigned list) {
@@ -1819,7 +1826,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
           ScrubWatch watch(b);
           run_until(b, [&] {
             for (auto& x : watch.steps)
-              if (x.op.list == walked && x.status == RES_OK && int(x.op.cls) == (trigger ? SCRUB_NODE : SCRUB_ENTRY) &&
+              if (x.op.list == walked && x.status == RES_OK && int(x.op.cls) == (trigger ? SCRUB_NODE : SCRUB_START) &&
                   (trigger == 0 || x.op.node == r.s[trigger - 1])) {
                 at = x.issue;
                 return true;
@@ -1867,17 +1874,21 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
         b.drain();
         b.idle(4);
         expect_scrub_clean(b);
-        // A checkout skips the walk, unless the tail step had issued before it.
-        unsigned walked_passes = 0, early = 0, late = 0;
-        for (auto& pass : b.model->passes) {
+        // A checkout hands the walk over, unless the tail step had issued
+        // before it. Either way the list counts once in each round.
+        unsigned walked_passes = 0, early = 0, handed = 0, late = 0;
+        for (size_t i = 0; i < b.model->passes.size(); i++) {
+          auto& pass = b.model->passes[i];
           if (pass.first != walked) continue;
           walked_passes++;
-          if (pass.second < checkout_at) early++;
-          if (checkout_at != ~0ull && pass.second > checkin_at) late++;
+          if (checkout_at == ~0ull) continue;
+          if (b.model->pass_handed[i]) handed++;
+          else if (pass.second < checkout_at) early++;
+          else if (pass.second > checkin_at) late++;
         }
-        if (checkout_at == ~0ull && walked_passes != 2) b.fail("walked list counted " + std::to_string(walked_passes) + " times");
-        if (checkout_at != ~0ull && (late != 1 || early + late != walked_passes || (trigger < 3 && d < 6 && early)))
-          b.fail("checked-out list counted during its checkout");
+        if (walked_passes != 2) b.fail("walked list counted " + std::to_string(walked_passes) + " times");
+        if (checkout_at != ~0ull && (late != 1 || early + handed != 1 || (trigger < 3 && d < 6 && early)))
+          b.fail("checked-out list not handed over once");
         if (kind == K_MOVE_IN && b.model->info[mover].list != walked) b.fail("MOVE did not reach the walked list");
         b.check_memory(r.nodes(), r.lists());
         if (b.test_failures != before && b.printed <= 10)
@@ -1902,7 +1913,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
       ScrubWatch watch(b);
       run_until(b, [&] {
         for (auto& x : watch.steps)
-          if (x.op.list == walked && x.status == RES_OK && x.op.cls == SCRUB_ENTRY) {
+          if (x.op.list == walked && x.status == RES_OK && x.op.cls == SCRUB_START) {
             at = x.issue;
             return true;
           }
@@ -1926,6 +1937,106 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
     if (b.test_failures != before && b.printed <= 10) std::printf("    (UNLINK at distance %d)\n", d);
   }
   t.close(b, "scrub_walk_empty_relink");
+
+  // A LINK at the walked list's tail against the start step, the head step
+  // and the tail step, at distances 1 to 5 in both orders. With nothing else
+  // asking, a step issues 7 cycles after the one before it.
+  t.open(b, "scrub_link_order");
+  {
+    static const char* target_names[] = {"start", "head", "tail"};
+    int scenarios = 0;
+    for (int target = 0; target < 3; target++) {
+      for (int ahead = 0; ahead < 2; ahead++) {
+        for (int d = 1; d <= 5; d++) {
+          int before = b.test_failures;
+          setup(3, 0);
+          auto is_target = [&](const Expect& x) {
+            if (x.op.list != walked || x.status != RES_OK) return false;
+            if (target == 0) return int(x.op.cls) == SCRUB_START;
+            return int(x.op.cls) == SCRUB_NODE && x.op.node == (target == 1 ? r.s[0] : r.s[2]);
+          };
+          auto is_before = [&](const Expect& x) {
+            if (x.status != RES_OK) return false;
+            if (target == 0) return x.last && (x.op.list + 1) % unsigned(p.list_count) == walked;
+            if (x.op.list != walked) return false;
+            if (target == 1) return int(x.op.cls) == SCRUB_START;
+            return int(x.op.cls) == SCRUB_NODE && x.op.node == r.s[1];
+          };
+          uint64_t at = ~0ull, target_at = ~0ull;
+          ScrubWatch watch(b);
+          run_until(b, [&] {
+            for (auto& x : watch.steps)
+              if (ahead ? is_before(x) : is_target(x)) {
+                at = x.issue;
+                return true;
+              }
+            return false;
+          }, 20000);
+          if (at == ~0ull) {
+            b.fail("the walk never reached its step");
+            continue;
+          }
+          uint64_t link_at = issue_at(b, at, ahead ? 7 - d : d, link_to(p, r.f, 0x30, walked));
+          unsigned want = b.model->scrub_passes + p.list_count + 1;
+          run_until(b, [&] { return b.model->scrub_passes >= want || !b.model->walk.active; }, 40000);
+          b.scrub_en = false;
+          b.drain();
+          b.idle(4);
+          for (auto& x : watch.steps)
+            if (is_target(x)) {
+              target_at = x.issue;
+              break;
+            }
+          long distance = ahead ? long(target_at) - long(link_at) : long(link_at) - long(target_at);
+          if (target_at == ~0ull || distance != d) b.fail("LINK at distance " + std::to_string(distance));
+          expect_scrub_clean(b);
+          b.check_memory(r.nodes(), r.lists());
+          if (b.test_failures != before && b.printed <= 10)
+            std::printf("    (LINK %d cycles %s the %s step)\n", d, ahead ? "ahead of" : "behind", target_names[target]);
+          scenarios++;
+        }
+      }
+    }
+    t.close(b, "scrub_link_order", " (" + std::to_string(scenarios) + " scenarios)");
+  }
+
+  // The UNLINK of the last old node, with a new node behind it, ends the
+  // walk, and an end step checks the count.
+  t.open(b, "scrub_walk_end");
+  for (int d = 1; d <= 7; d++) {
+    if (light && d % 2 == 0) continue;
+    int before = b.test_failures;
+    setup(3, 0);
+    uint64_t at = ~0ull;
+    {
+      ScrubWatch watch(b);
+      run_until(b, [&] {
+        for (auto& x : watch.steps)
+          if (x.op.list == walked && x.status == RES_OK && int(x.op.cls) == SCRUB_NODE && x.op.node == r.s[1]) {
+            at = x.issue;
+            return true;
+          }
+        return false;
+      }, 20000);
+    }
+    if (at == ~0ull) {
+      b.fail("the walk never reached its step");
+      continue;
+    }
+    uint64_t ends = b.model->scrub_end_steps;
+    uint64_t linked = issue_at(b, at, 1, link_to(p, r.f, 0x30, walked));
+    issue_at(b, linked, d, make(SRC_FE, LOP_UNLINK, r.s[2], 0x22));
+    unsigned want = b.model->scrub_passes + p.list_count + 1;
+    run_until(b, [&] { return b.model->scrub_passes >= want || !b.model->walk.active; }, 40000);
+    b.scrub_en = false;
+    b.drain();
+    b.idle(4);
+    expect_scrub_clean(b);
+    if (d <= 5 && b.model->scrub_end_steps == ends) b.fail("no end step after the last old node left");
+    b.check_memory(r.nodes(), r.lists());
+    if (b.test_failures != before && b.printed <= 10) std::printf("    (UNLINK at distance %d)\n", d);
+  }
+  t.close(b, "scrub_walk_end");
 
   // Random traffic of every requestor while the scrubber walks
   for (uint32_t interval : {0u, 16u}) {
@@ -1959,9 +2070,9 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
   std::printf("NOT RUN scrub_planted and scrub_fault_restart: planted words bypass the checkers' shadows\n");
 #else
   t.open(b, "scrub_planted");
-  for (int plant_kind = 0; plant_kind < 5; plant_kind++) {
+  for (int plant_kind = 0; plant_kind < 6; plant_kind++) {
     static const char* what[] = {"count above the length", "count below the length", "wrong back pointer",
-                                 "wrong list id", "wrong state"};
+                                 "wrong list id", "wrong state", "mark already set"};
     int before = b.test_failures;
     setup(3, 0);
     b.scrub_en = false;
@@ -1981,7 +2092,8 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
       default: {
         Info i = b.model->info[r.s[1]];
         if (plant_kind == 3) i.list = r.blist;
-        else i.state = NODE_POPPED;
+        else if (plant_kind == 4) i.state = NODE_POPPED;
+        else i.mark = !b.model->entry[walked].pol;
         plant(b, WORD_INFO, r.s[1], info_data(p, i));
         b.model->info[r.s[1]] = i;
         break;
@@ -2055,12 +2167,13 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
     uint64_t links = 0, unlinks = 0;
     long gap = light ? 40 : 12;
     bool walking = false;
-    uint64_t start_steps = 0;
+    uint64_t start_steps = 0, start_count = 0;
     for (long cycle = 0; cycle < 200000 && !passed_list(b, walked); cycle++) {
       if (!walking && b.model->walk.list == walked) {
         walking = true;
         start_steps = watch.steps.size();
       }
+      if (walking && start_count == 0 && b.model->walk.started) start_count = b.model->walk.start_count;
       if (walking && cycle % gap == 0) {
         if ((rng() & 1) && !members.empty()) {
           size_t pick = rng() % members.size();
@@ -2087,7 +2200,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
     expect_scrub_clean(b);
     if (!passed_list(b, walked)) b.fail("the walk of the long list never finished");
     uint64_t steps = watch.steps.size() - start_steps;
-    uint64_t bound = uint64_t(length) + links + unlinks + 8;
+    uint64_t bound = 2 * start_count + 1;
     if (steps > bound) b.fail("walk of the long list took " + std::to_string(steps) + " steps, bound " + std::to_string(bound));
     std::vector<uint32_t> all;
     for (int n = 0; n < p.nodes; n++) all.push_back(n);
@@ -2128,7 +2241,7 @@ static void test_scrub(Bench& b, Tally& t, bool light) {
     b.model->scrub_passes = 0;
     b.model->passes.clear();
     run_until(b, [&] { return b.model->scrub_passes >= 4; }, 2000);
-    if (watch.steps.empty() || watch.steps[0].op.list != 0 || watch.steps[0].op.cls != SCRUB_ENTRY)
+    if (watch.steps.empty() || watch.steps[0].op.list != 0 || watch.steps[0].op.cls != SCRUB_START)
       b.fail("first step after SNAP_END is not the entry of list 0");
     b.scrub_en = false;
     b.drain();

@@ -100,6 +100,7 @@ module tb_list_top #(
   au_q_node,
   au_q_list,
   au_q_step,
+  au_q_guard,
   au_q_hold,
   au_q_prev,
   au_q_prev_valid,
@@ -218,6 +219,7 @@ module tb_list_top #(
   output [NODE_AW-1:0] au_q_node;
   output [LIST_W-1:0] au_q_list;
   output [CLASS_W-1:0] au_q_step;
+  output au_q_guard;
   output au_q_hold;
   output [NODE_AW-1:0] au_q_prev;
   output au_q_prev_valid;
@@ -233,6 +235,12 @@ module tb_list_top #(
   wire le_au_grant_engine;
   wire au_scrub_live;
   wire au_walk_mark;
+  wire [NODE_AW-1:0] au_walk_prev;
+  wire au_walk_prev_valid;
+  wire [NODE_AW-1:0] au_walk_first;
+  wire au_walk_first_valid;
+  wire [COUNT_W-1:0] au_walk_expect;
+  wire le_walk_append;
   wire le_walk_unlink;
   wire le_walk_checkout;
   wire le_walk_mark;
@@ -248,6 +256,10 @@ module tb_list_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign le_au_grant = le_au_grant_engine;
+
+  // The back pointer that a step issued now carries
+  assign au_q_prev = u_audit.au_walk_prev_next;
+  assign au_q_prev_valid = u_audit.au_walk_prev_valid_next;
 
   // node store bus
   wire le_ns_rd_en;
@@ -331,12 +343,16 @@ module tb_list_top #(
     .au_op_node      (au_sel ? au_q_node : au_op_node),
     .au_op_list      (au_sel ? au_q_list : au_op_list),
     .au_op_step      (au_sel ? au_q_step : 2'd0),
+    .au_op_guard     (au_sel & au_q_guard),
     .le_au_grant     (le_au_grant_engine),
     .au_hold         (au_sel ? au_q_hold : au_hold),
     .au_scrub_live   (au_scrub_live),
-    .au_walk_prev    (au_q_prev),
-    .au_walk_prev_valid(au_q_prev_valid),
+    .au_walk_prev    (au_walk_prev),
+    .au_walk_prev_valid(au_walk_prev_valid),
     .au_walk_mark    (au_walk_mark),
+    .au_walk_first   (au_walk_first),
+    .au_walk_first_valid(au_walk_first_valid),
+    .au_walk_expect  (au_walk_expect),
     .le_iss_valid    (le_iss_valid),
     .le_iss_src      (le_iss_src),
     .le_iss_code     (le_iss_code),
@@ -356,6 +372,7 @@ module tb_list_top #(
     .le_res_count    (le_res_count),
     .le_res_last     (le_res_last),
     .le_res_mark     (le_res_mark),
+    .le_walk_append  (le_walk_append),
     .le_walk_unlink  (le_walk_unlink),
     .le_walk_checkout(le_walk_checkout),
     .le_walk_mark    (le_walk_mark),
@@ -499,6 +516,7 @@ module tb_list_top #(
     .au_op_node           (au_q_node),
     .au_op_list           (au_q_list),
     .au_op_step           (au_q_step),
+    .au_op_guard          (au_q_guard),
     .le_au_grant          (le_au_grant_engine & au_sel),
     .le_res_valid         (le_res_valid),
     .le_res_src           (le_res_src),
@@ -507,9 +525,9 @@ module tb_list_top #(
     .le_res_node          (le_res_node),
     .le_res_list          (le_res_list),
     .le_res_head          (le_res_head),
-    .le_res_count         (le_res_count),
     .le_res_last          (le_res_last),
     .le_res_mark          (le_res_mark),
+    .le_walk_append       (le_walk_append),
     .le_walk_unlink       (le_walk_unlink),
     .le_walk_checkout     (le_walk_checkout),
     .le_walk_mark         (le_walk_mark),
@@ -527,9 +545,12 @@ module tb_list_top #(
     .au_init_done         (au_init_done),
     .au_hold              (au_q_hold),
     .au_scrub_live        (au_scrub_live),
-    .au_walk_prev         (au_q_prev),
-    .au_walk_prev_valid   (au_q_prev_valid),
+    .au_walk_prev         (au_walk_prev),
+    .au_walk_prev_valid   (au_walk_prev_valid),
     .au_walk_mark         (au_walk_mark),
+    .au_walk_first        (au_walk_first),
+    .au_walk_first_valid  (au_walk_first_valid),
+    .au_walk_expect       (au_walk_expect),
     .au_defer             (au_defer),
     .au_fault             (au_fault),
     .au_clearing          (au_clearing),
