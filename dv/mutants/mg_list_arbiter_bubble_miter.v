@@ -44,6 +44,7 @@ module mg_list_arbiter_miter (
     input em_op_valid,
     input em_op_first,
     input au_op_valid,
+    input au_op_guard,
     input au_hold,
     input le_sb_hit,
     input casc_empty
@@ -178,6 +179,7 @@ module mg_list_arbiter_miter (
       .em_op_valid(em_op_valid),
       .em_op_first(em_op_first),
       .au_op_valid(au_op_valid),
+      .au_op_guard(au_op_guard),
       .au_hold(au_hold),
       .le_sb_hit(le_sb_hit),
       .le_casc_empty(casc_empty),
@@ -205,6 +207,7 @@ module mg_list_arbiter_miter (
       .em_op_valid(em_op_valid),
       .em_op_first(em_op_first),
       .au_op_valid(au_op_valid),
+      .au_op_guard(au_op_guard),
       .au_hold(au_hold),
       .le_sb_hit(le_sb_hit),
       .le_casc_empty(casc_empty),
