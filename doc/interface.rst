@@ -515,7 +515,7 @@ CTRL:
 Bit   Name             Use
 ====  ===============  =========================================================
 0     ENABLE           1 accepts events. The first 0 to 1 sets cur to now_tick.
-1     SCRUB_EN         1 runs the scrubber, 0 pauses it where it stands
+1     SCRUB_EN         1 runs the scrubber, 0 stops its steps (see Scrubber)
 8     REBUILD_REQ      write 1 in FAULT to start a rebuild, reads 0
 9     COUNTER_CLEAR    write 1 to clear every counter, reads 0
 ====  ===============  =========================================================
@@ -568,8 +568,9 @@ list at a time and in list-id order. The scrubber starts once INIT_DONE is
 set, and a pass from list 0 to list 511 is a round. A round starts at list 0
 after reset and after SNAP_END, so after reset round k ends when
 CNT_SCRUB_LISTS reaches 512k, as long as no rebuild or COUNTER_CLEAR comes in
-between. Clearing SCRUB_EN pauses the scrubber, and setting it again resumes
-the walk where it stopped.
+between. Clearing SCRUB_EN stops the scrubber's steps, and setting it again
+resumes the walk where it stopped. A list that is checked out while the
+paused walk stands on it is still handed over (see below) and counted.
 
 A walk starts when its first step, which reads the list's entry, takes effect.
 The nodes in the list at that point are its old nodes. The walk starts at the
