@@ -183,7 +183,11 @@ void Model::reset(uint64_t cycle) {
   overdue_phase_ = false;
   overdue_sent_ = 0;
   overdue_list_ = false;
-  overdue_held_until_ = 0;
+  overdue_kept_ = false;
+  snapshot_fault_ = false;
+  overdue_hold_ = -1;
+  overdue_holds_.clear();
+  due_ticks_.clear();
   cur_lo_ = 0;
   cur_lo_cycle_ = 0;
   last_request_cycle_ = 0;
@@ -204,8 +208,8 @@ void Model::reset(uint64_t cycle) {
   closes_.clear();
   close_head_ = 0;
   dropped_hi_ = 0;
-  log_occupancy_ = 0;
-  errlog_lost_ = 0;
+  for (auto& chain : log_chains_) chain.clear();
+  log_states_.assign(1, LogState());
 }
 
 void Model::set_enable(bool on, uint64_t cycle) {
@@ -229,10 +233,13 @@ void Model::write_date(unsigned date) {
   if (!enabled_once_) date_ = date & 0xFFFF;
 }
 
+// The counters are cleared on a quiet block, so every entry has been checked
 void Model::clear_counters() {
   ++epoch_;
   dropped_hi_ = 0;
-  errlog_lost_ = 0;
+  log_settle(kNever);
+  for (LogState& state : log_states_) state.lost_lo = state.lost_hi = 0;
+  log_merge();
 }
 
 uint64_t Model::cur_hi(uint64_t cycle) const {
@@ -269,6 +276,11 @@ void Model::note_cur_at_least(uint64_t tick, uint64_t cycle) {
 void Model::enter_fault(uint64_t cycle, int64_t hit) {
   if (!fault_) fault_cycle_ = cycle;
   fault_ = true;
+  // A fault during the snapshot keeps the overdue list for the next rebuild
+  if (snapshot_) {
+    snapshot_fault_ = true;
+    overdue_kept_ = overdue_list_;
+  }
   // CLOSE and ROLL are granted in every audit state, so they keep their effect
   for (auto& r : records_)
     if ((r.possible & kEffect) && r.cycle + params_.latency_max >= cycle && !r.event.framing &&
@@ -287,7 +299,7 @@ void Model::enter_fault(uint64_t cycle, int64_t hit) {
   undo_effect(r);
   r.possible = kRejected;
   r.code = kErrRecovering;
-  count_log_entry();
+  count_log_entry(r, kChainHit);
 }
 
 void Model::undo_effect(EventRecord& r) {
@@ -302,11 +314,139 @@ void Model::undo_effect(EventRecord& r) {
   if (live_[f.handle] == int64_t(f.id)) live_[f.handle] = -1;
 }
 
-void Model::count_log_entry() {
-  if (log_occupancy_ < uint64_t(params_.errlog_depth))
-    ++log_occupancy_;
-  else
-    ++errlog_lost_;
+// Error log
+
+void Model::count_log_entry(const EventRecord& record, LogChain chain) {
+  bool live = chain == kChainLive;
+  LogEntry entry;
+  entry.early = record.cycle + uint64_t(live ? params_.live_log_early : params_.log_early);
+  entry.late = record.cycle + uint64_t(live ? params_.live_log_late : params_.log_late);
+  log_chains_[chain].push_back(entry);
+}
+
+namespace {
+
+void check_entries(uint64_t depth, uint64_t count, uint64_t& level, uint64_t& lost_lo, uint64_t& lost_hi) {
+  uint64_t kept = std::min(count, depth - std::min(depth, level));
+  level += kept;
+  lost_lo += count - kept;
+  lost_hi += count - kept;
+}
+
+}  // namespace
+
+// Entries whose window has closed before this cycle have been checked
+void Model::log_settle(uint64_t cycle) {
+  uint64_t depth = uint64_t(params_.errlog_depth);
+  for (LogState& state : log_states_)
+    for (int c = 0; c < kChains; ++c) {
+      const auto& chain = log_chains_[c];
+      uint64_t count = 0;
+      while (state.checked[c] < chain.size() && chain[state.checked[c]].late < cycle) {
+        ++state.checked[c];
+        ++count;
+      }
+      check_entries(depth, count, state.level, state.lost_lo, state.lost_hi);
+    }
+  log_merge();
+}
+
+// States that agree on the level and on the entries checked differ only in
+// the lost count, which grows alike from there on, so they keep its range
+void Model::log_merge() {
+  std::map<std::vector<uint64_t>, LogState> merged;
+  for (const LogState& state : log_states_) {
+    std::vector<uint64_t> key{state.level};
+    for (int c = 0; c < kChains; ++c) key.push_back(state.checked[c]);
+    auto it = merged.find(key);
+    if (it == merged.end()) {
+      merged.emplace(key, state);
+      continue;
+    }
+    it->second.lost_lo = std::min(it->second.lost_lo, state.lost_lo);
+    it->second.lost_hi = std::max(it->second.lost_hi, state.lost_hi);
+  }
+  log_states_.clear();
+  for (const auto& entry : merged) log_states_.push_back(entry.second);
+  if (log_states_.size() > 20000) throw StimulusError("error log timing leaves too many outcomes open");
+}
+
+// A pop frees the head slot for every entry checked in its first access
+// cycle or later. An entry whose window opens by then may have been checked
+// either side of it, and each chain is checked in its own order.
+void Model::log_popped(uint64_t access) {
+  log_settle(access);
+  uint64_t depth = uint64_t(params_.errlog_depth);
+  std::vector<LogState> next;
+  for (const LogState& state : log_states_) {
+    size_t last[kChains];
+    for (int c = 0; c < kChains; ++c) {
+      const auto& chain = log_chains_[c];
+      last[c] = state.checked[c];
+      while (last[c] < chain.size() && chain[last[c]].early < access) ++last[c];
+    }
+    for (size_t a = state.checked[0]; a <= last[0]; ++a)
+      for (size_t b = state.checked[1]; b <= last[1]; ++b)
+        for (size_t h = state.checked[2]; h <= last[2]; ++h) {
+          LogState branch = state;
+          uint64_t count = (a - state.checked[0]) + (b - state.checked[1]) + (h - state.checked[2]);
+          check_entries(depth, count, branch.level, branch.lost_lo, branch.lost_hi);
+          branch.checked[0] = a;
+          branch.checked[1] = b;
+          branch.checked[2] = h;
+          if (branch.level) --branch.level;
+          next.push_back(branch);
+        }
+  }
+  log_states_.swap(next);
+  log_merge();
+}
+
+// A read sampling in this cycle sees every entry checked in an earlier one
+void Model::log_bounds(uint64_t cycle, bool level, Counter& out) const {
+  uint64_t depth = uint64_t(params_.errlog_depth);
+  out.lo = kNever;
+  out.hi = 0;
+  for (const LogState& state : log_states_) {
+    uint64_t sure = 0, maybe = 0;
+    for (int c = 0; c < kChains; ++c) {
+      const auto& chain = log_chains_[c];
+      for (size_t k = state.checked[c]; k < chain.size() && chain[k].early < cycle; ++k) {
+        ++maybe;
+        if (chain[k].late < cycle) ++sure;
+      }
+    }
+    uint64_t level_lo = state.level, level_hi = state.level, lo = state.lost_lo, hi = state.lost_hi, unused = 0;
+    check_entries(depth, sure, level_lo, lo, unused);
+    unused = 0;
+    check_entries(depth, maybe, level_hi, unused, hi);
+    out.lo = std::min(out.lo, level ? level_lo : lo);
+    out.hi = std::max(out.hi, level ? level_hi : hi);
+  }
+}
+
+Counter Model::errlog_lost(uint64_t cycle) const {
+  Counter count;
+  log_bounds(cycle, false, count);
+  return count;
+}
+
+Counter Model::log_level(uint64_t cycle) const {
+  Counter count;
+  log_bounds(cycle, true, count);
+  return count;
+}
+
+uint64_t Model::errlog_lost() const {
+  Counter count = errlog_lost(kNever);
+  if (count.lo != count.hi) throw StimulusError("CNT_ERRLOG_LOST is open between " + count.text());
+  return count.lo;
+}
+
+uint64_t Model::log_occupancy() const {
+  Counter count = log_level(kNever);
+  if (count.lo != count.hi) throw StimulusError("ERRLOG_LEVEL is open between " + count.text());
+  return count.lo;
 }
 
 uint64_t Model::time_key(uint64_t tick, uint64_t cur) const {
@@ -327,7 +467,11 @@ bool Model::time_key_ok(uint64_t tick, uint32_t key, uint64_t cycle) const {
 void Model::rebuild_request(uint64_t cycle) {
   (void)cycle;
   if (!fault_) throw StimulusError("REBUILD_REQ outside FAULT");
-  if (clearing_ || rebuild_ready_ || snapshot_) throw StimulusError("REBUILD_REQ during a rebuild");
+  if (clearing_ || rebuild_ready_ || (snapshot_ && !snapshot_fault_))
+    throw StimulusError("REBUILD_REQ during a rebuild");
+  // A fault in the snapshot ends it, and the next rebuild starts over
+  snapshot_ = false;
+  snapshot_fault_ = false;
   clearing_ = true;
 }
 
@@ -388,9 +532,43 @@ uint64_t Model::undrained_closes() const {
   return count;
 }
 
+// An overdue list counts as out until it is surely back
 uint64_t Model::expected_pool() const {
-  uint64_t held = undrained_closes() + (snapshot_ && overdue_list_ ? 1 : 0);
+  uint64_t held = undrained_closes();
+  for (const OverdueHold& hold : overdue_holds_) held += hold.back_by == kNever;
   return uint64_t(params_.pool - params_.bound_lists() + closed_buckets()) - held;
+}
+
+Counter Model::pool(uint64_t cycle, const Request* on_port) const {
+  uint64_t free = uint64_t(params_.pool - params_.bound_lists() + closed_buckets()) - undrained_closes();
+  uint64_t sure = 0, maybe = 0;
+  for (const OverdueHold& hold : overdue_holds_) {
+    int state = overdue_state(hold, cycle, on_port);
+    sure += state == 0;
+    maybe += state == 1;
+  }
+  Counter count;
+  count.hi = free - sure;
+  count.lo = count.hi - maybe;
+  return count;
+}
+
+// Records on the overdue list whose request must still leave
+size_t Model::overdue_owed() const {
+  size_t owed = 0;
+  for (uint32_t id : snap_due_) owed += filings_[id].state == kOverdue && !filings_[id].ghost;
+  return owed;
+}
+
+// 0 while POOL surely misses the list in this cycle, 1 while it may, 2 once
+// it surely counts it again. The last overdue request on the port has been
+// committed already.
+int Model::overdue_state(const OverdueHold& hold, uint64_t cycle, const Request* on_port) const {
+  if (cycle >= hold.back_by) return 2;
+  if (cycle >= hold.back_from) return 1;
+  bool current = overdue_hold_ >= 0 && &hold == &overdue_holds_[size_t(overdue_hold_)];
+  if (current && hold.queued && !snapshot_ && on_port && on_port->overdue && overdue_owed() <= 1) return 1;
+  return 0;
 }
 
 // A due list retires when the request of its last order is committed. A list
@@ -448,13 +626,16 @@ Counter Model::due_lists(uint64_t cycle, const Request* on_port) const {
     }
   }
 
-  // The overdue list after a rebuild goes ahead of every other
-  for (uint32_t id : snap_due_)
-    if (filings_[id].state == kOverdue) {
-      ++count.hi;
-      first_place = 0;
-      break;
-    }
+  // The overdue list after a rebuild goes ahead of every other, and it
+  // retires one cycle before POOL counts it again
+  for (const OverdueHold& hold : overdue_holds_) {
+    if (!hold.queued) continue;
+    int state = overdue_state(hold, cycle + 1, on_port);
+    if (state == 2) continue;
+    if (state == 0) ++count.lo;
+    ++count.hi;
+    first_place = 0;
+  }
   for (const CloseList* list : idle)
     if (list->hi >= first_place || cycle <= list->cycle + 2 * params_.latency_max) ++count.hi;
   return count;
@@ -509,7 +690,7 @@ void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
   if (check.code && !check.ambiguous) {
     record.possible = kRejected;
     record.code = check.code;
-    count_log_entry();
+    count_log_entry(record, check.code == kErrHandleLive ? kChainLive : kChainQueue);
     records_.push_back(record);
     return;
   }
@@ -579,11 +760,14 @@ void Model::free_lists(uint64_t cycle, int64_t& lo, int64_t& hi) const {
       ++sure;
   }
 
-  // The overdue list is out from SNAP_BEGIN until it has been sent
-  if (overdue_list_ && snapshot_)
-    ++sure;
-  else if (overdue_list_ && cycle <= overdue_held_until_)
-    ++maybe;
+  // An overdue list is out from SNAP_BEGIN until it retires
+  for (const OverdueHold& hold : overdue_holds_) {
+    int late = overdue_state(hold, cycle + params_.latency_max, nullptr);
+    if (!late)
+      ++sure;
+    else if (overdue_state(hold, cycle, nullptr) < 2)
+      ++maybe;
+  }
   hi = params_.pool - params_.bound_lists() + closed - sure;
   lo = hi - maybe;
 }
@@ -847,11 +1031,18 @@ void Model::apply(EventRecord& record) {
     case kSnapEnd:
       for (CloseList& list : closes_) list.deferred = false;
       snapshot_ = false;
+      snapshot_fault_ = false;
       fault_ = false;
       fault_cur_known_ = false;
       overdue_phase_ = true;
       overdue_pos_ = 0;
-      overdue_held_until_ = overdue_list_ ? kNever : 0;
+      // The overdue list goes to the front of the due FIFO, and one with
+      // nothing owed may retire as soon as the drain finds it
+      for (size_t k = 0; k < overdue_holds_.size(); ++k) {
+        OverdueHold& hold = overdue_holds_[k];
+        hold.queued = true;
+        if (hold.back_from == kNever && (int(k) != overdue_hold_ || !overdue_owed())) hold.back_from = record.cycle;
+      }
       break;
     default:
       break;
@@ -861,14 +1052,24 @@ void Model::apply(EventRecord& record) {
 // Clearing wiped every node, so each order the block held is forgotten here.
 // Its old filing is kept by handle to find where a snapshot record belongs.
 void Model::snap_begin(uint64_t cycle) {
-  // The overdue list comes from the pool, if it has one left
-  int64_t free_lo = 0, free_hi = 0;
-  overdue_list_ = false;
-  free_lists(cycle, free_lo, free_hi);
-  if (free_lo <= 0 && free_hi > 0)
-    throw StimulusError(format("SNAP_BEGIN with %ld..%ld free pool lists", (long)free_lo, (long)free_hi));
-  overdue_list_ = free_hi > 0;
-  overdue_held_until_ = 0;
+  // The overdue list comes from the pool, if it has one left, unless a fault
+  // in the last snapshot kept one
+  if (overdue_kept_) {
+    overdue_list_ = true;
+    overdue_kept_ = false;
+  } else {
+    int64_t free_lo = 0, free_hi = 0;
+    overdue_list_ = false;
+    overdue_hold_ = -1;
+    free_lists(cycle, free_lo, free_hi);
+    if (free_lo <= 0 && free_hi > 0)
+      throw StimulusError(format("SNAP_BEGIN with %ld..%ld free pool lists", (long)free_lo, (long)free_hi));
+    overdue_list_ = free_hi > 0;
+    if (overdue_list_) {
+      overdue_holds_.push_back(OverdueHold());
+      overdue_hold_ = int(overdue_holds_.size()) - 1;
+    }
+  }
   rebuild_ready_ = false;
   snapshot_ = true;
   snap_due_.clear();
@@ -877,9 +1078,13 @@ void Model::snap_begin(uint64_t cycle) {
   // Waiting lists stay in place and are filled again from the snapshot
   for (CloseList& list : closes_)
     if (!list.finished) list.members.resize(list.pos);
+  due_ticks_.clear();
   for (auto& f : filings_) {
     switch (f.state) {
       case kWheel:
+        due_ticks_.push_back(f.tick);
+        unplace(f);
+        break;
       case kBucket:
       case kDateList:
         unplace(f);
@@ -895,7 +1100,14 @@ void Model::snap_begin(uint64_t cycle) {
     if (f.state != kSent) wiped_[f.handle] = f.id;
     f.state = kRemoved;
   }
+  std::sort(due_ticks_.begin(), due_ticks_.end());
   live_.assign(size_t(1) << 16, -1);
+}
+
+// Whether the block may still hold a due list for this tick, because an
+// order of the tick had not been committed at the fault
+bool Model::tick_list_may_wait(uint64_t tick) const {
+  return std::binary_search(due_ticks_.begin(), due_ticks_.end(), tick);
 }
 
 void Model::snap_order(EventRecord& record) {
@@ -920,13 +1132,13 @@ void Model::snap_order(EventRecord& record) {
 
   // A due record goes back on the list of its tick or, if the fault lost
   // that list, onto the overdue list. Both stay open unless a later order
-  // was surely sent already.
+  // was surely sent already, or no list of its tick can still wait.
   snap_due_.push_back(id);
-  if (!old) {
+  if (!old && tick_list_may_wait(f.tick)) {
     place(f);
     return;
   }
-  f.lost = std::make_pair(old->tick, old->seq) < last_time_sent_;
+  f.lost = !old || std::make_pair(old->tick, old->seq) < last_time_sent_;
   if (f.lost) {
     f.state = kOverdue;
     open_add(id);
@@ -960,7 +1172,8 @@ int Model::snap_overdue_need(const Event& e) const {
   if (e.cls() == kTime) {
     if (!snap_due(e)) return 0;
     const Filing* old = wiped_filing(e);
-    return old && std::make_pair(old->tick, old->seq) < last_time_sent_ ? 1 : 2;
+    if (!old) return tick_list_may_wait(tick_of_expiry(e.expiry())) ? 2 : 1;
+    return std::make_pair(old->tick, old->seq) < last_time_sent_ ? 1 : 2;
   }
   unsigned ahead = (e.date() - date_) & 0xFFFF;
   if (e.cls() == kGtd && ahead != 0 && ahead < 0x8000) return 0;
@@ -1046,11 +1259,17 @@ uint32_t Model::match_overdue(const Request& q, const std::string& who, uint64_t
   mismatch("unexpected " + who + ": no due snapshot record left to match it" + skipped_note(q.handle, q.gen));
 }
 
-// The fault loses the rest of exactly one list, so the overdue records must
-// all come ahead of every record that went back on the list of its tick.
-void Model::end_overdue_phase(const std::string& who, uint64_t cycle) {
+// The fault loses the rest of exactly one list, so the overdue records of
+// orders the block held must all come ahead of every record that went back
+// on the list of its tick.
+// rise is the cycle in which the first request behind the overdue list was
+// committed, and every overdue list is back in the pool by then.
+void Model::end_overdue_phase(const std::string& who, uint64_t rise) {
   overdue_phase_ = false;
-  if (overdue_held_until_ == kNever) overdue_held_until_ = cycle + params_.latency_max;
+  for (OverdueHold& hold : overdue_holds_) {
+    hold.back_from = std::min(hold.back_from, rise);
+    hold.back_by = std::min(hold.back_by, rise);
+  }
   std::pair<uint64_t, uint64_t> last_time{0, 0};
   bool any_time = false;
   for (size_t i = 0; i < snap_due_.size(); ++i) {
@@ -1062,7 +1281,7 @@ void Model::end_overdue_phase(const std::string& who, uint64_t cycle) {
     if (f.state == kOverdue)
       mismatch(format("lost order %s not requested with the overdue bit before %s", describe(f.id).c_str(),
                       who.c_str()));
-    if (!f.lost || f.cls != kTime) continue;
+    if (!f.lost || f.cls != kTime || !wiped_filing(records_[f.event].event)) continue;
     last_time = std::max(last_time, std::make_pair(f.tick, f.seq));
     any_time = true;
   }
@@ -1265,9 +1484,18 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     Filing& f = filings_[id];
     f.state = kSent;
     f.sent_cycle = cycle;
+    // The overdue list retires with the commit of its last request, and
+    // POOL counts it again one cycle later
+    if (overdue_hold_ >= 0 && !overdue_owed()) {
+      OverdueHold& hold = overdue_holds_[size_t(overdue_hold_)];
+      hold.back_from = std::min(hold.back_from, rise_cycle + 1);
+      bool open = false;
+      for (uint32_t other : snap_due_) open = open || filings_[other].state == kOverdue;
+      if (!open) hold.back_by = std::min(hold.back_by, rise_cycle + 1);
+    }
     return id;
   }
-  if (overdue_phase_ && !fault_) end_overdue_phase(who, cycle);
+  if (overdue_phase_ && !fault_) end_overdue_phase(who, rise_cycle);
 
   int64_t match = -1;
   for (uint32_t id : open_filings_[q.handle]) {
@@ -1472,13 +1700,20 @@ void Model::on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t 
   // holds a place until it is popped
   if (r.possible != kRejected) {
     undo_effect(r);
-    log_occupancy_ = std::min(log_occupancy_ + 1, uint64_t(params_.errlog_depth));
+    for (LogState& state : log_states_) state.level = std::min(state.level + 1, uint64_t(params_.errlog_depth));
+    log_merge();
   }
   r.possible = kRejected;
 }
 
 void Model::final_check(uint64_t cycle) {
   if (overdue_phase_) end_overdue_phase("the end of the test", cycle);
+  // The test ends on a quiet block whose due lists have all retired
+  if (!fault_ && !snapshot_)
+    for (OverdueHold& hold : overdue_holds_) {
+      hold.back_from = std::min(hold.back_from, cycle);
+      hold.back_by = std::min(hold.back_by, cycle);
+    }
   for (; close_head_ < closes_.size(); ++close_head_) {
     CloseList& list = closes_[close_head_];
     if (!list.finished) finish_close(list, cycle, "end of test");
@@ -1504,7 +1739,7 @@ void Model::final_check(uint64_t cycle) {
   for (auto& r : records_)
     if ((r.possible & kRejected) && r.possible != kRejected && !r.logged) r.possible &= ~kRejected;
   for (auto& r : records_)
-    if (r.possible == kRejected && !r.logged && r.epoch == epoch_ && errlog_lost_ == 0)
+    if (r.possible == kRejected && !r.logged && r.epoch == epoch_ && errlog_lost(kNever).hi == 0)
       mismatch("rejected event never logged: ev#" + std::to_string(r.index) + " " + r.event.text() + " " +
                error_name(r.code));
 }

@@ -24,6 +24,11 @@ struct Params {
   int latency_min = 4;
   int latency_max = 64;
   int request_window = 72;
+  // Error log check windows after the event's last beat
+  int log_early = 15;
+  int log_late = 72;
+  int live_log_early = 20;
+  int live_log_late = 77;
 
   uint64_t horizon() const { return 1ull << wheel_bits; }
   int bound_lists() const { return sessions + dates; }
@@ -173,6 +178,9 @@ class Model {
   void final_check(uint64_t cycle);
   CounterView counters() const;
   uint64_t expected_pool() const;
+  // POOL as a read sampling in the given cycle sees it. on_port is the
+  // request whose TVALID is high, which is committed already.
+  Counter pool(uint64_t cycle, const Request* on_port = nullptr) const;
   // Due lists not yet retired (LEVELS 15:8). on_port is the request whose
   // TVALID is high, which is committed although the model has not matched it.
   Counter due_lists(uint64_t cycle, const Request* on_port) const;
@@ -181,9 +189,15 @@ class Model {
   bool enabled() const { return enabled_; }
   uint64_t cur_lo() const { return cur_lo_; }
   uint64_t cur_hi(uint64_t cycle) const;
-  uint64_t log_occupancy() const { return log_occupancy_; }
-  uint64_t errlog_lost() const { return errlog_lost_; }
-  void log_popped() { if (log_occupancy_) --log_occupancy_; }
+  // Error log as a register read sampling in the given cycle sees it
+  Counter errlog_lost(uint64_t cycle) const;
+  Counter log_level(uint64_t cycle) const;
+  // The same once every entry written so far has been checked. Both throw
+  // StimulusError when the log's timing leaves them open.
+  uint64_t errlog_lost() const;
+  uint64_t log_occupancy() const;
+  // access is the first access cycle of the ERRLOG_POP write
+  void log_popped(uint64_t access);
   uint64_t last_event_cycle() const { return last_event_cycle_; }
   uint64_t pending_time_orders() const { return wheel_.size(); }
   uint64_t events_seen() const { return index_; }
@@ -252,6 +266,28 @@ class Model {
     bool ambiguous = false;
   };
 
+  // Entries go into one chain per place they are found in, and each chain
+  // is written in event order: codes decided at the head of the skid queue,
+  // HANDLE_LIVE from the list pipeline and the event that met an
+  // uncorrectable word.
+  enum LogChain { kChainQueue, kChainLive, kChainHit, kChains };
+  struct LogEntry {
+    uint64_t early = 0, late = 0;
+  };
+  // One way the checks may have fallen against the pops so far
+  struct LogState {
+    uint64_t level = 0;
+    uint64_t lost_lo = 0, lost_hi = 0;
+    size_t checked[kChains] = {};
+  };
+
+  // A pool list out as the overdue list of a rebuild. POOL may count it
+  // again from back_from on and surely does from back_by on.
+  struct OverdueHold {
+    bool queued = false;
+    uint64_t back_from = kNever, back_by = kNever;
+  };
+
   void process(const Event& event, uint64_t cycle, uint64_t index);
   Check check_rules(const Event& event, uint64_t cycle);
   Check check_time(uint64_t tick, uint64_t cycle);
@@ -259,7 +295,12 @@ class Model {
   void free_lists(uint64_t cycle, int64_t& lo, int64_t& hi) const;
   int snap_overdue_need(const Event& event) const;
   bool time_key_ok(uint64_t tick, uint32_t key, uint64_t cycle) const;
-  void count_log_entry();
+  void count_log_entry(const EventRecord& record, LogChain chain);
+  void log_settle(uint64_t cycle);
+  void log_merge();
+  void log_bounds(uint64_t cycle, bool level, Counter& out) const;
+  size_t overdue_owed() const;
+  int overdue_state(const OverdueHold& hold, uint64_t cycle, const Request* on_port) const;
   void undo_effect(EventRecord& record);
   void apply(EventRecord& record);
   uint32_t new_filing(const Event& event, unsigned cls, uint64_t event_index);
@@ -290,7 +331,8 @@ class Model {
   uint32_t match_overdue(const Request& request, const std::string& who, uint64_t cycle);
   const Filing* wiped_filing(const Event& event) const;
   bool snap_due(const Event& event) const;
-  void end_overdue_phase(const std::string& who, uint64_t cycle);
+  bool tick_list_may_wait(uint64_t tick) const;
+  void end_overdue_phase(const std::string& who, uint64_t rise);
   std::string skipped_note(unsigned handle, unsigned gen) const;
   [[noreturn]] void mismatch(const std::string& text) const;
 
@@ -321,7 +363,11 @@ class Model {
   bool overdue_phase_ = false;
   uint64_t overdue_sent_ = 0;
   bool overdue_list_ = false;
-  uint64_t overdue_held_until_ = 0;
+  bool overdue_kept_ = false;
+  bool snapshot_fault_ = false;
+  int overdue_hold_ = -1;
+  std::vector<OverdueHold> overdue_holds_;
+  std::vector<uint64_t> due_ticks_;
 
   // Refiled orders that may be requested again, by handle
   std::map<unsigned, uint32_t> repop_of_handle_;
@@ -359,8 +405,8 @@ class Model {
   size_t close_head_ = 0;
 
   uint64_t dropped_hi_ = 0;
-  uint64_t log_occupancy_ = 0;
-  uint64_t errlog_lost_ = 0;
+  std::vector<LogEntry> log_chains_[kChains];
+  std::vector<LogState> log_states_;
 };
 
 }  // namespace mg

@@ -966,6 +966,211 @@ void fault_log() {
   expect(b.model.errlog_lost() == 2, "entries behind the hit event are lost");
 }
 
+// Error log check windows against pops
+
+bool counted(const Counter& c, uint64_t lo, uint64_t hi) {
+  if (c.lo == lo && c.hi == hi) return true;
+  std::printf("  got %s, expected %lu..%lu\n", c.text().c_str(), (unsigned long)lo, (unsigned long)hi);
+  return false;
+}
+
+// A full log, then one entry with its last beat at t and a pop set up at t + k
+Counter lost_after_pop(bool live, uint64_t k) {
+  Bench b;
+  uint64_t t0 = b.now_tick();
+  if (live) b.send(Event::time_order(kInsert, 7, 1, expiry_at(t0 + 500)));
+  for (int n = 0; n < 16; ++n) b.send(Event::raw(0));
+  b.run(100);
+  const EventRecord* r = b.send(live ? Event::time_order(kInsert, 7, 2, expiry_at(t0 + 600)) : Event::raw(0));
+  uint64_t t = r->cycle;
+  b.model.log_popped(t + k + 1);
+  b.run(200);
+  return b.model.errlog_lost(b.cycle);
+}
+
+void errlog_windows() {
+  expect(counted(lost_after_pop(false, 14), 0, 0), "pop set up at t+14 is seen by a queue-head entry");
+  expect(counted(lost_after_pop(false, 15), 0, 1), "pop set up at t+15 is inside the window");
+  expect(counted(lost_after_pop(false, 71), 0, 1), "pop set up at t+71 is inside the window");
+  expect(counted(lost_after_pop(false, 72), 1, 1), "pop set up at t+72 comes after the window");
+  expect(counted(lost_after_pop(true, 19), 0, 0), "pop set up at t+19 is seen by HANDLE_LIVE");
+  expect(counted(lost_after_pop(true, 20), 0, 1), "pop set up at t+20 is inside the HANDLE_LIVE window");
+  expect(counted(lost_after_pop(true, 76), 0, 1), "pop set up at t+76 is inside the HANDLE_LIVE window");
+  expect(counted(lost_after_pop(true, 77), 1, 1), "pop set up at t+77 comes after the HANDLE_LIVE window");
+
+  // The worked example of the specification, t = 100 and 102 there
+  for (uint64_t setup : {10u, 25u}) {
+    Bench b;
+    uint64_t t0 = b.now_tick();
+    b.send(Event::time_order(kInsert, 7, 1, expiry_at(t0 + 500)));
+    for (int n = 0; n < 16; ++n) b.send(Event::raw(0));
+    b.run(100);
+    uint64_t t = b.send(Event::raw(0))->cycle;
+    b.send(Event::time_order(kInsert, 7, 2, expiry_at(t0 + 600)));
+    b.model.log_popped(t + setup + 1);
+    b.run(200);
+    if (setup == 10) {
+      expect(counted(b.model.errlog_lost(b.cycle), 1, 1), "pop before both windows keeps the OPCODE entry");
+      expect(counted(b.model.log_level(b.cycle), 16, 16), "the log is full again");
+    } else {
+      expect(counted(b.model.errlog_lost(b.cycle), 1, 2), "pop inside both windows loses one or two");
+      expect(counted(b.model.log_level(b.cycle), 15, 16), "the pop freed a slot that may stay free");
+    }
+  }
+
+  // Reads inside the window of an entry that meets a full log
+  Bench c;
+  for (int n = 0; n < 16; ++n) c.send(Event::raw(0));
+  c.run(100);
+  uint64_t t = c.send(Event::raw(0))->cycle;
+  expect(counted(c.model.errlog_lost(t + 15), 0, 0), "no entry checked before t+15");
+  expect(counted(c.model.errlog_lost(t + 16), 0, 1), "CNT_ERRLOG_LOST open inside the window");
+  expect(counted(c.model.errlog_lost(t + 73), 1, 1), "the entry is lost once its window has closed");
+
+  // A pop of an empty log does nothing
+  Bench d;
+  d.model.log_popped(d.cycle + 1);
+  d.run(10);
+  for (int n = 0; n < 17; ++n) d.send(Event::raw(0));
+  d.run(100);
+  expect(d.model.log_occupancy() == 16 && d.model.errlog_lost() == 1, "pop of an empty log frees nothing");
+
+  // A HANDLE_LIVE entry may follow the entry of a younger event
+  Bench e;
+  uint64_t t0 = e.now_tick();
+  e.send(Event::time_order(kInsert, 9, 1, expiry_at(t0 + 500)));
+  Event live = Event::time_order(kInsert, 9, 2, expiry_at(t0 + 600));
+  uint64_t live_index = e.send(live)->index;
+  uint64_t younger = e.send(Event::raw(0x0Fu))->index;
+  e.run(200);
+  auto info = [](const Event& ev, unsigned code) {
+    return uint32_t(1u << 31 | code << 24 | ev.opcode() << 16 | ev.cls() << 12 | ev.session() << 8 | ev.gen());
+  };
+  auto order = [](const Event& ev) { return uint32_t(ev.date() << 16 | ev.handle()); };
+  Event raw = Event::raw(0x0Fu);
+  expect(!throws_mismatch([&] {
+           e.model.on_log_entry(younger, kErrOpcode, info(raw, kErrOpcode), order(raw));
+           e.model.log_popped(e.cycle + 1);
+           e.run(3);
+           e.model.on_log_entry(live_index, kErrHandleLive, info(live, kErrHandleLive), order(live));
+           e.model.log_popped(e.cycle + 1);
+         }),
+         "HANDLE_LIVE entry behind a younger OPCODE entry");
+}
+
+// The overdue list stays out of the pool until it retires
+void overdue_pool() {
+  auto faulted = [](Bench& b) {
+    b.model.enter_fault(b.cycle);
+    b.model.note_cur_at_least(b.model.cur_lo(), b.cycle);
+    b.model.rebuild_request(b.cycle);
+    b.run(1000);
+    b.model.rebuild_ready(b.cycle);
+  };
+  Bench b;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 500)));
+  b.run(100);
+  faulted(b);
+  expect(counted(b.model.pool(b.cycle), 24, 24), "POOL before SNAP_BEGIN");
+  b.send(Event::raw(kSnapBegin));
+  expect(counted(b.model.pool(b.cycle), 23, 23), "POOL one less during the snapshot");
+  b.send(Event::order(kSnapOrder, 1, 1, kTime, expiry_at(t0 + 500), 0, 0));
+  b.send(Event::order(kSnapOrder, 2, 1, kTime, expiry_at(t0 - 5), 0, 0));
+  b.send(Event::order(kSnapOrder, 3, 1, kTime, expiry_at(t0 - 3), 0, 0));
+  expect(counted(b.model.due_lists(b.cycle, nullptr), 0, 0), "LEVELS leaves the overdue list out in the snapshot");
+  b.send(Event::raw(kSnapEnd));
+  b.run(100);
+  expect(counted(b.model.pool(b.cycle), 23, 23), "POOL one less after SNAP_END");
+  expect(counted(b.model.due_lists(b.cycle, nullptr), 1, 1), "LEVELS counts the overdue list after SNAP_END");
+  b.request(2, 1, kTime, uint32_t(t0 - 5), true);
+  b.run(10);
+  Request last{1, kTime, 1, 3, 1, uint32_t(t0 - 3)};
+  expect(counted(b.model.pool(b.cycle), 23, 23), "POOL one less with an overdue record owed");
+  expect(counted(b.model.pool(b.cycle, &last), 23, 24), "the last overdue request on the port");
+  b.request(3, 1, kTime, uint32_t(t0 - 3), true);
+  expect(counted(b.model.pool(b.cycle), 23, 23), "POOL one less in the cycle of the last commit");
+  expect(counted(b.model.pool(b.cycle + 1), 24, 24), "POOL counts the list a cycle after it retires");
+  expect(counted(b.model.due_lists(b.cycle, nullptr), 0, 0), "LEVELS drops the retired overdue list");
+  expect(final_passes(b) && b.model.expected_pool() == 24, "overdue list back at the end");
+
+  // An empty overdue list returns before the first request is committed
+  Bench c;
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 3)));
+  c.run(100);
+  faulted(c);
+  c.send(Event::raw(kSnapBegin));
+  c.send(Event::order(kSnapOrder, 1, 1, kTime, expiry_at(t0 + 3), 0, 0));
+  c.send(Event::raw(kSnapEnd));
+  c.run(100);
+  expect(counted(c.model.pool(c.cycle), 23, 24), "an empty overdue list may be back after SNAP_END");
+  c.jump((t0 + 3) * kNsPerTick);
+  c.model.note_cur_at_least(t0 + 3, c.cycle);
+  c.request(1, 1, kTime, uint32_t(t0 + 3));
+  expect(counted(c.model.pool(c.cycle), 24, 24), "the empty overdue list is back by the first request");
+
+  // A fault during the snapshot keeps the list for the next rebuild
+  Bench d;
+  d.run(100);
+  faulted(d);
+  d.send(Event::raw(kSnapBegin));
+  d.run(100);
+  d.model.enter_fault(d.cycle);
+  d.model.rebuild_request(d.cycle);
+  d.run(1000);
+  d.model.rebuild_ready(d.cycle);
+  expect(counted(d.model.pool(d.cycle), 23, 23), "the kept overdue list stays out");
+  d.send(Event::raw(kSnapBegin));
+  expect(d.model.overdue_list() && counted(d.model.pool(d.cycle), 23, 23), "the second SNAP_BEGIN takes no list");
+  d.send(Event::raw(kSnapEnd));
+  expect(final_passes(d) && d.model.expected_pool() == 24, "the kept list returns after the second rebuild");
+}
+
+// A duplicate record that needs the overdue list
+void snap_duplicate() {
+  Bench b;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 7, 1, expiry_at(t0 + 100)));
+  b.run(100);
+  b.model.enter_fault(b.cycle);
+  b.model.note_cur_at_least(b.model.cur_lo(), b.cycle);
+  b.model.rebuild_request(b.cycle);
+  b.run(1000);
+  b.model.rebuild_ready(b.cycle);
+  b.send(Event::raw(kSnapBegin));
+  expect_code(b, Event::order(kSnapOrder, 7, 1, kTime, expiry_at(t0 + 100), 0, 0), 0, "first record back on the wheel");
+  expect_code(b, Event::order(kSnapOrder, 7, 2, kTime, expiry_at(t0 - 5), 0, 0), kErrHandleLive,
+              "duplicate due record with an overdue list");
+  b.send(Event::raw(kSnapEnd));
+  b.run(100);
+  expect(throws_mismatch([&] { b.request(7, 2, kTime, uint32_t(t0 - 5), true); }), "no request for the duplicate");
+
+  Bench c;
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 7, 1, expiry_at(t0 + 100)));
+  c.run(100);
+  c.model.enter_fault(c.cycle);
+  c.model.note_cur_at_least(c.model.cur_lo(), c.cycle);
+  for (unsigned round = 0; round < 3; ++round) {
+    for (unsigned k = 0; k < 8; ++k) c.send(Event::close(k));
+    c.send(Event::roll(round + 1, 4));
+  }
+  c.model.rebuild_request(c.cycle);
+  c.run(1000);
+  c.model.rebuild_ready(c.cycle);
+  c.send(Event::raw(kSnapBegin));
+  expect(!c.model.overdue_list(), "no overdue list from an empty pool");
+  expect_code(c, Event::order(kSnapOrder, 7, 1, kTime, expiry_at(t0 + 100), 0, 0), 0, "first record back on the wheel");
+  expect_code(c, Event::order(kSnapOrder, 7, 2, kTime, expiry_at(t0 - 5), 0, 0), kErrSnapMisplaced,
+              "duplicate due record without an overdue list");
+  expect_code(c, Event::order(kSnapOrder, 8, 1, kTime, expiry_at(t0 - 5), 0, 0), kErrSnapMisplaced,
+              "due record of a tick with no waiting list");
+  c.send(Event::raw(kSnapEnd));
+  c.run(100);
+  expect(throws_mismatch([&] { c.request(7, 2, kTime, uint32_t(t0 - 5)); }), "no request for the turned-away record");
+}
+
 void time_keys() {
   Model m;
   const uint64_t h = 1ull << 26, cur = 3 * h + 1000;
@@ -986,7 +1191,8 @@ int main() {
       {"rebuild", rebuild}, {"rebuild_close", rebuild_close}, {"close_ticks", close_ticks},
       {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
       {"kept_lists", kept_lists}, {"due_lists", due_lists}, {"pool_empty_snapshot", pool_empty_snapshot},
-      {"fault_log", fault_log}, {"time_keys", time_keys}};
+      {"fault_log", fault_log}, {"time_keys", time_keys}, {"errlog_windows", errlog_windows},
+      {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate}};
   for (auto& test : tests) {
     int before = failures;
     try {

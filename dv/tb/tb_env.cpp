@@ -446,7 +446,7 @@ void Env::write(uint32_t addr, uint32_t value) {
   } else if (addr == MG_GTD_IRQ_ENABLE) {
     irq_enable_ = value & 0x7F;
   } else if (addr == MG_GTD_ERRLOG_POP) {
-    model.log_popped();
+    model.log_popped(at);
   }
 }
 
@@ -682,7 +682,10 @@ void Env::check_counters() {
   check_exact(MG_GTD_CNT_STALE_REJECTS, stale_rejects);
   check_exact(MG_GTD_CNT_PROTOCOL, protocol_errors);
   check_range(MG_GTD_CNT_DROPPED, view.dropped);
-  check_exact(MG_GTD_CNT_ERRLOG_LOST, model.errlog_lost());
+  uint32_t lost = read(MG_GTD_CNT_ERRLOG_LOST);
+  mg::Counter lost_expect = model.errlog_lost(apb_access_at_);
+  if (!lost_expect.contains(lost))
+    throw Fail(format("CNT_ERRLOG_LOST = %u, model expects %s", lost, lost_expect.text().c_str()));
   if (!errors_injected) check_exact(MG_GTD_CNT_CORRECTED, 0);
   if (faults_injected) {
     if (!read(MG_GTD_CNT_UNCORRECTABLE)) throw Fail("CNT_UNCORRECTABLE = 0 after a FAULT");
