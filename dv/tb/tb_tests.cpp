@@ -15,6 +15,7 @@ void test_framing_before_enable(Env& env);
 void test_levels_drain(Env& env);
 void test_levels_during_drain(Env& env);
 void test_cover_window_full(Env& env);
+void test_errlog_timing(Env& env);
 
 // tb_tests_traffic.cpp
 void test_mix_basic(Env& env);
@@ -40,6 +41,7 @@ void test_amend_then_stale_cancel(Env& env);
 void test_accept_amend_behind(Env& env);
 void test_accept_refiled_second(Env& env);
 void test_pair_fault_hold(Env& env);
+void test_pair_fault_hold_insert(Env& env);
 
 // tb_tests_reuse.cpp
 void test_reuse_after_accept(Env& env);
@@ -113,6 +115,8 @@ void test_overdue_pair(Env& env);
 void test_overdue_sparse_grant(Env& env);
 void test_overdue_sparse_stretch(Env& env);
 void test_overdue_sparse_rare(Env& env);
+void test_overdue_pool_return(Env& env);
+void test_snap_duplicate_overdue(Env& env);
 
 // tb_tests_scrub.cpp
 void test_scrub_count(Env& env);
@@ -242,6 +246,10 @@ const std::vector<TestEntry>& test_registry() {
       {"perf_rebuild_close", test_perf_rebuild_close, false, 1100000},
       {"reuse_ahead_of_unlink", test_reuse_ahead_of_unlink, false, 1500000},
       {"pair_fault_hold", test_pair_fault_hold, false, 2000000},
+      {"errlog_timing", test_errlog_timing, false, 400000},
+      {"overdue_pool_return", test_overdue_pool_return, false, 600000},
+      {"snap_duplicate_overdue", test_snap_duplicate_overdue, false, 600000},
+      {"pair_fault_hold_insert", test_pair_fault_hold_insert, false, 2500000},
   };
   return tests;
 }

@@ -484,4 +484,107 @@ void test_levels_during_drain(Env& env) {
                       first_miss.c_str()));
 }
 
+namespace {
+
+enum class Probe { kOpcode, kFraming, kHandleLive };
+
+const char* probe_name(Probe probe) {
+  switch (probe) {
+    case Probe::kOpcode: return "OPCODE";
+    case Probe::kFraming: return "FRAMING";
+    default: return "HANDLE_LIVE";
+  }
+}
+
+}  // namespace
+
+// A full log on an idle block, one rejected event with its last beat at t and
+// one ERRLOG_POP set up at t + k. A pop before the entry's window is seen, one
+// after it is not, and inside the window either outcome is allowed. The idle
+// block checks the entry in the first cycle of its window.
+void test_errlog_timing(Env& env) {
+  start(env, 0);
+  env.set_event_gap(2, 2);
+  const unsigned live = 300;
+  insert_time(env, live, safe_tick(env) + 5000);
+  env.wait_events_sent();
+  env.run(100);
+  const mg::Params& params = env.model.params();
+
+  struct Sweep {
+    Probe probe;
+    std::vector<uint64_t> setups;
+  };
+  const Sweep sweeps[] = {
+      {Probe::kOpcode, {8, 12, 13, 14, 15, 16, 17, 20, 40, 70, 71, 72, 73, 80}},
+      {Probe::kFraming, {13, 14, 15, 16, 71, 72, 73}},
+      {Probe::kHandleLive, {12, 18, 19, 20, 21, 22, 40, 75, 76, 77, 78, 85}},
+  };
+  std::string idle_misses;
+  unsigned rounds = 0, kept = 0;
+  for (const Sweep& sweep : sweeps)
+    for (uint64_t k : sweep.setups) {
+      bool handle_live = sweep.probe == Probe::kHandleLive;
+      uint64_t early = uint64_t(handle_live ? params.live_log_early : params.log_early);
+      uint64_t late = uint64_t(handle_live ? params.live_log_late : params.log_late);
+      std::string name = format("%s, pop set up at t+%" PRIu64, probe_name(sweep.probe), k);
+
+      // Full log
+      for (unsigned n = 0; n < 16; ++n) env.send(Event::raw(0x100ull * n));
+      env.wait_events_sent();
+      env.run(100);
+      expect_reg(env, MG_GTD_ERRLOG_LEVEL, 16, "ERRLOG_LEVEL before the event under test");
+      env.write(MG_GTD_IRQ_STATUS, MG_GTD_IRQ_ERRLOG | MG_GTD_IRQ_ERRLOG_LOST);
+      uint32_t lost_before = env.read(MG_GTD_CNT_ERRLOG_LOST);
+
+      // Event under test and the pop
+      uint64_t seen = env.model.events_seen();
+      if (sweep.probe == Probe::kOpcode) {
+        env.send(Event::raw(0x0Eu | uint64_t(rounds) << 8));
+      } else if (sweep.probe == Probe::kFraming) {
+        env.send_beat(Event::close(1).beat0, true);
+      } else {
+        unsigned gen = (env.book.find(live)->gen + 1 + rounds % 200) & 0xFF;
+        env.send(Event::time_order(mg::kInsert, live, gen, expiry_in(env, safe_tick(env) + 6000)));
+      }
+      env.wait_until([&] { return env.model.events_seen() > seen; }, 200, name + ": the event under test");
+      const mg::EventRecord& r = env.model.record(seen);
+      unsigned code = handle_live ? mg::kErrHandleLive : sweep.probe == Probe::kFraming ? mg::kErrFraming : mg::kErrOpcode;
+      if (r.possible != mg::kRejected || r.code != code)
+        throw Fail(format("%s: the model does not reject %s with %s", name.c_str(), r.event.text().c_str(),
+                          mg::error_name(code)));
+      uint64_t setup = r.cycle + k;
+      if (env.cycle() > setup) throw Fail(name + ": the pop cannot be set up in time");
+      env.run(setup - env.cycle());
+      env.write(MG_GTD_ERRLOG_POP, 1);
+      if (env.apb_access_cycle() != setup + 1) throw Fail(name + ": the pop was not set up where the test put it");
+      env.run(late + 40);
+
+      // Count, level and interrupt bits agree with each other and with the rule
+      uint32_t lost = env.read(MG_GTD_CNT_ERRLOG_LOST);
+      mg::Counter lost_expect = env.model.errlog_lost(env.apb_access_cycle());
+      uint32_t level = env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F;
+      mg::Counter level_expect = env.model.log_level(env.apb_access_cycle());
+      uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+      uint32_t rise = lost - lost_before;
+      if (!lost_expect.contains(lost) || !level_expect.contains(level))
+        throw Fail(format("%s: CNT_ERRLOG_LOST %u and ERRLOG_LEVEL %u, model expects %s and %s", name.c_str(), lost,
+                          level, lost_expect.text().c_str(), level_expect.text().c_str()));
+      if (rise > 1 || level != 16 - rise)
+        throw Fail(format("%s: CNT_ERRLOG_LOST rose by %u with ERRLOG_LEVEL %u", name.c_str(), rise, level));
+      bool lost_bit = irq & MG_GTD_IRQ_ERRLOG_LOST, logged_bit = irq & MG_GTD_IRQ_ERRLOG;
+      if (lost_bit != (rise == 1) || logged_bit != (rise == 0))
+        throw Fail(format("%s: IRQ_STATUS = 0x%x with CNT_ERRLOG_LOST up by %u", name.c_str(), irq, rise));
+      if (k < early && rise) throw Fail(name + ": the entry was lost, but the pop came before its window");
+      if (k >= late && !rise) throw Fail(name + ": the entry was kept, but the pop came after its window");
+      if ((rise == 0) != (k < early)) idle_misses += format(" t+%" PRIu64 " %s;", k, rise ? "lost" : "kept");
+      kept += rise == 0;
+      ++rounds;
+      env.drain_errlog();
+    }
+  env.info(format("%u rounds, the entry kept in %u", rounds, kept));
+  if (!idle_misses.empty()) throw Fail("idle block, entries not checked at the start of their window:" + idle_misses);
+  env.final_checks();
+}
+
 }  // namespace tb

@@ -724,4 +724,73 @@ void test_pair_fault_hold(Env& env) {
   env.final_checks();
 }
 
+
+// The same hold behind the first half of a reusing INSERT. The book accepts
+// the first request of an order that an AMEND refiled, and the INSERT that
+// reuses its handle is issued as an UNLINK and LINK pair. A CANCEL that meets
+// a double-bit error goes gap cycles ahead of the INSERT, and the accept is
+// taken with the INSERT's last beat, the latest the contract allows.
+void test_pair_fault_hold_insert(Env& env) {
+  start(env, 100);
+  env.book.timing = {2, 4, false};
+  uint64_t far = safe_tick(env) + 2000;
+  for (unsigned h = 0; h < 40; ++h) insert_time(env, h, far + env.rng() % 500);
+  env.wait_events_sent();
+  env.run(200);
+  Watch watch;
+  watch.attach(env);
+
+  uint32_t met = 0;
+  for (unsigned gap = 2; gap <= 12; ++gap) {
+    unsigned victim = gap, reused = 200 + gap;
+    std::string name = format("gap %u", gap);
+
+    // The first request of h is out when the AMEND refiles it
+    watch.follow(reused);
+    env.book.hold(reused);
+    uint64_t tick = safe_tick(env) + 2;
+    insert_time(env, reused, tick);
+    env.wait_events_sent();
+    uint64_t at = env.jump_time(tick * kNsPerTick + 1);
+    env.run(at - env.cycle());
+    env.wait_until([&] { return watch.requests.size() == 1; }, 4000, name + ": the first request of h");
+    mg::Request first = watch.requests[0].second;
+    env.send(env.book.amend(reused, far_time(env, far + 600 + env.rng() % 500)));
+    env.wait_events_sent();
+    env.run(20);
+
+    // CANCEL at C + 2, accept and INSERT at C + 2 + gap
+    uint32_t before = pair_holds(env);
+    corrupt(env, Ram::kInfo, victim);
+    int64_t hit = int64_t(env.model.events_seen());
+    env.set_event_gap(gap, gap);
+    uint64_t queued = env.cycle();
+    uint64_t reuse_last = queued + 2 + gap;
+    env.send(env.book.cancel(victim, false, env.cycle()));
+    env.book.remove(reused, reuse_last);
+    env.send(env.book.insert_time(reused, expiry_in(env, far + 600 + env.rng() % 500), reuse_last));
+    env.inject_reply(reply_word(first, true), reuse_last - queued);
+    env.wait_events_sent();
+    env.set_event_gap(2, 2);
+    const mg::EventRecord& cancel = env.model.record(size_t(hit));
+    const mg::EventRecord& insert = env.model.record(size_t(hit) + 1);
+    if (cancel.event.opcode() != mg::kCancel || insert.event.opcode() != mg::kInsert || insert.cycle != reuse_last)
+      throw Fail(format("%s: ev#%" PRId64 " and the next are not the CANCEL of h=%u and the INSERT at cycle %" PRIu64,
+                        name.c_str(), hit, victim, reuse_last));
+    if (watch.replies.size() != 1 || watch.replies[0].first != reuse_last)
+      throw Fail(format("%s: the accept was not taken at cycle %" PRIu64, name.c_str(), reuse_last));
+    wait_fault(env, 4000, kReadNothing, kAnySource, hit);
+    env.run(100);
+    uint32_t holds = pair_holds(env) - before;
+    met += holds;
+    env.info(format("%s: the pair lock met the fault hold in %u cycles", name.c_str(), holds));
+    rebuild(env, Clearing::kUnchecked);
+    env.drain_errlog();
+    env.check_counters();
+  }
+  detach(env);
+  if (!met) throw Fail("no reusing INSERT had its UNLINK half granted in the cycle of the fault result");
+  env.final_checks();
+}
+
 }  // namespace tb

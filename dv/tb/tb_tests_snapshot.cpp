@@ -65,6 +65,30 @@ void expect_logged(Env& env, uint64_t index, unsigned code, const char* what) {
                       mg::error_name(code)));
 }
 
+// POOL and LEVELS at a read, against the model and the values the test expects
+void expect_pool(Env& env, uint32_t pool, int due, const std::string& what) {
+  mg::Request port = mg::Request::decode(env.waiting_data());
+  const mg::Request* on_port = env.request_waiting() ? &port : nullptr;
+  uint32_t read = env.read(MG_GTD_POOL);
+  mg::Counter expect = env.model.pool(env.apb_access_cycle(), on_port);
+  if (read != pool || !expect.contains(read))
+    throw Fail(format("%s: POOL = %u, expected %u, model %s", what.c_str(), read, pool, expect.text().c_str()));
+  if (due < 0) return;
+  uint32_t levels = env.read(MG_GTD_LEVELS);
+  mg::Counter lists = env.model.due_lists(env.apb_access_cycle(), on_port);
+  if (MG_GTD_LEVELS_DUE(levels) != unsigned(due) || !lists.contains(MG_GTD_LEVELS_DUE(levels)))
+    throw Fail(format("%s: LEVELS = 0x%x with %u due lists, expected %d, model %s", what.c_str(), levels,
+                      MG_GTD_LEVELS_DUE(levels), due, lists.text().c_str()));
+}
+
+// One grant, then the wait for the next request to rise
+void grant_one(Env& env) {
+  env.set_grant(Grant::kAlways);
+  env.step();
+  env.set_grant(Grant::kOff);
+  env.step();
+}
+
 std::vector<unsigned> handles_from(const RequestLog& log, size_t first) {
   std::vector<unsigned> handles;
   for (size_t i = first; i < log.seen.size(); ++i) handles.push_back(log.seen[i].second.handle);
@@ -766,6 +790,158 @@ void test_rebuild_overdue_key(Env& env) {
   if (!misses.empty()) throw Fail("request keys after the rebuild with cur " + std::to_string(cur) + ":" + misses);
   env.final_checks();
   env.info(format("cur %" PRIu64 " at the fault, %zu requests", cur, log.seen.size()));
+}
+
+// The overdue list is out of the pool from SNAP_BEGIN until the request of
+// its last record is committed, which is when its TVALID rises, so the grant
+// is held back to look at each step. Time stands still, so three records
+// behind cur that the block never held are overdue. In the second round no
+// record is overdue, and the empty list is back before the first request
+// after the rebuild is committed.
+void test_overdue_pool_return(Env& env) {
+  start(env, 0);
+  sync_cur(env, 32);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+  const uint32_t free = uint32_t(env.model.expected_pool());
+
+  for (unsigned round = 0; round < 2; ++round) {
+    bool overdue = round == 0;
+    uint64_t cur = env.model.cur_lo();
+    unsigned victim = 90 + round;
+    insert_time(env, victim, cur + 5000);
+    uint64_t due = cur + 3;
+    if (!overdue) insert_time(env, 40, due);
+    std::vector<unsigned> late;
+    for (unsigned k = 0; overdue && k < 3; ++k) {
+      unsigned h = 60 + k;
+      BookOrder order;
+      order.gen = env.book.next_gen(h);
+      order.cls = mg::kTime;
+      order.expiry = expiry_in(env, cur - 2 - k);
+      env.book.add(h, order);
+      late.push_back(h);
+    }
+    env.wait_events_sent();
+    env.run(200);
+    expect_pool(env, free, 0, "before the fault");
+
+    strike_known(env, victim, env.book.cancel(victim, false, env.cycle()), kFrontEnd);
+    request_rebuild(env, Clearing::kUnchecked);
+    wait_rebuild_ready(env, 150000, Clearing::kReady, 8);
+    env.drain_errlog();
+    wait_answered(env, Port::kEmpty, 20000);
+    expect_pool(env, free, -1, "before SNAP_BEGIN");
+
+    env.set_grant(Grant::kOff);
+    env.send(Event::raw(mg::kSnapBegin));
+    env.wait_events_sent();
+    env.wait_until([&] { return env.read(MG_GTD_STATUS) & MG_GTD_STATUS_SNAPSHOT; }, 400, "STATUS.SNAPSHOT");
+    expect_pool(env, free - 1, 0, "during the snapshot");
+    size_t mark = log.seen.size();
+    send_records(env, env.book.snapshot());
+    wait_recovered(env, 400000, 4);
+
+    if (overdue) {
+      for (size_t k = 0; k < late.size(); ++k) {
+        if (k) grant_one(env);
+        env.wait_until([&] { return env.request_waiting(); }, 2000, format("overdue request %zu on the port", k));
+        env.run(8);
+        mg::Request q = mg::Request::decode(env.waiting_data());
+        if (!q.overdue || q.handle != late[k])
+          throw Fail(format("request %zu after the rebuild is h=%u od=%u, expected overdue h=%u", k, q.handle,
+                            q.overdue, late[k]));
+        bool last = k + 1 == late.size();
+        expect_pool(env, last ? free : free - 1, last ? 0 : 1,
+                    format("overdue request %zu of %zu waiting for the grant", k + 1, late.size()));
+      }
+    } else {
+      uint64_t at = env.jump_time(due * kNsPerTick + 1);
+      env.run(at - env.cycle());
+      env.wait_until([&] { return env.request_waiting(); }, 4000, "the first request after the rebuild");
+      env.run(8);
+      mg::Request q = mg::Request::decode(env.waiting_data());
+      if (q.overdue || q.handle != 40)
+        throw Fail(format("first request after the rebuild is h=%u od=%u, expected h=40", q.handle, q.overdue));
+      expect_pool(env, free, 0, "first request after the rebuild waiting for the grant");
+    }
+
+    env.set_grant(Grant::kAlways);
+    wait_answered(env, Port::kEmpty, 20000);
+    env.run(200);
+    expect_pool(env, free, 0, "after the overdue list");
+    if (log.seen.size() - mark != (overdue ? late.size() : 1))
+      throw Fail(format("round %u: %zu requests after the rebuild", round, log.seen.size() - mark));
+  }
+  env.final_checks();
+}
+
+// A second record for a handle that an earlier record of the snapshot made
+// live, with a tick behind cur whose due list no longer waits. It needs the
+// overdue list, so it is HANDLE_LIVE when the pool has a list at SNAP_BEGIN
+// and SNAP_MISPLACED when three rounds of CLOSEs and a ROLL in FAULT have
+// emptied it. No request is sent for it either way.
+void test_snap_duplicate_overdue(Env& env) {
+  const unsigned first = 50;
+  start(env, 0, first);
+  sync_cur(env, 32);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+
+  for (bool empty : {false, true}) {
+    const char* what = empty ? "pool empty at SNAP_BEGIN" : "free pool list at SNAP_BEGIN";
+    uint64_t cur = env.model.cur_lo();
+    unsigned h = empty ? 8 : 7, victim = empty ? 91 : 90;
+    uint64_t ahead = cur + 40;
+    insert_time(env, h, ahead);
+    insert_time(env, victim, cur + 5000);
+    env.wait_events_sent();
+    env.run(200);
+    env.drain_errlog();
+
+    strike_known(env, victim, env.book.cancel(victim, false, env.cycle()), kFrontEnd);
+    request_rebuild(env, Clearing::kUnchecked);
+    for (unsigned round = 0; empty && round < 3; ++round) {
+      for (unsigned b = 0; b < 8; ++b) env.send(Event::close(b));
+      env.send(Event::roll((env.model.date() + 1) & 0xFFFF, round));
+      env.wait_events_sent();
+      env.run(100);
+    }
+    wait_rebuild_ready(env, 150000, Clearing::kReady, 8);
+    env.drain_errlog();
+    expect_pool(env, empty ? 0 : uint32_t(env.model.expected_pool()), -1, format("%s, before SNAP_BEGIN", what));
+
+    // The book's own record first, then the duplicate
+    wait_answered(env, Port::kEmpty, 20000);
+    env.send(Event::raw(mg::kSnapBegin));
+    auto orders = env.book.snapshot();
+    for (const auto& entry : orders) env.send(env.book.snapshot_record(entry.first, entry.second));
+    unsigned gen = (env.book.find(h)->gen + 1) & 0xFF;
+    env.send(Event::order(mg::kSnapOrder, h, gen, mg::kTime, expiry_in(env, cur - 3), 0, 0));
+    uint64_t duplicate = env.model.events_seen() + 1 + orders.size();
+    env.send(Event::raw(mg::kSnapEnd));
+    wait_recovered(env, 400000, 8);
+    env.run(200);
+    env.drain_errlog();
+    if (env.model.overdue_list() == empty) throw Fail(format("%s: the model has the wrong overdue list", what));
+    expect_logged(env, duplicate, empty ? mg::kErrSnapMisplaced : mg::kErrHandleLive,
+                  format("%s, duplicate record", what).c_str());
+
+    size_t mark = log.seen.size();
+    step_to(env, ahead + 1);
+    env.run(400);
+    for (size_t k = mark; k < log.seen.size(); ++k) {
+      const mg::Request& q = log.seen[k].second;
+      if (q.handle == h && q.gen == gen) throw Fail(format("%s: request for the duplicate record", what));
+      if (q.overdue) throw Fail(format("%s: overdue request for h=%u", what, q.handle));
+    }
+    if (log.seen.size() != mark + 1 || log.seen[mark].second.handle != h || log.seen[mark].second.key != ahead)
+      throw Fail(format("%s: %zu requests after the rebuild, expected the first record of h=%u", what,
+                        log.seen.size() - mark, h));
+  }
+  env.final_checks();
 }
 
 void test_overdue_sparse_grant(Env& env) {
