@@ -149,10 +149,9 @@ NETLIST_NODE_AW ?= 10
 NETLIST_SYNTH = $(abspath $(BUILD))/synth/results/asap7/mg_sweeper/aw$(NETLIST_NODE_AW)/1_2_yosys.v
 NETLIST ?= $(NETLIST_SYNTH)
 NETLIST_BUILD := $(BUILD)/netlist
-# Tests that neither read nor plant RAM words. mix_errors is left out, because
-# at NODE_AW=10 the RTL disagrees with the model on CNT_ERRLOG_LOST too.
+# Tests that neither read nor plant RAM words
 NETLIST_TESTS ?= smoke:1 close_vs_tick:36 registers:2 errors:3 framing:4 protocol:6 classes:7 \
-  mix_basic:11 mix_random:14 mix_sessions:16 mix_close_ticks:19 close_roll:31 gtd_offsets:33
+  mix_basic:11 mix_random:14 mix_sessions:16 mix_close_ticks:19 mix_errors:17 close_roll:31 gtd_offsets:33
 IVERILOG ?= iverilog
 VVP ?= vvp
 STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell

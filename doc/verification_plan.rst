@@ -34,9 +34,9 @@ Mutants             planted one-line bugs that a named test     ``dv/mutants``, 
 The reference model decides what the block must send and what each register
 must read. Where the specification names a race window (event latency of 4
 to 64 cycles, the 72-cycle request window, an insert near cur, a CLOSE against
-its tick), the model keeps both outcomes open until a later observation
-settles it, and counters that depend on such a race are checked against a
-range. ``dv/README.rst`` describes how the testbench feeds it.
+its tick, the check window of an error log entry against a pop), the model
+keeps both outcomes open until a later observation settles it, and counters
+that depend on such a race are checked against a range. ``dv/README.rst`` describes how the testbench feeds it.
 
 Unit benches
 ------------
