@@ -11,7 +11,11 @@ its state in the current tree is given in the README's known-issues list.
 Rows 20 to 26 come from later work. The request-protocol model found the case
 of row 20. The changes to the emitter's reply handling were then reviewed in
 the same way from the design and the specification (rows 21 to 25), and row
-26 was found by reading the arbiter's fault hold.
+26 was found by reading the arbiter's fault hold. The scrubber's bounded walk
+changed the audit unit's design, so its design and specification were given
+to one more reviewer, who saw only those two documents. Rows 27 to 40 are that
+review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
+40 are points where the text allowed two different builds.
 
 .. list-table::
    :header-rows: 1
@@ -286,3 +290,125 @@ through the design. Each is listed with the change that answers it.
        empties the lists anyway.
      - top-level ``pair_fault_hold``, dv/unit/list (``arb_pair_hold``),
        ``make formal`` (list integrity with the reusing pair)
+   * - 27
+     - A LINK, UNLINK or CHECKOUT of list L reaches S5 one to five cycles
+       before L's start step. Nothing said that the start step resets the
+       walk. Read one way, a node linked just before the start keeps the old
+       mark, is never visited, and raises a false mismatch one round later.
+       Read the other way, a cascade CHECKOUT just ahead of the start step is
+       missed and the walk follows nodes that MOVEs are taking away.
+     - high
+     - The walk of L begins with the start step's result, which sets the walk
+       count to 0, no first new node, no last visited node and next to the
+       head, dropping earlier notices. A CHECKOUT hands the list over from
+       the moment the walk moves to it, so a start step in flight comes back
+       STALE.
+     - dv/unit/list (``scrub_link_order``, LINK against the start step at
+       distances 1 to 5 in both orders), top-level ``scrub_round_cascade``
+   * - 28
+     - CTRL.SCRUB_EN is cleared in the middle of a walk and set again.
+       Restarting the list flips its polarity back, so visited nodes look
+       unvisited. Resuming while ignoring notices finds a node cancelled
+       meanwhile FREE. Both raise a false mismatch.
+     - high
+     - Clearing SCRUB_EN only stops new steps. The walk keeps taking results,
+       notices and handovers and resumes where it stopped, and a partly
+       walked list is never restarted.
+     - top-level ``scrub_stop`` (pause and resume on an idle block; no test
+       cancels a node while the walk is paused)
+   * - 29
+     - An UNLINK that finds its node with another generation removes nothing
+       (a stale CANCEL, the UNLINK half of a reusing INSERT), yet the text
+       sent a notice for every UNLINK of a LINKED node. The same held for a
+       LINK refused with HANDLE_LIVE and a MOVE whose expected head did not
+       match. The walk then skips or miscounts a node and raises a false
+       FAULT from ordinary book races.
+     - high
+     - Notices come only from an UNLINK that removes its node and from a LINK
+       or MOVE that links its node.
+     - top-level ``scrub_traffic`` (seeds 74 and 7001 to 7024, stale events
+       and amends under traffic), ``scrub_round_inserts``
+   * - 30
+     - The specification said a round is bounded under any traffic. A
+       sustained all-amend stream, or any stream that keeps the skid queue
+       above its threshold, holds the scrubber for its whole length.
+     - medium
+     - A round ends within the stated steps and cycles plus H, the cycles
+       taken by work that outranks a waiting step, and H is bounded only
+       while the amend share stays below 1 and the skid queue falls back to
+       its threshold.
+     - top-level ``scrub_round_inserts`` (round measured against the bound)
+   * - 31
+     - The live check of a step in flight could compare the whole walk state.
+       Every append would then make the step STALE, and a bucket list fed at
+       one insert every two cycles would never finish its walk.
+     - high
+     - The live check compares list, step kind, node and back pointer only,
+       which an append never changes.
+     - top-level ``scrub_round_inserts``
+   * - 32
+     - The background turn that a guarded step wins was never defined. With
+       an idle front end, a drain and a cascade could take every slot ahead
+       of it while H stays zero.
+     - high
+     - The background order is guarded step, emitter, tick engine, and a
+       guarded step counts as background work in the alternation.
+     - top-level ``scrub_round_cascade``, ``scrub_round_drain``; the guard's
+       timing is asserted by mg_audit_checker
+   * - 33
+     - It was unclear whether a guarded step goes ahead of the first-expiry
+       path, which would move the first-request latency.
+     - medium
+     - A guarded step is behind the pair lock, the first-expiry path, the
+       front end above its threshold and the front end's own turn.
+     - top-level ``perf_first_request`` and ``perf_first_request_pages`` (28
+       and 29 cycles)
+   * - 34
+     - H was defined by effects (a tick, a first request) rather than by what
+       wins arbitration, so an empty CLOSE list's CHECKOUT and POP were not
+       counted.
+     - medium
+     - H is the cycles granted to the arbitration classes above a guarded
+       step while it waits.
+     - doc/interface.rst, Scrubber; ``scrub_round_inserts``
+   * - 35
+     - The design counted step spacing from the result, the specification
+       from the issue, and a 16-bit counter cannot hold SCRUB_INTERVAL + 1.
+     - medium
+     - Steps are spaced issue to issue, at least SCRUB_INTERVAL + 1 and never
+       fewer than 7 cycles, from a 16-bit counter loaded at issue that
+       requests at zero.
+     - top-level ``scrub_round_inserts`` at SCRUB_INTERVAL 0, 3 and 64
+   * - 36
+     - A step could carry its back pointer from issue or take it from the
+       live walk at S5, which changes the STALE rate.
+     - low
+     - The step carries the back pointer it issued with, and the live check
+       keeps it equal to the walk's.
+     - dv/unit/list (``scrub_walk_end``)
+   * - 37
+     - A start step issued during the initialization pass reads an entry not
+       yet written and raises a double-bit FAULT.
+     - high
+     - The scrubber starts after INIT_DONE.
+     - none yet; every top-level test sets SCRUB_EN after INIT_DONE
+   * - 38
+     - The mismatch FAULT rose a cycle after the step's result, which left
+       open which younger operations take effect and which cause wins.
+     - medium
+     - Every check is made at the step's S5, so a mismatch is a fault result
+       at S5 like a double-bit error, and the step writes nothing.
+     - top-level ``scrub_back_pointer``, ``scrub_count``, dv/unit/list
+       (``scrub_planted``)
+   * - 39
+     - Whether a STALE step reports the errors it read was not stated.
+     - low
+     - A STALE or skipped step uses none of the words it read and reports
+       nothing. The reissued step reads them again.
+     - top-level ``scrub_double``, ``scrub_correct``
+   * - 40
+     - Wording of the walk's end and start allowed more than one reading.
+     - low
+     - The text speaks of old nodes, ends a walk at the last old node still
+       in the list, and starts a walk when its first step takes effect.
+     - doc/interface.rst, Scrubber
