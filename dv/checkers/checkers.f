@@ -1,5 +1,6 @@
 dv/checkers/mg_audit_checker.sv
 dv/checkers/mg_emitter_checker.sv
+dv/checkers/mg_emitter_gen_checker.sv
 dv/checkers/mg_frontend_checker.sv
 dv/checkers/mg_list_checker.sv
 dv/checkers/mg_regs_checker.sv
