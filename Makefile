@@ -108,7 +108,7 @@ elab:
 
 # Formal proofs at the small configuration, two at a time
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := list sweeper skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry
+FORMAL_PROOFS := list sweeper:bmc sweeper:latency sweeper:cover sweeper:cover_deep skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry
 
 .PHONY: formal
 formal:

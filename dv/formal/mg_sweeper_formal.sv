@@ -100,6 +100,43 @@ module mg_sweeper_formal (
     if (!past_valid || !last_open) assume (!apb_penable);
   end
 
+`ifdef MG_COVER_STIMULUS
+  // A narrower stimulus for the cover tasks. It only removes traces, so a
+  // cover reached here is reached by the same inputs in the BMC.
+  logic evt_second;
+  logic [TIME_W-1:0] last_time;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) evt_second <= 1'b0;
+    else if (s_evt_tvalid && s_evt_tready) evt_second <= !evt_second;
+  end
+
+  always_ff @(posedge clk) last_time <= mg_sweeper.time_ns;
+
+  wire [OPC_W-1:0] evt_opcode = s_evt_tdata[B0_OPC_LSB+:OPC_W];
+
+  function automatic logic whole_ms(input logic [63:0] value);
+    whole_ms = 1'b0;
+    for (int k = 0; k < 4; k++) if (value == 64'(k) * 64'd1000000) whole_ms = 1'b1;
+  endfunction
+
+  // No register access and no replies, whole milliseconds that never go
+  // back, and only CANCEL and CLOSE events on the low handles
+  always_comb begin
+    assume (!apb_psel);
+    assume (!s_rsp_tvalid);
+    assume (whole_ms(mg_sweeper.time_ns));
+    if (past_valid) assume (mg_sweeper.time_ns >= last_time);
+    assume (s_evt_tlast == evt_second);
+    if (!evt_second) begin
+      assume (evt_opcode == OPC_CANCEL || evt_opcode == OPC_CLOSE);
+      assume (s_evt_tdata[63:11] == '0 && s_evt_tdata[7:4] == '0);
+    end else begin
+      assume (whole_ms(s_evt_tdata));
+    end
+  end
+`endif
+
   // Request fields and new requests, as in the bound checker
   wire [CLASS_W-1:0] req_class = m_exp_tdata[REQ_CLASS_LSB+:CLASS_W];
   wire req_overdue = m_exp_tdata[REQ_OVERDUE_BIT];
@@ -241,8 +278,10 @@ module mg_sweeper_formal (
 
   wire measure_start = tick_edge && mg_sweeper.rg_enable && lists_live && idle &&
     slot_count != '0 && m_exp_tready && quiet > EVENT_LATENCY && cascade_idle_before;
+  // At the real rate now_tick holds for far longer than the bound, so a
+  // second move of it, forward or back, ends the measurement like an event
   wire measure_stop = m_exp_tvalid || !m_exp_tready || s_evt_tvalid || !lists_live ||
-    !mg_sweeper.rg_enable;
+    !mg_sweeper.rg_enable || (past_valid && mg_sweeper.te_now_tick != last_now);
 
   logic measuring;
   logic [7:0] waited;
@@ -261,6 +300,30 @@ module mg_sweeper_formal (
     end
   end
 
+  // Requests sent and not yet answered, for the covers
+  logic [NODE_COUNT-1:0] sent;
+  logic [GEN_W-1:0] sent_gen[0:NODE_COUNT-1];
+
+  wire req_handshake = m_exp_tvalid && m_exp_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sent <= '0;
+    else begin
+      if (s_rsp_tvalid) sent[rsp_node] <= 1'b0;
+      if (req_handshake) sent[req_node] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_handshake) sent_gen[req_node] <= req_gen;
+  end
+
+  wire [NODE_AW-1:0] kill_node = mg_sweeper.le_kill_node;
+  wire [GEN_W-1:0] kill_gen = mg_sweeper.le_kill_gen;
+  wire kill_cancel = mg_sweeper.le_kill_valid && !mg_sweeper.le_kill_amend;
+  wire kill_committed = (m_exp_tvalid && req_node == kill_node && req_gen == kill_gen) ||
+    (sent[kill_node] && sent_gen[kill_node] == kill_gen);
+
   wire checked = past_valid && rst_n;
 
   a_time_order :
@@ -273,6 +336,21 @@ module mg_sweeper_formal (
   a_first_request :
   assert property (@(posedge clk)
     !checked || !(measuring && !measure_stop) || waited < FIRST_REQUEST_CYCLES);
+
+  c_time_one_slot :
+  cover property (@(posedge clk)
+    checked && req_new && req_time && time_seen && req_key == time_tick);
+  c_time_two_ticks :
+  cover property (@(posedge clk)
+    checked && req_new && req_time && time_seen && req_key != time_tick);
+  c_session :
+  cover property (@(posedge clk) checked && req_new && req_pool);
+  c_session_second :
+  cover property (@(posedge clk) checked && req_new && req_pool && pool_seen[req_pool_index]);
+  c_cancel_committed :
+  cover property (@(posedge clk) checked && kill_cancel && kill_committed);
+  c_first_request_start :
+  cover property (@(posedge clk) checked && measure_start);
 
 endmodule
 

@@ -26,17 +26,46 @@ export out here
 
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
+# A cover task passes only when every cover statement of its model has a
+# reached line, so a cover that sby leaves without a status fails as well
+covers_reached() {
+  dir="$1"
+  names=$(sed -n 's/^ *cell \$cover \\\?\(.*\)$/\1/p' "$dir/model/design_prep.il" 2>/dev/null)
+  [ -n "$names" ] || { echo "  no cover statements in the model"; return 1; }
+  missing=0
+  for name in $names; do
+    step=$(sed -n "s/.*summary: *reached cover statement [^ ]*\.${name##*.} at .* step \([0-9]*\)$/\1/p" \
+      "$dir.log" | head -n 1)
+    if [ -n "$step" ]; then
+      echo "  ${name##*.} step $step"
+    else
+      echo "  ${name##*.} not reached"
+      missing=$((missing + 1))
+    fi
+  done
+  [ "$missing" -eq 0 ]
+}
+
 failed=0
 for proof in "$@"; do
   dir="$out/${proof/:/_}"
   rc=$(cat "$dir.rc" 2>/dev/null || echo 1)
   secs=$(cat "$dir.time" 2>/dev/null || echo "?")
-  if [ "$rc" = 0 ] && grep -q "DONE (PASS" "$dir.log"; then
+  cover=0
+  grep -qx "mode cover" "$dir/config.sby" 2>/dev/null && cover=1
+  if [ "$cover" = 1 ]; then
+    detail=$(covers_reached "$dir")
+    covers_ok=$?
+  fi
+  if [ "$rc" = 0 ] && grep -q "DONE (PASS" "$dir.log" && { [ "$cover" = 0 ] || [ "$covers_ok" = 0 ]; }; then
     echo "PASS $proof ${secs}s"
+    [ "$cover" = 1 ] && echo "$detail"
   else
     failed=$((failed + 1))
     status=$(grep -o "DONE ([A-Z]*" "$dir.log" | tail -n 1 | tr -d '(' | cut -d' ' -f2)
+    [ "$status" = PASS ] && status="PASS with covers missing"
     echo "FAIL $proof ${secs}s ${status:-no result}, see $dir.log"
+    [ "$cover" = 1 ] && echo "$detail"
     grep "failed assertion\|ERROR" "$dir.log" | head -n 5
   fi
 done

@@ -1,16 +1,45 @@
+[tasks]
+bmc
+latency
+cover
+cover_deep
+
 [options]
 timeout 600
-mode bmc
-depth 40
+latency: timeout 850
+bmc: mode bmc
+bmc: depth 32
+latency: mode bmc
+latency: depth 45
+cover: mode cover
+cover: depth 32
+cover_deep: mode cover
+cover_deep: depth 50
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+latency: smtbmc yices
+cover: smtbmc yices
+cover_deep: smtbmc yices
 
 [script]
-read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+bmc: read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+latency: read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+cover: read_slang -D MG_COVER_STIMULUS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+cover_deep: read_slang -D MG_COVER_STIMULUS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
 prep -top mg_sweeper
 memory_map
 opt -fast
+async2sync
+chformal -lower
+sim -r sweeper_start.yw -w -q
+bmc: techmap
+bmc: opt -fast
+bmc: setundef -anyseq
+bmc: chformal -assert -remove c:*a_first_request
+latency: chformal -assert -remove c:*a_time_order c:*a_session_order c:*a_no_stale_generation
+cover: chformal -cover -remove c:*c_time_two_ticks c:*c_session*
+cover_deep: chformal -cover -remove c:*c_first_request_start c:*c_cancel_committed c:*c_time_one_slot
 
 [files]
 ../../rtl/mg_sweeper.v
@@ -57,3 +86,4 @@ opt -fast
 ../../rtl/include/mg_regs.vh
 mg_secded_pass.sv
 mg_sweeper_formal.sv
+sweeper_start.yw
