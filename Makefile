@@ -108,12 +108,19 @@ elab:
 
 # Formal proofs at the small configuration, two at a time
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := list sweeper skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
+# The whole-block latency task and the deep covers run outside CI, see
+# dv/formal/README.rst
+FORMAL_PROOFS := list sweeper:bmc sweeper:cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
+FORMAL_DEEP_PROOFS := sweeper:latency sweeper:cover_deep
 
-.PHONY: formal
+.PHONY: formal formal-deep
 formal:
 	@mkdir -p $(BUILD)/formal
 	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_PROOFS)
+
+formal-deep:
+	@mkdir -p $(BUILD)/formal
+	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_DEEP_PROOFS)
 
 # Coverage of the RTL over the unit benches and the top-level tests of its own
 # list, with the cover points of doc/verification_plan.rst
