@@ -3,7 +3,6 @@
 MG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = mg_sweeper
 export DESIGN_NICKNAME ?= mg_sweeper
 
 # sources
@@ -11,10 +10,45 @@ export VERILOG_FILES = $(addprefix $(MG_ROOT)/,$(shell cat $(MG_ROOT)/rtl/mg_syn
 export VERILOG_INCLUDE_DIRS = $(MG_ROOT)/rtl/include
 export SDC_FILE = $(MG_ROOT)/syn/constraints.sdc
 
-# Reduced node arrays, for example MG_NODE_AW=10 for layout trials
+# layout units
+# PNR_UNIT names one top-level instance of mg_sweeper, which is then laid out
+# on its own with the parameters mg_sweeper passes it at full size. Without
+# PNR_UNIT the design is the whole block.
+MG_UNITS = frontend regs list_engine node_store slot_table tick_engine session emitter audit
+MG_FULL_PARAMS = NODE_AW 16 L0_BITS 8 L1_BITS 6 L2_BITS 6 L3_BITS 6 POOL_BITS 6 SESS_BITS 3 DATE_BITS 5 WIN_BITS 5
+
+# The full-size node arrays tile into 1,024 macros, so the node store is laid
+# out at NODE_AW=10 with 16 of them.
+MG_REDUCED_node_store = NODE_AW 10
+
+# threads per unit, sized so that three units can run at once
+MG_CORES_frontend = 3
+MG_CORES_regs = 2
+MG_CORES_list_engine = 3
+MG_CORES_node_store = 3
+MG_CORES_slot_table = 2
+MG_CORES_tick_engine = 3
+MG_CORES_session = 2
+MG_CORES_emitter = 3
+MG_CORES_audit = 2
+
+PNR_UNIT ?=
+ifneq ($(strip $(PNR_UNIT)),)
+ifeq ($(filter $(PNR_UNIT),$(MG_UNITS)),)
+$(error PNR_UNIT=$(PNR_UNIT) is none of $(MG_UNITS))
+endif
+export DESIGN_NAME = mg_$(PNR_UNIT)
+export VERILOG_TOP_PARAMS = $(MG_FULL_PARAMS) $(MG_REDUCED_$(PNR_UNIT))
+export FLOW_VARIANT = $(PNR_UNIT)$(subst $(MG_SPACE),,$(foreach w,$(MG_REDUCED_$(PNR_UNIT)),_$(w)))
+export NUM_CORES = $(MG_CORES_$(PNR_UNIT))
+else
+export DESIGN_NAME = mg_sweeper
+# Reduced node arrays, for example MG_NODE_AW=10 for the netlist checks
 ifneq ($(strip $(MG_NODE_AW)),)
 export VERILOG_TOP_PARAMS = NODE_AW $(MG_NODE_AW)
 endif
+endif
+MG_SPACE := $(subst ,, )
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang

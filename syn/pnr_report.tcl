@@ -1,4 +1,4 @@
-# Layout sign-off figures of a finished ORFS run, in openroad
+# Figures of one finished ORFS run, in openroad, for syn/pnr_table.tcl
 
 proc need {name} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -12,15 +12,6 @@ proc need_file {path} {
     error "missing $path"
   }
   return $path
-}
-
-set failures 0
-
-proc result {label figure ok} {
-  puts [format "pnr: %-20s %-56s %s" $label $figure [expr {$ok ? "pass" : "FAIL"}]]
-  if {!$ok} {
-    incr ::failures
-  }
 }
 
 # Detailed router DRC
@@ -73,10 +64,30 @@ proc route_log_count {log} {
   return $count
 }
 
-proc check_route {} {
+# Cells, macros, routing and DRC
+# A cell without signal pins (tap, filler, decap) is not counted.
+proc report_route {} {
   set block [ord::get_db_block]
+  set cells 0
+  set macros 0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master getType] eq "BLOCK"} {
+      incr macros
+      continue
+    }
+    foreach mterm [$master getMTerms] {
+      if {[$mterm getSigType] ni {POWER GROUND}} {
+        incr cells
+        break
+      }
+    }
+  }
+  puts "pnr: cells $cells"
+  puts "pnr: macros $macros"
+
   set nets 0
-  set unrouted 0
+  set routed 0
   foreach net [$block getNets] {
     if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
       continue
@@ -85,24 +96,23 @@ proc check_route {} {
       continue
     }
     incr nets
-    if {[$net getWire] eq "NULL"} {
-      incr unrouted
+    if {[$net getWire] ne "NULL"} {
+      incr routed
     }
   }
   if {$nets == 0} {
     error "no signal nets in the design"
   }
-  result "routing" "$unrouted of $nets nets unrouted" [expr {$unrouted == 0}]
+  puts "pnr: nets $routed $nets"
 
   set drc [drc_count [need MG_REPORTS]/5_route_drc.rpt]
   set logged [route_log_count [need MG_LOGS]/5_2_route.log]
   if {$drc != $logged} {
     error "5_route_drc.rpt lists $drc violations, the router log $logged"
   }
-  result "router DRC" "$drc violations" [expr {$drc == 0}]
+  puts "pnr: drc $drc"
 }
 
-# Timing at one corner
 proc slack_figures {paths} {
   set worst ""
   set total 0.0
@@ -118,7 +128,8 @@ proc slack_figures {paths} {
   return [list $worst $total [llength $paths]]
 }
 
-proc check_timing_at {corner} {
+# Timing at one corner
+proc report_corner {} {
   foreach file [need MG_LIB_FILES] {
     read_liberty [need_file $file]
   }
@@ -126,8 +137,8 @@ proc check_timing_at {corner} {
   set_propagated_clock [all_clocks]
   read_spef [need_file [need MG_RESULTS]/6_final.spef]
 
-  # OpenSTA leaves recovery and removal off unless told, and after CTS the
-  # reset net is buffered, so we time them.
+  # OpenSTA leaves recovery and removal off unless told. After CTS the reset
+  # net is buffered, so we time them wherever the SDC leaves a path to them.
   set ::sta_recovery_removal_checks_enabled 1
 
   set clocks [all_clocks]
@@ -135,55 +146,53 @@ proc check_timing_at {corner} {
     error "no clock defined by [need MG_SDC]"
   }
   foreach clock $clocks {
-    set period [get_property $clock period]
-    puts [format "pnr: %s clock %s period %.0f ps (%.0f MHz)" $corner \
-      [get_property $clock name] $period [expr {1e6 / $period}]]
+    puts "pnr: clock [get_property $clock name] [get_property $clock period]"
   }
 
   # Every port must carry an external delay and every register a clock.
   set problems [sta::check_timing_cmd 1 1 0 1 0 0 0]
   foreach problem $problems {
-    puts "pnr: $corner [lindex $problem 0]"
+    puts "pnr: problem [join $problem]"
   }
-  result "$corner constraints" "[llength $problems] problems" [expr {[llength $problems] == 0}]
+  puts "pnr: constraints [llength $problems]"
 
   foreach {check delay} {setup max hold min} {
     set paths [find_timing_paths -path_delay $delay -group_path_count 1000000 -endpoint_path_count 1]
     lassign [slack_figures $paths] worst total count
     if {$count == 0} {
-      error "no $check paths at $corner"
+      error "no $check paths"
     }
-    result "$corner $check" [format "WNS %.1f ps TNS %.1f ps, %d endpoints" $worst $total $count] \
-      [expr {$worst >= 0}]
+    puts [format "pnr: %s %.1f %.1f %d" $check $worst $total $count]
   }
 
+  # The SDC makes rst_n a false path, so a unit has no recovery paths. The
+  # whole block has them from its reset synchronizer.
   set async_pins [all_registers -async_pins]
-  if {[llength $async_pins] == 0} {
-    puts "pnr: $corner no asynchronous register pins, so no recovery or removal checks"
-    return
-  }
-  foreach {check delay} {recovery max removal min} {
-    set paths [find_timing_paths -to $async_pins -path_delay $delay \
-      -group_path_count 1000000 -endpoint_path_count 1]
-    lassign [slack_figures $paths] worst total count
-    if {$count == 0} {
-      error "no $check checks at $corner on [llength $async_pins] asynchronous pins"
+  set checked 0
+  if {[llength $async_pins] > 0} {
+    foreach {check delay} {recovery max removal min} {
+      set paths [find_timing_paths -to $async_pins -path_delay $delay \
+        -group_path_count 1000000 -endpoint_path_count 1]
+      lassign [slack_figures $paths] worst total count
+      if {$count > 0} {
+        puts [format "pnr: %s %.1f %.1f %d" $check $worst $total $count]
+        set checked $count
+      }
     }
-    result "$corner $check" [format "WNS %.1f ps TNS %.1f ps, %d endpoints" $worst $total $count] \
-      [expr {$worst >= 0}]
   }
+  puts "pnr: async [llength $async_pins] $checked"
 }
 
 # MG_CORNER picks timing at that corner, otherwise routing and DRC
 if {[catch {
   read_db [need_file [need MG_RESULTS]/6_final.odb]
   if {[info exists ::env(MG_CORNER)] && $::env(MG_CORNER) ne ""} {
-    check_timing_at $::env(MG_CORNER)
+    report_corner
   } else {
-    check_route
+    report_route
   }
 } message]} {
-  puts "pnr: FAIL $message"
+  puts "pnr: error $message"
   exit 1
 }
-exit [expr {$failures > 0}]
+exit 0

@@ -10,9 +10,9 @@ OPENROAD ?= openroad
 # NODE_AW override, empty for the full-size design
 SYNTH_NODE_AW ?=
 
-# The full-size node arrays tile into more than a thousand macros, so layout
-# runs at the reduced node count unless told otherwise.
-PNR_NODE_AW ?= 10
+# Layout unit, or all of them, at most PNR_JOBS at once
+PNR_UNIT ?=
+PNR_JOBS ?= 3
 
 # A timing violation after buffering fails synth unless this is 0
 SYNTH_TIMING_GATE ?= 1
@@ -25,23 +25,17 @@ SYNTH_VARIANT = $(if $(strip $(SYNTH_NODE_AW)),aw$(strip $(SYNTH_NODE_AW)),full)
 SYNTH_RESULTS = $(SYNTH_DIR)/results/asap7/mg_sweeper/$(SYNTH_VARIANT)
 SYNTH_REPORTS = $(SYNTH_DIR)/reports/asap7/mg_sweeper/$(SYNTH_VARIANT)
 
-ORFS_SYNTH = $(ORFS) WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=$(SYNTH_VARIANT) MG_NODE_AW=$(SYNTH_NODE_AW)
+ORFS_SYNTH = $(ORFS) WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=$(SYNTH_VARIANT) MG_NODE_AW=$(SYNTH_NODE_AW) PNR_UNIT=
 
 PNR_DIR = $(abspath $(BUILD))/pnr
-PNR_VARIANT = $(if $(strip $(PNR_NODE_AW)),aw$(strip $(PNR_NODE_AW)),full)
-PNR_RESULTS = $(PNR_DIR)/results/asap7/mg_sweeper/$(PNR_VARIANT)
-PNR_REPORTS = $(PNR_DIR)/reports/asap7/mg_sweeper/$(PNR_VARIANT)
-PNR_LOGS = $(PNR_DIR)/logs/asap7/mg_sweeper/$(PNR_VARIANT)
-
-# pnr-report writes its logs here, so it can read another tree's run
-PNR_REPORT_DIR = $(abspath $(BUILD))/pnr-report/$(PNR_VARIANT)
-
-ORFS_PNR = $(ORFS) WORK_HOME=$(PNR_DIR) FLOW_VARIANT=$(PNR_VARIANT) MG_NODE_AW=$(PNR_NODE_AW)
+ORFS_PNR = $(ORFS) WORK_HOME=$(PNR_DIR)
+PNR_UNITS = $$($(ORFS_PNR) PNR_UNIT= print-MG_UNITS | sed -n 's/^MG_UNITS: //p')
+PNR_REPORT_DIR = $(abspath $(BUILD))/pnr-report
 
 SYNTH_LIBS = $$($(ORFS_SYNTH) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 SYNTH_DONT_USE = $$($(ORFS_SYNTH) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')
 
-.PHONY: synth synth-netlist synth-sta synth-buffered pnr pnr-report
+.PHONY: synth synth-netlist synth-sta synth-buffered pnr pnr-report pnr-clean
 
 synth: synth-sta synth-buffered
 
@@ -65,29 +59,53 @@ synth-buffered: synth-netlist
 	  $(OPENROAD) -no_splash -exit $(SYN_HOME)/buffered.tcl > $(SYNTH_REPORTS)/buffered/openroad.log 2>&1; \
 	  status=$$?; tail -n 20 $(SYNTH_REPORTS)/buffered/openroad.log; exit $$status
 
-# complete flow to GDS, not part of CI
+# Unit layout to GDS, not part of CI
 pnr:
-	@mkdir -p $(PNR_DIR)
-	cd $(PNR_DIR) && TMPDIR=/tmp TERM=$${TERM:-xterm} $(ORFS_PNR) finish
-	$(MAKE) --no-print-directory pnr-report
+	@case "$(PNR_UNIT)" in \
+	  "") echo "pnr: set PNR_UNIT to one of $(PNR_UNITS) or to all"; exit 1;; \
+	  all) units="$(PNR_UNITS)";; \
+	  *) units="$(PNR_UNIT)";; \
+	esac; \
+	status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $$(printf 'pnr-unit-%s ' $$units) || status=1; \
+	$(MAKE) --no-print-directory pnr-report PNR_UNIT=$(PNR_UNIT) || status=1; \
+	exit $$status
 
-# Routing, router DRC and timing at each corner of the finished layout. Each
-# corner gets an openroad run of its own, because one run with both corners
-# drops the arcs that the BC libraries do not share with the WC ones.
+# The tree is recorded before the flow starts. A run left by another commit
+# is not resumed, because the flow would keep its older steps.
+pnr-unit-%:
+	@logs=$$($(ORFS_PNR) PNR_UNIT=$* print-LOG_DIR | sed -n 's/^LOG_DIR: //p'); \
+	[ -n "$$logs" ] || { echo "pnr: $* has no LOG_DIR"; exit 1; }; \
+	mkdir -p $$logs; \
+	tree=$$(git -C $(SYN_HOME) rev-parse --short HEAD)$$([ -z "$$(git -C $(SYN_HOME) status --porcelain)" ] || echo -dirty); \
+	if [ -f $$logs/tree.txt ] && [ "$$(cat $$logs/tree.txt)" != "$$tree" ]; then \
+	  echo "pnr: $* was started on $$(cat $$logs/tree.txt), this tree is $$tree, run make pnr-clean PNR_UNIT=$*"; \
+	  exit 1; \
+	fi; \
+	echo $$tree > $$logs/tree.txt; \
+	echo "pnr: $* started on $$tree, log in $$logs/flow.log"; \
+	cd $(PNR_DIR) && TMPDIR=/tmp TERM=$${TERM:-xterm} /usr/bin/time -v -o $$logs/time.txt \
+	  $(ORFS_PNR) PNR_UNIT=$* finish > $$logs/flow.log 2>&1; \
+	status=$$?; \
+	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $$logs/time.txt); \
+	wall=$$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' $$logs/time.txt); \
+	if [ $$status -ne 0 ]; then tail -n 30 $$logs/flow.log; fi; \
+	echo "pnr: $* $$([ $$status -eq 0 ] && echo finished || echo FAILED) after $$wall, peak $$((peak / 1024)) MB"; \
+	exit $$status
+
+pnr-clean:
+	@[ -n "$(PNR_UNIT)" ] && [ "$(PNR_UNIT)" != all ] || { echo "pnr-clean: set PNR_UNIT to one unit"; exit 1; }
+	@for dir in LOG_DIR RESULTS_DIR REPORTS_DIR OBJECTS_DIR; do \
+	  path=$$($(ORFS_PNR) PNR_UNIT=$(PNR_UNIT) print-$$dir | sed -n "s/^$$dir: //p"); \
+	  [ -n "$$path" ] && rm -rf $$path; \
+	done
+
+# One table of every unit asked for. Each unit's routing and each corner get
+# an openroad run of their own, because one run with both corners drops the
+# arcs that the BC libraries do not share with the WC ones.
 pnr-report:
 	@mkdir -p $(PNR_REPORT_DIR)
-	@status=0; \
-	corners=$$($(ORFS_PNR) print-CORNERS | sed -n 's/^CORNERS: //p'); \
-	[ -n "$$corners" ] || { echo "pnr: FAIL no CORNERS in $(ORFS_CONFIG)"; exit 1; }; \
-	for step in route $$corners; do \
-	  log=$(PNR_REPORT_DIR)/$$step.log; \
-	  if [ $$step = route ]; then corner= libs=; else \
-	    corner=$$step; \
-	    libs=$$($(ORFS_PNR) print-$${step}_LIB_FILES | sed -n "s/^$${step}_LIB_FILES: //p"); \
-	  fi; \
-	  MG_RESULTS=$(PNR_RESULTS) MG_REPORTS=$(PNR_REPORTS) MG_LOGS=$(PNR_LOGS) \
-	    MG_SDC=$(SYN_HOME)/constraints.sdc MG_CORNER=$$corner MG_LIB_FILES="$$libs" \
-	    $(OPENROAD) -no_splash -exit $(SYN_HOME)/pnr_report.tcl >$$log 2>&1 || status=1; \
-	  grep '^pnr:' $$log || { tail -n 20 $$log; status=1; }; \
-	done; \
-	exit $$status
+	MG_UNITS="$(if $(filter-out all,$(PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))" \
+	  MG_ORFS="$(ORFS_PNR)" MG_REPORT_DIR=$(PNR_REPORT_DIR) \
+	  MG_SDC=$(SYN_HOME)/constraints.sdc MG_OPENROAD=$(OPENROAD) MG_WORKER=$(SYN_HOME)/pnr_report.tcl \
+	  tclsh $(SYN_HOME)/pnr_table.tcl
