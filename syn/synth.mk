@@ -72,7 +72,10 @@ pnr:
 	exit $$status
 
 # The tree is recorded before the flow starts. A run left by another commit
-# is not resumed, because the flow would keep its older steps.
+# is not resumed, because the flow would keep its older steps. The flow itself
+# runs serially and stops at its first error, whatever the flags of this make,
+# because some of its SDC files are written as a side effect of another step
+# and a parallel make looks for them too early.
 pnr-unit-%:
 	@logs=$$($(ORFS_PNR) PNR_UNIT=$* print-LOG_DIR | sed -n 's/^LOG_DIR: //p'); \
 	[ -n "$$logs" ] || { echo "pnr: $* has no LOG_DIR"; exit 1; }; \
@@ -85,11 +88,11 @@ pnr-unit-%:
 	echo $$tree > $$logs/tree.txt; \
 	echo "pnr: $* started on $$tree, log in $$logs/flow.log"; \
 	cd $(PNR_DIR) && TMPDIR=/tmp TERM=$${TERM:-xterm} /usr/bin/time -v -o $$logs/time.txt \
-	  $(ORFS_PNR) PNR_UNIT=$* finish > $$logs/flow.log 2>&1; \
+	  $(ORFS_PNR) -j1 -S PNR_UNIT=$* finish > $$logs/flow.log 2>&1; \
 	status=$$?; \
 	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $$logs/time.txt); \
 	wall=$$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' $$logs/time.txt); \
-	if [ $$status -ne 0 ]; then tail -n 30 $$logs/flow.log; fi; \
+	if [ $$status -ne 0 ]; then tail -n 20 $$logs/flow.log; grep -m 10 -E '^make.*\*\*\*|ERROR' $$logs/flow.log; fi; \
 	echo "pnr: $* $$([ $$status -eq 0 ] && echo finished || echo FAILED) after $$wall, peak $$((peak / 1024)) MB"; \
 	exit $$status
 
