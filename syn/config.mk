@@ -14,22 +14,27 @@ export SDC_FILE = $(MG_ROOT)/syn/constraints.sdc
 # PNR_UNIT names one top-level instance of mg_sweeper, which is then laid out
 # on its own with the parameters mg_sweeper passes it at full size. Without
 # PNR_UNIT the design is the whole block.
-MG_UNITS = frontend regs list_engine node_store slot_table tick_engine session emitter audit
+MG_UNITS = frontend emitter tick_engine session regs slot_table list_engine node_store audit
 MG_FULL_PARAMS = NODE_AW 16 L0_BITS 8 L1_BITS 6 L2_BITS 6 L3_BITS 6 POOL_BITS 6 SESS_BITS 3 DATE_BITS 5 WIN_BITS 5
 
+# Reductions, where a later value wins as in a Tcl dict
 # The full-size node arrays tile into 1,024 macros, so the node store is laid
-# out at NODE_AW=10 with 16 of them.
+# out at NODE_AW=10 with 12 of them. The front end is mostly fixed-width logic
+# (38,082 cells even at the formal sizes), and halving its sessions and dates
+# is the least that takes it below 40,000 cells.
 MG_REDUCED_node_store = NODE_AW 10
+MG_REDUCED_frontend = SESS_BITS 2 DATE_BITS 4
 
-# threads per unit, sized so that three units can run at once
+# Threads per unit, so that the first three units of the list, which run
+# together, share eight cores
 MG_CORES_frontend = 3
-MG_CORES_regs = 2
-MG_CORES_list_engine = 3
-MG_CORES_node_store = 3
-MG_CORES_slot_table = 2
-MG_CORES_tick_engine = 3
-MG_CORES_session = 2
 MG_CORES_emitter = 3
+MG_CORES_tick_engine = 2
+MG_CORES_session = 2
+MG_CORES_regs = 2
+MG_CORES_slot_table = 2
+MG_CORES_list_engine = 2
+MG_CORES_node_store = 2
 MG_CORES_audit = 2
 
 PNR_UNIT ?=

@@ -152,7 +152,7 @@ proc report_corner {} {
   # Every port must carry an external delay and every register a clock.
   set problems [sta::check_timing_cmd 1 1 0 1 0 0 0]
   foreach problem $problems {
-    puts "pnr: problem [join $problem]"
+    puts "pnr: problem [lindex $problem 0]"
   }
   puts "pnr: constraints [llength $problems]"
 
