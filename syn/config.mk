@@ -25,17 +25,17 @@ MG_FULL_PARAMS = NODE_AW 16 L0_BITS 8 L1_BITS 6 L2_BITS 6 L3_BITS 6 POOL_BITS 6 
 MG_REDUCED_node_store = NODE_AW 10
 MG_REDUCED_frontend = SESS_BITS 2 DATE_BITS 4
 
-# Threads per unit, so that the first three units of the list, which run
-# together, share eight cores
-MG_CORES_frontend = 3
-MG_CORES_emitter = 3
-MG_CORES_tick_engine = 2
-MG_CORES_session = 2
-MG_CORES_regs = 2
-MG_CORES_slot_table = 2
-MG_CORES_list_engine = 2
-MG_CORES_node_store = 2
-MG_CORES_audit = 2
+# Threads per unit. With two units at once, the front end and then the
+# emitter run beside the others in turn and leave one of eight cores free.
+MG_CORES_frontend = 4
+MG_CORES_emitter = 4
+MG_CORES_tick_engine = 3
+MG_CORES_session = 3
+MG_CORES_regs = 3
+MG_CORES_slot_table = 3
+MG_CORES_list_engine = 3
+MG_CORES_node_store = 3
+MG_CORES_audit = 3
 
 PNR_UNIT ?=
 ifneq ($(strip $(PNR_UNIT)),)

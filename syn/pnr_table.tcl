@@ -84,11 +84,16 @@ proc worker {unit step vars corner} {
   close $channel
   if {$status} {
     fail $unit "$step: openroad failed, see $log"
+    dict set figures failed 1
   }
   return $figures
 }
 
+# A figure missing from a failed run is not reported again.
 proc need_figure {unit step figures key} {
+  if {[dict exists $figures failed]} {
+    return ""
+  }
   if {![dict exists $figures $key]} {
     fail $unit "$step: no $key figure"
     return ""

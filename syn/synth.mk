@@ -12,7 +12,7 @@ SYNTH_NODE_AW ?=
 
 # Layout unit, or all of them, at most PNR_JOBS at once
 PNR_UNIT ?=
-PNR_JOBS ?= 3
+PNR_JOBS ?= 2
 
 # A timing violation after buffering fails synth unless this is 0
 SYNTH_TIMING_GATE ?= 1
@@ -67,24 +67,38 @@ pnr:
 	  *) units="$(PNR_UNIT)";; \
 	esac; \
 	status=0; \
-	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $$(printf 'pnr-unit-%s ' $$units) || status=1; \
+	rm -rf $(PNR_DIR)/failed-$(PNR_UNIT) && mkdir -p $(PNR_DIR)/failed-$(PNR_UNIT); \
+	$(MAKE) --no-print-directory -j $(PNR_JOBS) $$(printf 'pnr-queue-%s ' $$units) || status=1; \
+	failed=$$(ls $(PNR_DIR)/failed-$(PNR_UNIT)); \
+	[ -z "$$failed" ] || { echo "pnr: FAIL the flow of" $$failed; status=1; }; \
 	$(MAKE) --no-print-directory pnr-report PNR_UNIT=$(PNR_UNIT) || status=1; \
 	exit $$status
 
-# The tree is recorded before the flow starts. A run left by another commit
-# is not resumed, because the flow would keep its older steps. The flow itself
-# runs serially and stops at its first error, whatever the flags of this make,
-# because some of its SDC files are written as a side effect of another step
-# and a parallel make looks for them too early.
+# A unit that fails is only noted, so the other units go on.
+pnr-queue-%:
+	@$(MAKE) --no-print-directory pnr-unit-$* || touch $(PNR_DIR)/failed-$(PNR_UNIT)/$*
+
+# The front end and the emitter should each need about 12 GB to route, going
+# by the session's 4.3 GB for 14,074 cells, so the emitter waits for the front
+# end instead of running beside it.
+ifeq ($(PNR_UNIT),all)
+pnr-queue-emitter: pnr-queue-frontend
+endif
+
+# The tree is recorded before the flow starts. A run left by another tree is
+# removed first, because the flow would keep the steps it has made. The flow
+# itself runs serially and stops at its first error, whatever the flags of
+# this make, because some of its SDC files are written as a side effect of
+# another step and a parallel make looks for them too early.
 pnr-unit-%:
 	@logs=$$($(ORFS_PNR) PNR_UNIT=$* print-LOG_DIR | sed -n 's/^LOG_DIR: //p'); \
 	[ -n "$$logs" ] || { echo "pnr: $* has no LOG_DIR"; exit 1; }; \
-	mkdir -p $$logs; \
 	tree=$$(git -C $(SYN_HOME) rev-parse --short HEAD)$$([ -z "$$(git -C $(SYN_HOME) status --porcelain)" ] || echo -dirty); \
 	if [ -f $$logs/tree.txt ] && [ "$$(cat $$logs/tree.txt)" != "$$tree" ]; then \
-	  echo "pnr: $* was started on $$(cat $$logs/tree.txt), this tree is $$tree, run make pnr-clean PNR_UNIT=$*"; \
-	  exit 1; \
+	  echo "pnr: $* was started on $$(cat $$logs/tree.txt), so it starts again on $$tree"; \
+	  $(MAKE) --no-print-directory pnr-clean PNR_UNIT=$* || exit 1; \
 	fi; \
+	mkdir -p $$logs; \
 	echo $$tree > $$logs/tree.txt; \
 	echo "pnr: $* started on $$tree, log in $$logs/flow.log"; \
 	cd $(PNR_DIR) && TMPDIR=/tmp TERM=$${TERM:-xterm} /usr/bin/time -v -o $$logs/time.txt \
@@ -108,7 +122,7 @@ pnr-clean:
 # arcs that the BC libraries do not share with the WC ones.
 pnr-report:
 	@mkdir -p $(PNR_REPORT_DIR)
-	MG_UNITS="$(if $(filter-out all,$(PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))" \
+	@MG_UNITS="$(if $(filter-out all,$(PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))" \
 	  MG_ORFS="$(ORFS_PNR)" MG_REPORT_DIR=$(PNR_REPORT_DIR) \
 	  MG_SDC=$(SYN_HOME)/constraints.sdc MG_OPENROAD=$(OPENROAD) MG_WORKER=$(SYN_HOME)/pnr_report.tcl \
 	  tclsh $(SYN_HOME)/pnr_table.tcl
