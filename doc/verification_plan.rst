@@ -93,6 +93,66 @@ expression with explicit past-valid guards, because the formal front end takes
 no implications or sequences, and the full concurrent form of the same
 property stays in the checker for simulation.
 
+Scrubber round
+--------------
+
+The Scrubber section of the Mineola-GTD interface specification bounds a
+round in steps and in cycles, with a term F for handles met again and a term
+H for cycles in which a guarded step loses its slot. The top-level tests
+measure a round between the reads at which CNT_SCRUB_LISTS passes a multiple
+of 512, reading it every 32 cycles, and round 1 after reset from the CTRL
+write that sets SCRUB_EN. Each round is held against the bound while it runs,
+so a round that never ends fails at the bound or at the watchdog of its test.
+
+F and H cannot be seen at the ports, so we take both at their largest. F
+counts every AMEND and every INSERT of a handle used before whose last beat
+falls in the round or in the 64 cycles ahead of it. When every order rests in
+one list no handle can be met twice, and F is 0. H counts a list slot for
+every such event (two for an AMEND or a reusing INSERT), every tick that cur
+can have processed, every request sent and 255 for the due lists that LEVELS
+can still hold. For example, a round at SCRUB_INTERVAL 64 with F = 0 and
+50,000 DAY inserts and cancels, no request and time standing still, is held
+to 131,584 steps of 129 cycles plus 50,255, which is 17,024,591 cycles.
+
+This bound is loose, so the tests also watch how the count moves. The walk of
+the list that holds by far the most old nodes keeps CNT_SCRUB_LISTS at that
+list's own id, modulo 512, longer than any other list in every round, which
+shows that every list ahead of it, a handed-over one included, was counted
+exactly once per round. A checkout meant for the middle of a walk must find
+the walk still on the list while more of its old orders rest there than
+steps can have visited since the walk started.
+
+=======================  ======================================================
+Test                     Scenario
+=======================  ======================================================
+scrub_round_inserts      400 orders in one list (DAY bucket 5, one level 0 tick
+                         or one level 1 tick, by seed), kept there by INSERTs of
+                         fresh handles and CANCELs or FILLs at one event every
+                         two cycles. Two rounds each at SCRUB_INTERVAL 0, 3 and
+                         64, then every order expires in insertion order
+scrub_round_cascade      cur two ticks before a page, and 1,500 TIME orders for
+                         the last tick of that page, the one tick still filed at
+                         level 1, under the same feed. 2,000 DAY orders rest in a
+                         bucket that no event touches. During the walk of the
+                         level 1 list or just before it, time crosses the next
+                         tick edges at the real rate until the orders move down,
+                         and the round of the cascade and the next are held to
+                         the bound
+scrub_round_drain        CLOSE of a bucket of 1,500 DAY orders during its walk or
+                         just before it. CLOSE and ROLL pairs bring the list
+                         back from the pool for a new ring date, where it gets
+                         1,000 GTD orders, and the next round must pass it
+scrub_traffic            the random mix of four phases at SCRUB_INTERVAL 0, 3, 0
+                         and 20, each of which must also see a whole round
+                         within the bound
+=======================  ======================================================
+
+The seed of scrub_round_cascade and scrub_round_drain picks SCRUB_INTERVAL
+(0, 3 or 64) and whether the checkout comes during the walk or ahead of it.
+Each round is printed as an INFO line with its bound, and the longest round
+at each interval as ``METRIC scrub_round_cycles_intervalN`` with its own bound
+as the limit.
+
 Code coverage
 -------------
 

@@ -122,6 +122,9 @@ void test_scrub_double(Env& env);
 void test_scrub_traffic(Env& env);
 void test_scrub_long_list(Env& env);
 void test_scrub_stop(Env& env);
+void test_scrub_round_inserts(Env& env);
+void test_scrub_round_cascade(Env& env);
+void test_scrub_round_drain(Env& env);
 
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
@@ -242,6 +245,9 @@ const std::vector<TestEntry>& test_registry() {
       {"perf_rebuild_close", test_perf_rebuild_close, false, 1100000},
       {"reuse_ahead_of_unlink", test_reuse_ahead_of_unlink, false, 1500000},
       {"pair_fault_hold", test_pair_fault_hold, false, 2000000},
+      {"scrub_round_inserts", test_scrub_round_inserts, false, 1200000},
+      {"scrub_round_cascade", test_scrub_round_cascade, false, 1200000},
+      {"scrub_round_drain", test_scrub_round_drain, false, 1200000},
   };
   return tests;
 }

@@ -3,7 +3,10 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <deque>
 #include <functional>
+#include <iterator>
+#include <string>
 #include <vector>
 
 #include "tb_root.h"
@@ -152,6 +155,371 @@ void release(Env& env, const Resting& r) {
 
 const uint32_t kScrubIrqs = MG_GTD_IRQ_FAULT | MG_GTD_IRQ_CORRECTED | MG_GTD_IRQ_SCRUB_MISMATCH;
 
+// Round bound
+
+constexpr unsigned kLists = 512;
+constexpr uint64_t kPollCycles = 32;
+
+// Cycles per step in the round bound
+uint64_t step_cycles(unsigned interval) { return std::max<uint64_t>(interval + 1, 7) + 64; }
+
+struct Round {
+  unsigned interval = 0;
+  uint64_t begin = 0, end = 0, steps = 0, lost = 0, limit = 0, events = 0;
+  // The list at which CNT_SCRUB_LISTS stood still longest
+  unsigned stall = 0;
+  uint64_t stall_cycles = 0;
+  uint64_t cycles() const { return end - begin; }
+};
+
+// Rounds between the reads at which CNT_SCRUB_LISTS passes a multiple of 512.
+// Each round is checked against the bound of the specification as it runs,
+// and every event is noted for the F and H terms of that bound.
+class Rounds {
+ public:
+  // one_list says that every order rests in one list, so that no handle can
+  // be met twice in a round and F is 0 whatever the handles
+  Rounds(Env& env, bool one_list) : env_(env), one_list_(one_list), used_(1u << 16) {
+    env.on_event = [this](uint64_t cycle, const mg::EventRecord& record) { note(cycle, record); };
+  }
+  ~Rounds() { env_.on_event = nullptr; }
+
+  // Rounds are measured again from the next multiple of 512, which the
+  // block passes with the new spacing in force
+  void set_interval(unsigned interval) {
+    interval_ = interval;
+    env_.write(MG_GTD_SCRUB_INTERVAL, interval);
+    count_ = env_.read(MG_GTD_CNT_SCRUB_LISTS);
+    next_ = (count_ / kLists + 1) * kLists;
+    measuring_ = false;
+  }
+
+  // Sets SCRUB_EN. The first time after reset this starts round 1 at list 0,
+  // which is measured from the write.
+  void enable() {
+    count_ = env_.read(MG_GTD_CNT_SCRUB_LISTS);
+    env_.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+    if (count_ || measuring_) return;
+    start(env_.apb_access_cycle(), 0);
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t k = 0; k < cycles; ++k) step();
+  }
+
+  void run_until(const std::function<bool()>& done) {
+    while (!done()) step();
+  }
+
+  // The list being walked, once lists 0 to position() - 1 of the round are finished
+  unsigned position() const { return count_ % kLists; }
+  bool measuring() const { return measuring_; }
+  const std::vector<Round>& all() const { return rounds_; }
+
+  uint64_t events(uint64_t begin, uint64_t end) const { return first_mark(end + 1) - first_mark(begin); }
+
+  // The walk of the list with by far the most old nodes holds the count at
+  // its own id in every round from after the given cycle on, which shows
+  // that every list ahead of it was counted once in every round
+  void expect_stall(unsigned list, uint64_t after) const {
+    size_t checked = 0;
+    for (const Round& r : rounds_) {
+      if (r.begin <= after) continue;
+      ++checked;
+      if (r.stall != list)
+        throw Fail(format("round ending at cycle %" PRIu64 " stood still longest at %u lists (%" PRIu64
+                          " cycles), the walk of list %u should hold it at %u",
+                          r.end, r.stall, r.stall_cycles, list, list));
+    }
+    if (!checked) throw Fail(format("no round measured after cycle %" PRIu64, after));
+  }
+
+  // Every measured round took one event every two cycles
+  void expect_full_rate() const {
+    for (const Round& r : rounds_)
+      if (2 * r.events + 4 < r.cycles())
+        throw Fail(format("%" PRIu64 " events in a round of %" PRIu64 " cycles, below the full event rate", r.events,
+                          r.cycles()));
+  }
+
+  // The longest round at each interval, against its own bound
+  void metrics(const std::string& name) const {
+    for (unsigned interval : {0u, 3u, 20u, 64u}) {
+      const Round* worst = nullptr;
+      for (const Round& r : rounds_)
+        if (r.interval == interval && (!worst || r.cycles() > worst->cycles())) worst = &r;
+      if (worst) env_.metric(format("%s_interval%u", name.c_str(), interval), double(worst->cycles()), double(worst->limit));
+    }
+  }
+
+  // Events from next, if set, keep the queue full so that one is taken every
+  // two cycles. real_time moves time_ns at 10^6 ns in 600,000 cycles.
+  std::function<bool(Event&)> next;
+  bool real_time = false;
+
+ private:
+  struct Mark {
+    uint64_t cycle, ops, refiles;
+  };
+
+  // An AMEND and an INSERT that reuses a handle take two list slots, and
+  // either can file a handle ahead of the walk once more
+  void note(uint64_t cycle, const mg::EventRecord& record) {
+    uint64_t ops = 1, refiles = 0;
+    unsigned opcode = record.event.framing ? 0 : record.event.opcode();
+    if (opcode == mg::kAmend) ops = 2, refiles = 1;
+    if (opcode == mg::kInsert) {
+      unsigned handle = record.event.handle();
+      if (used_[handle]) ops = 2, refiles = 1;
+      used_[handle] = true;
+    }
+    uint64_t total_ops = marks_.empty() ? 0 : marks_.back().ops;
+    uint64_t total_refiles = marks_.empty() ? 0 : marks_.back().refiles;
+    marks_.push_back({cycle, total_ops + ops, total_refiles + refiles});
+  }
+
+  size_t first_mark(uint64_t cycle) const {
+    return size_t(std::lower_bound(marks_.begin(), marks_.end(), cycle,
+                                   [](const Mark& m, uint64_t c) { return m.cycle < c; }) -
+                  marks_.begin());
+  }
+
+  uint64_t ops_before(size_t index) const { return index ? marks_[index - 1].ops : 0; }
+  uint64_t refiles_before(size_t index) const { return index ? marks_[index - 1].refiles : 0; }
+
+  // The bound of a round from begin to now. H is taken at its largest: every
+  // list slot of an event that can issue in the round (its last beat up to
+  // 64 cycles before the start), every tick cur can have processed, every
+  // first request of a due list sent, and the 255 due lists that LEVELS can
+  // still hold unsent at the end.
+  Round bound(uint64_t begin) const {
+    Round r;
+    r.interval = interval_;
+    r.begin = begin;
+    r.end = env_.cycle();
+    size_t from = first_mark(begin > 64 ? begin - 64 : 0), to = marks_.size();
+    uint64_t refiles = one_list_ ? 0 : refiles_before(to) - refiles_before(from);
+    r.steps = kLists + 2 * ((uint64_t(1) << env_.options.node_aw) + refiles);
+    r.lost = ops_before(to) - ops_before(from) + (env_.now_tick() - cur_at_begin_) +
+             (env_.requests_sent - requests_at_begin_) + 255;
+    r.limit = r.steps * step_cycles(interval_) + r.lost;
+    return r;
+  }
+
+  void start(uint64_t at, uint32_t count) {
+    measuring_ = true;
+    begin_ = last_info_ = run_begin_ = at;
+    run_count_ = count;
+    stall_ = {0, 0};
+    cur_at_begin_ = env_.model.cur_lo();
+    requests_at_begin_ = env_.requests_sent;
+    next_ = (count / kLists + 1) * kLists;
+  }
+
+  void poll() {
+    uint32_t count = env_.read(MG_GTD_CNT_SCRUB_LISTS);
+    uint64_t at = env_.apb_access_cycle();
+    if (count < count_) throw Fail(format("CNT_SCRUB_LISTS fell from %u to %u", count_, count));
+    count_ = count;
+    if (count >= next_ + kLists) throw Fail(format("CNT_SCRUB_LISTS passed %u and %u between two reads", next_, next_ + kLists));
+    if (count != run_count_) {
+      if (at - run_begin_ > stall_.second) stall_ = {run_count_ % kLists, at - run_begin_};
+      run_count_ = count;
+      run_begin_ = at;
+    }
+    if (count >= next_) {
+      if (measuring_) {
+        Round r = bound(begin_);
+        r.end = at;
+        r.events = events(begin_, at);
+        r.stall = stall_.first;
+        r.stall_cycles = stall_.second;
+        rounds_.push_back(r);
+        env_.info(format("round to %u lists at SCRUB_INTERVAL %u: %" PRIu64 " cycles, bound %" PRIu64 " (%" PRIu64
+                         " steps, H at most %" PRIu64 "), longest at list %u for %" PRIu64 " cycles",
+                         next_, interval_, r.cycles(), r.limit, r.steps, r.lost, r.stall, r.stall_cycles));
+        if (r.cycles() > r.limit)
+          throw Fail(format("round to %u lists took %" PRIu64 " cycles, the bound is %" PRIu64, next_, r.cycles(), r.limit));
+      }
+      start(at, count);
+    } else if (measuring_) {
+      Round r = bound(begin_);
+      if (r.cycles() > r.limit)
+        throw Fail(format("round to %u lists unfinished after %" PRIu64 " cycles (%u of %u lists), the bound is %" PRIu64
+                          " (%" PRIu64 " steps, H at most %" PRIu64 ")",
+                          next_, r.cycles(), position(), kLists, r.limit, r.steps, r.lost));
+      if (at - last_info_ >= 200000) {
+        env_.info(format("round to %u lists: %u of %u lists finished after %" PRIu64 " cycles", next_, position(),
+                         kLists, r.cycles()));
+        last_info_ = at;
+      }
+    }
+  }
+
+  void step() {
+    if (next) {
+      Event e;
+      while (env_.events_queued() < 32 && next(e)) env_.send(e);
+    }
+    if (real_time) {
+      env_.set_time_rate(phase_ == 2 ? 1 : 2);
+      phase_ = (phase_ + 1) % 3;
+    }
+    env_.step();
+    if (++since_poll_ < kPollCycles) return;
+    since_poll_ = 0;
+    poll();
+    if (++polls_ % 32 == 0 && (env_.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT))
+      throw Fail(format("FAULT with the scrubber running, FAULT_INFO = 0x%x", env_.read(MG_GTD_FAULT_INFO)));
+    if (polls_ % 64 == 0) env_.drain_errlog();
+  }
+
+  Env& env_;
+  bool one_list_;
+  unsigned interval_ = 64;
+  uint32_t count_ = 0, next_ = kLists;
+  bool measuring_ = false;
+  uint64_t begin_ = 0, last_info_ = 0, cur_at_begin_ = 0, requests_at_begin_ = 0;
+  uint32_t run_count_ = 0;
+  uint64_t run_begin_ = 0;
+  std::pair<unsigned, uint64_t> stall_{0, 0};
+  uint64_t since_poll_ = 0, polls_ = 0;
+  unsigned phase_ = 0;
+  std::vector<bool> used_;
+  std::vector<Mark> marks_;
+  std::vector<Round> rounds_;
+};
+
+// Orders of one list kept near a target by cancels and fills, with fresh
+// handles while they last
+class OneListFeed {
+ public:
+  OneListFeed(Env& env, size_t target, std::function<Event(unsigned)> insert)
+      : env_(env), target_(target), insert_(std::move(insert)) {}
+
+  bool next(Event& e) {
+    if (!extra.empty()) {
+      e = extra.front();
+      extra.pop_front();
+      last_extra = sent++;
+      return true;
+    }
+    if (resting.size() < target_) {
+      int handle = env_.book.take_handle(env_.cycle(), 1u << 16);
+      if (handle < 0) return false;
+      e = insert_(unsigned(handle));
+      resting.push_back(unsigned(handle));
+    } else {
+      size_t pick = env_.rng() % resting.size();
+      unsigned victim = resting[pick];
+      resting[pick] = resting.back();
+      resting.pop_back();
+      e = env_.book.cancel(victim, env_.rng() % 2, env_.cycle());
+    }
+    ++sent;
+    return true;
+  }
+
+  // Sends an event ahead of the feed and runs until it has taken effect.
+  // Every event of the test comes from the feed, so its index in the model
+  // is its place in the feed.
+  void take(Rounds& rounds, const Event& e) {
+    extra.push_back(e);
+    rounds.run_until([&] { return extra.empty(); });
+    uint64_t index = last_extra;
+    rounds.run_until([&] { return env_.model.events_seen() > index; });
+    rounds.run(env_.model.params().latency_max + 16);
+  }
+
+  void retarget(std::function<Event(unsigned)> insert, size_t target) {
+    insert_ = std::move(insert);
+    target_ = target;
+    resting.clear();
+  }
+
+  std::vector<unsigned> resting;
+  // Events sent ahead of the feed, in order
+  std::deque<Event> extra;
+  uint64_t sent = 0, last_extra = 0;
+
+ private:
+  Env& env_;
+  size_t target_;
+  std::function<Event(unsigned)> insert_;
+};
+
+// Interval and timing of a handover: the checkout starts during the walk of
+// the list, or a little before the walk reaches it
+struct Handover {
+  unsigned interval;
+  bool ahead;
+};
+
+Handover handover_of(uint64_t seed) {
+  static const Handover table[6] = {{3, false}, {64, true}, {64, false}, {0, true}, {0, false}, {3, true}};
+  return table[seed % 6];
+}
+
+// Runs until the walk reaches the list, or for an early checkout until it
+// is within lead_cycles of it (each list ahead holding no order, so one step)
+void wait_for_walk(Env& env, Rounds& rounds, unsigned list, const Handover& h, uint64_t lead_cycles) {
+  bool ahead = h.ahead;
+  unsigned lead = unsigned(lead_cycles / std::max(h.interval + 1, 7u)) + 8;
+  if (lead > kLists / 2) lead = kLists / 2;
+  rounds.run_until([&] {
+    unsigned distance = (list + kLists - rounds.position()) % kLists;
+    return rounds.measuring() && (ahead ? distance >= 1 && distance <= lead : distance == 0);
+  });
+  env.info(format("walk at list %u, checkout of list %u %s", rounds.position(), list,
+                  ahead ? "before the walk reaches it" : "during its walk"));
+}
+
+// Lets every queued event take effect, so that each resting order is linked
+void settle(Env& env, Rounds& rounds) {
+  auto next = rounds.next;
+  rounds.next = nullptr;
+  env.wait_events_sent();
+  rounds.run(env.model.params().latency_max + 16);
+  rounds.next = next;
+}
+
+// A checkout meant for the middle of a walk must find the walk still on the
+// list while more of its old orders rest there than steps can have visited.
+// Orders resting when the walk was first seen on the list, less those of
+// the last 64 events, were in it when the walk started.
+struct WalkStart {
+  uint64_t cycle = 0;
+  std::vector<unsigned> resting;
+};
+
+void expect_walk_on(Env& env, unsigned position, unsigned list, const Handover& h, const WalkStart& start,
+                    const std::vector<unsigned>& resting, const char* what) {
+  if (h.ahead) return;
+  std::vector<unsigned> before = start.resting, now = resting;
+  std::sort(before.begin(), before.end());
+  std::sort(now.begin(), now.end());
+  std::vector<unsigned> old;
+  std::set_intersection(before.begin(), before.end(), now.begin(), now.end(), std::back_inserter(old));
+  uint64_t present = old.size() > 64 ? old.size() - 64 : 0;
+  uint64_t visited = (env.cycle() - start.cycle + kPollCycles) / std::max(h.interval + 1, 7u) + 2;
+  if (present <= visited) {
+    env.info(format("%" PRIu64 " old orders still rest in list %u, which a walk can have passed before %s", present,
+                    list, what));
+    return;
+  }
+  if (position != list)
+    throw Fail(format("the walk had left list %u for list %u before %s, with at least %" PRIu64
+                      " old orders still in it and at most %" PRIu64 " steps since it started",
+                      list, position, what, present, visited));
+}
+
+// The rounds that end after a cycle
+size_t rounds_after(const Rounds& rounds, uint64_t cycle) {
+  size_t n = 0;
+  for (const Round& r : rounds.all()) n += r.end > cycle;
+  return n;
+}
+
 // Count one above the walked length, rewritten as a valid codeword
 unsigned plant_count(Env& env, unsigned handle) {
   const Layout& l = layout();
@@ -293,7 +661,8 @@ void test_scrub_double(Env& env) {
   env.final_checks();
 }
 
-// Scrubbing beside full-rate traffic with drains, cascades and a time step
+// Scrubbing beside full-rate traffic with drains, cascades and a time step.
+// Every phase must also see a whole round within the bound.
 void test_scrub_traffic(Env& env) {
   start(env, 4000);
   env.write(MG_GTD_IRQ_ENABLE, kScrubIrqs);
@@ -304,12 +673,15 @@ void test_scrub_traffic(Env& env) {
   env.book.timing = {1, 40, true};
   env.set_grant(Grant::kRandom, 0.5);
   env.set_event_gap(2, 2);
+  Rounds rounds(env, false);
   uint32_t before = 0;
   for (unsigned interval : {0u, 3u, 0u, 20u}) {
-    scrub(env, true, interval);
+    rounds.set_interval(interval);
+    rounds.enable();
+    size_t first = rounds.all().size();
     env.traffic(true);
     for (int chunk = 0; chunk < 200; ++chunk) {
-      env.run(500);
+      rounds.run(500);
       env.drain_errlog();
       if (chunk % 20 == 0 && (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT))
         throw Fail(format("FAULT under traffic, FAULT_INFO = 0x%x", env.read(MG_GTD_FAULT_INFO)));
@@ -317,7 +689,8 @@ void test_scrub_traffic(Env& env) {
     uint32_t after = scrub_lists(env);
     env.info(format("SCRUB_INTERVAL %u: %u lists checked in 100,000 cycles", interval, after - before));
     if (after <= before) throw Fail(format("CNT_SCRUB_LISTS stays at %u under traffic with SCRUB_INTERVAL %u", after, interval));
-    before = after;
+    rounds.run_until([&] { return rounds.all().size() > first; });
+    before = scrub_lists(env);
     if (interval == 3) {
       // A forward step across a superpage, so cascades run at the block's own pace
       env.traffic(false);
@@ -325,10 +698,11 @@ void test_scrub_traffic(Env& env) {
       uint64_t cur = env.model.cur_hi(env.committed_cycle());
       uint64_t super = uint64_t(1) << layout().super_shift;
       uint64_t at = env.jump_time(((cur / super + 1) * super + 40) * kNsPerTick);
-      env.run(at - env.cycle());
+      rounds.run(at - env.cycle());
     }
   }
   env.traffic(false);
+  rounds.metrics("scrub_round_cycles");
   env.final_checks();
 }
 
@@ -427,6 +801,220 @@ void test_scrub_long_list(Env& env) {
   env.info(format("found %" PRIu64 " cycles after the plant", env.cycle() - planted));
   rebuild_and_look(env, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
   env.clear_counters();
+  env.final_checks();
+}
+
+// Full-rate inserts into one list, whose walk must end at its old nodes
+void test_scrub_round_inserts(Env& env) {
+  const Layout& l = layout();
+  const size_t target = 400;
+  const unsigned bucket = 5, kind = unsigned(env.options.seed % 3);
+  static const char* const kinds[3] = {"DAY bucket 5", "one level 0 tick", "one level 1 tick"};
+
+  // cur 10 ticks into the fifth page of a level 1 period, time standing still
+  uint64_t super = uint64_t(1) << l.super_shift;
+  uint64_t base = (env.now_tick() / super + 1) * super + (4u << l.page_shift) + 10;
+  start_at(env, base, 0);
+  env.write(MG_GTD_IRQ_ENABLE, kScrubIrqs);
+  env.set_event_gap(2, 2);
+  uint64_t tick = kind == 1 ? base + 100 : base + 3000;
+  OneListFeed feed(env, target, [&](unsigned h) {
+    return kind == 0 ? env.book.insert_day(h, bucket, env.cycle()) : env.book.insert_time(h, expiry_in(env, tick), env.cycle());
+  });
+  Rounds rounds(env, true);
+  rounds.next = [&](Event& e) { return feed.next(e); };
+  rounds.run_until([&] { return feed.resting.size() == target; });
+  settle(env, rounds);
+  unsigned list = list_of(env, feed.resting.front());
+  env.info(format("orders of %s in list %u", kinds[kind], list));
+
+  for (unsigned interval : {0u, 3u, 64u}) {
+    rounds.set_interval(interval);
+    if (interval == 0) rounds.enable();
+    size_t first = rounds.all().size();
+    rounds.run_until([&] { return rounds.all().size() >= first + 2; });
+  }
+  rounds.next = nullptr;
+  env.wait_events_sent();
+  rounds.expect_full_rate();
+  rounds.expect_stall(list, 0);
+  rounds.metrics("scrub_round_cycles");
+
+  // Every resting order expires in insertion order
+  size_t requested = 0;
+  env.on_request = [&](uint64_t, const mg::Request&, uint32_t) { ++requested; };
+  if (kind == 0) {
+    env.send(Event::close(bucket));
+    env.quiesce();
+  } else {
+    step_to(env, tick + 1);
+  }
+  if (requested != feed.resting.size())
+    throw Fail(format("%zu requests for %zu resting orders", requested, feed.resting.size()));
+  env.on_request = nullptr;
+  env.final_checks();
+}
+
+// A cascade checks out the level 1 list being walked while inserts keep
+// feeding its page. Level 0 holds the 256 ticks after cur, so with cur two
+// ticks before a page only the last tick of the page is filed at level 1.
+void test_scrub_round_cascade(Env& env) {
+  const Layout& l = layout();
+  const size_t target = 1500;
+  const Handover h = handover_of(env.options.seed);
+  const uint64_t page = uint64_t(1) << l.page_shift, super = uint64_t(1) << l.super_shift;
+
+  // The page starts in the middle of a level 1 period, so no upper level cascades
+  uint64_t boundary = (env.now_tick() / super + 1) * super + 8 * page, tick = boundary + page - 1;
+  start_at(env, boundary - 2, 0);
+  env.write(MG_GTD_IRQ_ENABLE, kScrubIrqs);
+  env.set_event_gap(2, 2);
+  OneListFeed feed(env, target, [&](unsigned handle) { return env.book.insert_time(handle, expiry_in(env, tick), env.cycle()); });
+  // One order of the tick that no event touches shows when the cascade has moved it
+  unsigned probe = unsigned(env.book.take_handle(env.cycle(), 1u << 16));
+  feed.extra.push_back(env.book.insert_time(probe, expiry_in(env, tick), env.cycle()));
+  // A DAY bucket that no event touches, whose walk is the longest once the
+  // tick has moved down to level 0
+  const unsigned bucket = 3;
+  std::vector<unsigned> day;
+  for (unsigned k = 0; k < 2000; ++k) {
+    day.push_back(unsigned(env.book.take_handle(env.cycle(), 1u << 16)));
+    feed.extra.push_back(env.book.insert_day(day.back(), bucket, env.cycle()));
+  }
+  Rounds rounds(env, false);
+  rounds.next = [&](Event& e) { return feed.next(e); };
+  rounds.run_until([&] { return feed.resting.size() == target; });
+  settle(env, rounds);
+  unsigned list = list_of(env, probe), day_list = list_of(env, day.front());
+  env.info(format("tick %" PRIu64 " in level 1 list %u, bucket %u in list %u, SCRUB_INTERVAL %u", tick, list, bucket,
+                  day_list, h.interval));
+  auto moved = [&] {
+    uint64_t info = clean_data(env, Ram::kInfo, probe);
+    return field(info, l.state_lsb, l.state_w) != l.linked || field(info, l.list_lsb, l.list_w) != list;
+  };
+
+  rounds.set_interval(h.interval);
+  rounds.enable();
+  // time_ns reaches each tick edge lead_ns after it starts moving, 256 cycles
+  // after the jump is committed
+  const uint64_t lead_ns = 2000, lead_cycles = Env::kLookahead + lead_ns * 3 / 5;
+  wait_for_walk(env, rounds, list, h, lead_cycles);
+  WalkStart walk{env.cycle(), feed.resting};
+  if (!h.ahead) rounds.run(env.rng() % (target * std::max(h.interval + 1, 7u) / 16));
+
+  // The last tick before the page or the page itself moves the tick down,
+  // each edge crossed at the real rate. The walk is judged where the last
+  // read before the edge found it, because the handover moves it on.
+  uint64_t edge = 0;
+  for (uint64_t t = boundary - 1; !edge; ++t) {
+    if (t > boundary) throw Fail(format("tick %" PRIu64 " still in list %u after cur reached tick %" PRIu64, tick, list, boundary));
+    env.jump_time(t * kNsPerTick - lead_ns);
+    rounds.real_time = true;
+    rounds.run_until([&] { return env.now_tick() >= t; });
+    uint64_t crossed = env.cycle();
+    unsigned position = rounds.position();
+    std::vector<unsigned> resting = feed.resting;
+    rounds.run(300);
+    if (moved()) edge = crossed;
+    env.info(format("tick %" PRIu64 " at cycle %" PRIu64 " with the walk at list %u, tick %" PRIu64 " %s", t, crossed,
+                    position, tick, edge ? "moved down" : "still at level 1"));
+    if (edge) expect_walk_on(env, position, list, h, walk, resting, "the cascade");
+  }
+
+  // The round of the cascade and the one after it
+  rounds.run_until([&] { return rounds_after(rounds, edge) >= 2; });
+  settle(env, rounds);
+  rounds.next = nullptr;
+  rounds.expect_full_rate();
+  rounds.expect_stall(day_list, edge);
+  rounds.metrics("scrub_round_cycles");
+  step_to(env, boundary + page + 1);
+  env.send(Event::close(bucket));
+  env.final_checks();
+}
+
+// A CLOSE drains the bucket list being walked. The list comes back from the
+// pool for a later date, is filled again and must pass the next walk.
+void test_scrub_round_drain(Env& env) {
+  const size_t target = 1500, refill = 1000;
+  const unsigned bucket = 2, other = 6;
+  const Handover h = handover_of(env.options.seed);
+  start(env, 0);
+  env.write(MG_GTD_IRQ_ENABLE, kScrubIrqs);
+  env.set_event_gap(2, 2);
+  OneListFeed feed(env, target, [&](unsigned handle) { return env.book.insert_day(handle, bucket, env.cycle()); });
+  Rounds rounds(env, false);
+  rounds.next = [&](Event& e) { return feed.next(e); };
+  rounds.run_until([&] { return feed.resting.size() == target; });
+  settle(env, rounds);
+  unsigned list = list_of(env, feed.resting.front());
+  env.info(format("bucket %u in list %u, SCRUB_INTERVAL %u", bucket, list, h.interval));
+
+  rounds.set_interval(h.interval);
+  rounds.enable();
+  // A drain starts within 64 cycles of its CLOSE and runs at about one order
+  // every two cycles, so an early CLOSE goes ahead of the walk by that much
+  wait_for_walk(env, rounds, list, h, 64 + 32);
+  WalkStart walk{env.cycle(), feed.resting};
+  if (!h.ahead) rounds.run(env.rng() % (target * std::max(h.interval + 1, 7u) / 16));
+
+  // The CLOSE goes behind the queued events, and the feed moves to another bucket
+  size_t closed = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
+    if (q.cls == mg::kDay && q.key == bucket) ++closed;
+  };
+  size_t day_orders = feed.resting.size();
+  std::vector<unsigned> in_bucket = feed.resting;
+  feed.retarget([&](unsigned handle) { return env.book.insert_day(handle, other, env.cycle()); }, target / 5);
+  feed.extra.push_back(Event::close(bucket));
+  rounds.run_until([&] { return feed.extra.empty(); });
+  uint64_t index = feed.last_extra;
+  rounds.run_until([&] { return env.model.events_seen() > index; });
+  uint64_t close_at = env.model.record(index).cycle;
+  env.info(format("CLOSE %u taken at cycle %" PRIu64 " with the walk at list %u", bucket, close_at, rounds.position()));
+  expect_walk_on(env, rounds.position(), list, h, walk, in_bucket, "the CLOSE");
+  rounds.run_until([&] { return closed >= day_orders; });
+
+  // Each ROLL takes a pool list for its new date, and the CLOSE after it
+  // gives one back. A GTD probe shows which list the new date took.
+  unsigned date = 0;
+  for (int rolls = 0;; ++rolls) {
+    if (rolls == 40) throw Fail(format("list %u was not bound again in 40 ROLLs", list));
+    feed.take(rounds, Event::roll((env.model.date() + 1) & 0xFFFF, bucket));
+    date = (env.model.date() + 32) & 0xFFFF;
+    int probe = env.book.take_handle(env.cycle(), 1u << 16);
+    if (probe < 0) throw Fail("no handle for a GTD probe");
+    feed.take(rounds, env.book.insert_gtd(unsigned(probe), date, env.cycle()));
+    if (list_of(env, unsigned(probe)) == list) break;
+    feed.take(rounds, Event::close(bucket));
+  }
+  env.info(format("list %u bound again to date %u", list, date));
+  for (size_t k = 0; k < refill; ++k) {
+    int handle = env.book.take_handle(env.cycle(), 1u << 16);
+    if (handle < 0) throw Fail("no handle to fill the list again");
+    feed.extra.push_back(env.book.insert_gtd(unsigned(handle), date, env.cycle()));
+  }
+  rounds.run_until([&] { return feed.extra.empty(); });
+  rounds.run(env.model.params().latency_max + 64);
+  uint64_t filled = env.cycle();
+
+  // A whole round from a start after the refill
+  rounds.run_until([&] {
+    for (const Round& r : rounds.all())
+      if (r.begin > filled) return true;
+    return false;
+  });
+  bool measured = false;
+  for (const Round& r : rounds.all()) measured = measured || (r.begin <= close_at && r.end >= close_at);
+  if (!measured) throw Fail("no round measured across the CLOSE");
+  rounds.next = nullptr;
+  env.wait_events_sent();
+  rounds.expect_full_rate();
+  rounds.expect_stall(list, filled);
+  rounds.metrics("scrub_round_cycles");
+  if (closed != day_orders) throw Fail(format("%zu requests for the %zu orders of the CLOSE", closed, day_orders));
+  env.on_request = nullptr;
+  env.send(Event::close(other));
   env.final_checks();
 }
 
