@@ -126,6 +126,9 @@ void test_scrub_double(Env& env);
 void test_scrub_traffic(Env& env);
 void test_scrub_long_list(Env& env);
 void test_scrub_stop(Env& env);
+void test_scrub_round_inserts(Env& env);
+void test_scrub_round_cascade(Env& env);
+void test_scrub_round_drain(Env& env);
 
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
@@ -250,6 +253,9 @@ const std::vector<TestEntry>& test_registry() {
       {"overdue_pool_return", test_overdue_pool_return, false, 600000},
       {"snap_duplicate_overdue", test_snap_duplicate_overdue, false, 600000},
       {"pair_fault_hold_insert", test_pair_fault_hold_insert, false, 2500000},
+      {"scrub_round_inserts", test_scrub_round_inserts, false, 1200000},
+      {"scrub_round_cascade", test_scrub_round_cascade, false, 1200000},
+      {"scrub_round_drain", test_scrub_round_drain, false, 1200000},
   };
   return tests;
 }
