@@ -1,13 +1,22 @@
+[tasks]
+integrity: bmc
+pipeline: bmc
+cover
+
 [options]
-timeout 480
-mode bmc
-depth 9
+bmc: mode bmc
+cover: mode cover
+depth 11
+integrity: timeout 840
+~integrity: timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal
+integrity: read_slang -G GROUP=1 -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal
+pipeline: read_slang -G GROUP=2 -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal
+cover: read_slang -I . mg_list_formal.sv mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_secded_pass.sv mg_ram_1r1w.v --top mg_list_formal
 prep -top mg_list_formal
 memory_map
 opt -fast

@@ -24,7 +24,14 @@ module mg_list_formal (
   parameter DATE_BITS = 2;
   parameter WIN_BITS = 2;
 
+  // Property group that a task asserts
+  parameter GROUP = 0;
+
   `include "mg_defs.vh"
+
+  localparam GROUP_BOTH = 0;
+  localparam GROUP_LIST = 1;
+  localparam GROUP_PIPE = 2;
 
   localparam LIST_SLOTS = 1 << LIST_W;
 
@@ -702,49 +709,127 @@ module mg_list_formal (
   // Nothing in this harness checks a list out, so the registers stay empty
   wire co_idle = st_co_valid == '0 && !u_slot_table.st_rd_from_reg;
 
+  // The pass-through never flags an error, so none is in flight either.
+  // Induction needs this, because a free flag at S3 to S5 turns a good
+  // operation into a fault once it reaches S5.
+  wire flags_ok =
+    u_list_engine.u_pipe.le_word_sbe_s3 == '0 && u_list_engine.u_pipe.le_word_dbe_s3 == '0 &&
+    u_list_engine.u_pipe.le_word_sbe_s4 == '0 && u_list_engine.u_pipe.le_word_dbe_s4 == '0 &&
+    u_list_engine.u_pipe.le_word_sbe_s5 == '0 && u_list_engine.u_pipe.le_word_dbe_s5 == '0 &&
+    !u_list_engine.u_pipe.le_entry_sbe_s5 && !u_list_engine.u_pipe.le_entry_dbe_s5;
+
+  // Relink of one node on one list, the UNLINK and the second LINK each
+  // executed on words that the write of the result ahead of it forwarded at S5
+  wire res_ok = le_res_valid && le_res_status == RES_OK;
+  wire info_forwarded = le_ns_info_we && le_ns_info_addr == le_res_node;
+  wire entry_forwarded = le_st_wr_en && le_st_wr_list == le_res_list;
+  logic relink_linked;
+  logic relink_unlinked;
+  logic relink_done;
+  logic [NODE_AW-1:0] relink_node;
+  logic [LIST_W-1:0] relink_list;
+
+  wire same_target = le_res_node == relink_node && le_res_list == relink_list;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relink_linked <= 1'b0;
+      relink_unlinked <= 1'b0;
+      relink_done <= 1'b0;
+    end else begin
+      relink_linked <= res_ok && le_res_code == LOP_LINK;
+      relink_unlinked <= relink_linked && res_ok && le_res_code == LOP_UNLINK && same_target &&
+        info_forwarded && entry_forwarded;
+      relink_done <= relink_unlinked && res_ok && le_res_code == LOP_LINK && same_target &&
+        info_forwarded && entry_forwarded;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    relink_node <= le_res_node;
+    relink_list <= le_res_list;
+  end
+
   wire quiet = past_valid && rst_n;
 
-  a_no_fault :
-  assert property (@(posedge clk) !quiet || !le_uncorrectable);
+  wire list_ok = &node_ok && &rank_ok && &next_ok && &prev_ok && &unique_ok && &count_ok &&
+    &length_ok && &empty_ok;
+  wire pipe_ok = !le_uncorrectable && co_idle && ops_ok && pairs_ok && ram_out_ok && read_ok &&
+    record_ok && lists_ok && done_ok && &words_ok && entry_ok && flags_ok;
+
+  // A task that asserts one group assumes the other group in the state before
+  // the one its clocked assertions sample, two edges back. The first property
+  // to fail on any trace is then caught by the task of its own group, and the
+  // two tasks together check every property as far as the shorter depth.
+  logic list_held;
+  logic list_before;
+  logic pipe_held;
+  logic pipe_before;
+
+  always_ff @(posedge clk) begin
+    list_held   <= !quiet || list_ok;
+    list_before <= list_held;
+    pipe_held   <= !quiet || pipe_ok;
+    pipe_before <= pipe_held;
+  end
+
+  always_comb begin
+    if (GROUP == GROUP_LIST) assume (pipe_before);
+    if (GROUP == GROUP_PIPE) assume (list_before);
+  end
+
+  wire list_on = quiet && GROUP != GROUP_PIPE;
+  wire pipe_on = quiet && GROUP != GROUP_LIST;
+
+  // List integrity
   a_node_state :
-  assert property (@(posedge clk) !quiet || &node_ok);
+  assert property (@(posedge clk) !list_on || &node_ok);
   a_rank :
-  assert property (@(posedge clk) !quiet || &rank_ok);
+  assert property (@(posedge clk) !list_on || &rank_ok);
   a_next_link :
-  assert property (@(posedge clk) !quiet || &next_ok);
+  assert property (@(posedge clk) !list_on || &next_ok);
   a_prev_link :
-  assert property (@(posedge clk) !quiet || &prev_ok);
+  assert property (@(posedge clk) !list_on || &prev_ok);
   a_unique :
-  assert property (@(posedge clk) !quiet || &unique_ok);
+  assert property (@(posedge clk) !list_on || &unique_ok);
   a_count :
-  assert property (@(posedge clk) !quiet || &count_ok);
+  assert property (@(posedge clk) !list_on || &count_ok);
   a_length :
-  assert property (@(posedge clk) !quiet || &length_ok);
+  assert property (@(posedge clk) !list_on || &length_ok);
   a_empty :
-  assert property (@(posedge clk) !quiet || &empty_ok);
+  assert property (@(posedge clk) !list_on || &empty_ok);
+
+  // Pipeline state
+  a_no_fault :
+  assert property (@(posedge clk) !pipe_on || !le_uncorrectable);
   a_registers_idle :
-  assert property (@(posedge clk) !quiet || co_idle);
+  assert property (@(posedge clk) !pipe_on || co_idle);
   a_stage_ops :
-  assert property (@(posedge clk) !quiet || ops_ok);
+  assert property (@(posedge clk) !pipe_on || ops_ok);
   a_stage_pairs :
-  assert property (@(posedge clk) !quiet || pairs_ok);
+  assert property (@(posedge clk) !pipe_on || pairs_ok);
   a_ram_outputs :
-  assert property (@(posedge clk) !quiet || ram_out_ok);
+  assert property (@(posedge clk) !pipe_on || ram_out_ok);
   a_stage_reads :
-  assert property (@(posedge clk) !quiet || read_ok);
+  assert property (@(posedge clk) !pipe_on || read_ok);
   a_write_record :
-  assert property (@(posedge clk) !quiet || record_ok);
+  assert property (@(posedge clk) !pipe_on || record_ok);
   a_stage_lists :
-  assert property (@(posedge clk) !quiet || lists_ok);
+  assert property (@(posedge clk) !pipe_on || lists_ok);
   a_pending_result :
-  assert property (@(posedge clk) !quiet || done_ok);
+  assert property (@(posedge clk) !pipe_on || done_ok);
   a_stage_words_p3 :
-  assert property (@(posedge clk) !quiet || words_ok[3]);
+  assert property (@(posedge clk) !pipe_on || words_ok[3]);
   a_stage_words_p4 :
-  assert property (@(posedge clk) !quiet || words_ok[4]);
+  assert property (@(posedge clk) !pipe_on || words_ok[4]);
   a_stage_words_p5 :
-  assert property (@(posedge clk) !quiet || words_ok[5]);
+  assert property (@(posedge clk) !pipe_on || words_ok[5]);
   a_stage_entry_p5 :
-  assert property (@(posedge clk) !quiet || entry_ok);
+  assert property (@(posedge clk) !pipe_on || entry_ok);
+  a_stage_flags :
+  assert property (@(posedge clk) !pipe_on || flags_ok);
+
+  c_relink :
+  cover property (@(posedge clk) quiet && relink_done);
 
 endmodule
