@@ -110,7 +110,7 @@ elab:
 FORMAL_JOBS ?= 2
 # The whole-block latency task and the deep covers run outside CI, see
 # dv/formal/README.rst
-FORMAL_PROOFS := list sweeper:bmc sweeper:cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
+FORMAL_PROOFS := list:integrity list:pipeline list:cover sweeper:bmc sweeper:cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
 FORMAL_DEEP_PROOFS := sweeper:latency sweeper:cover_deep
 
 .PHONY: formal formal-deep
