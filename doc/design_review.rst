@@ -28,11 +28,11 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
      - Test or run
    * - 1
      - INSERT n at the tail t of a list, then CANCEL t one cycle later. With
-       node words corrected only at P2, the cancel treats t as a middle node,
+       node words corrected only at S2, the cancel treats t as a middle node,
        writes through its stale next, and n is lost.
      - high
-     - Node words are corrected again at P4 and P5 from every older write,
-       and neighbours are chosen at P5.
+     - Node words are corrected again at S4 and S5 from every older write,
+       and neighbours are chosen at S5.
      - dv/unit/list (every pair of operations at issue distances 1 to 7, and
        the model-check cases), ``make model`` (list pipeline)
    * - 2
@@ -40,7 +40,7 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
        head that POP H read. A request goes out for the cancelled N and the
        count ends one short.
      - high
-     - Every POP and MOVE carries its expected head and checks it at P5
+     - Every POP and MOVE carries its expected head and checks it at S5
        against the forwarded head. On a mismatch it writes nothing and its
        sequencer continues from the real head.
      - dv/unit/list (pairs and random interleavings), top-level
@@ -122,7 +122,7 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
        and the chained POP address ran through a decoder.
      - high
      - Seven stages with separate correction and execute stages, and a
-       chained head taken from the raw pointer with a check at P5.
+       chained head taken from the raw pointer with a check at S5.
      - ``make synth`` at 600 MHz
    * - 13
      - Catch-up walked page by page with a checkout and checkin even for empty
@@ -232,7 +232,7 @@ through the design. Each is listed with the change that answers it.
        entry, the copy is not marked gone, and it is sent after an INSERT has
        reused the handle, a stale generation.
      - high
-     - A granted UNLINK carries its own handle and generation down to P5, so
+     - A granted UNLINK carries its own handle and generation down to S5, so
        the gone check no longer reads them back from the window entry. The
        LINK of a new order on the handle drops every gone copy of it that is
        not yet committed.
@@ -279,7 +279,7 @@ through the design. Each is listed with the change that answers it.
      - top-level ``perf_rebuild_close`` (196,639 cycles to leaving FAULT,
        131,112 for the drain, 327,737 to the last request)
    * - 26
-     - A fault result reaches P5 in the cycle the UNLINK half of an AMEND or
+     - A fault result reaches S5 in the cycle the UNLINK half of an AMEND or
        reusing INSERT pair is granted. The hold rises behind it, the arbiter
        grants the front end only CLOSE and ROLL, and the LINK half waits in
        the op register for good with SNAP_BEGIN behind it, so the rebuild
