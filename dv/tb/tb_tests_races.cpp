@@ -715,10 +715,15 @@ void test_pair_fault_hold(Env& env) {
 
 
 // The same hold behind the first half of a reusing INSERT. The book accepts
-// the first request of an order that an AMEND refiled, and the INSERT that
-// reuses its handle is issued as an UNLINK and LINK pair. A CANCEL that meets
-// a double-bit error goes gap cycles ahead of the INSERT, and the accept is
-// taken with the INSERT's last beat, the latest the contract allows.
+// the first requests of a batch of orders that AMENDs refiled, the last
+// accept in the cycle of the last beat of an INSERT that reuses the handle
+// with the highest tag. On its own, the emitter's UNLINK of the refiled
+// order is granted three cycles after the accept, well ahead of an INSERT
+// that needs about ten cycles from its last beat to the op register. The
+// emitter takes the UNLINKs lowest tag first and at most one every two
+// cycles, so with twelve ahead of it the INSERT still finds the refiled
+// order waiting and is issued as an UNLINK and LINK pair. A CANCEL that
+// meets a double-bit error goes gap cycles ahead of the INSERT.
 void test_pair_fault_hold_insert(Env& env) {
   start(env, 100);
   env.book.timing = {2, 4, false};
@@ -726,39 +731,54 @@ void test_pair_fault_hold_insert(Env& env) {
   for (unsigned h = 0; h < 40; ++h) insert_time(env, h, far + env.rng() % 500);
   env.wait_events_sent();
   env.run(200);
-  Watch watch;
-  watch.attach(env);
+  Traffic traffic;
+  traffic.attach(env);
 
+  const unsigned ahead = 12;
   uint32_t met = 0;
   for (unsigned gap = 2; gap <= 12; ++gap) {
-    unsigned victim = gap, reused = 200 + gap;
+    unsigned victim = gap;
     std::string name = format("gap %u", gap);
 
-    // The first request of h is out when the AMEND refiles it
-    watch.follow(reused);
-    env.book.hold(reused);
+    // The first requests are out when the AMENDs refile them
+    std::vector<unsigned> batch;
+    for (unsigned k = 0; k <= ahead; ++k) batch.push_back(1000 + 32 * gap + k);
     uint64_t tick = safe_tick(env) + 2;
-    insert_time(env, reused, tick);
+    for (unsigned h : batch) {
+      env.book.hold(h);
+      insert_time(env, h, tick);
+    }
     env.wait_events_sent();
     uint64_t at = env.jump_time(tick * kNsPerTick + 1);
     env.run(at - env.cycle());
-    env.wait_until([&] { return watch.requests.size() == 1; }, 4000, name + ": the first request of h");
-    mg::Request first = watch.requests[0].second;
-    env.send(env.book.amend(reused, far_time(env, far + 600 + env.rng() % 500)));
+    auto all_requested = [&] {
+      return std::all_of(batch.begin(), batch.end(), [&](unsigned h) { return traffic.count(h) == 1; });
+    };
+    env.wait_until(all_requested, 4000, name + ": the first requests of the batch");
+    for (unsigned h : batch) env.send(env.book.amend(h, far_time(env, far + 600 + env.rng() % 500)));
     env.wait_events_sent();
-    env.run(20);
+    env.run(100);
+    std::sort(batch.begin(), batch.end(), [&](unsigned a, unsigned b) {
+      return traffic.requests[a][0].second.tag < traffic.requests[b][0].second.tag;
+    });
+    unsigned reused = batch.back();
 
-    // CANCEL at C + 2, accept and INSERT at C + 2 + gap
+    // Accepts, the CANCEL and the INSERT
     uint32_t before = pair_holds(env);
     corrupt(env, Ram::kInfo, victim);
+    uint64_t now = env.cycle();
+    uint64_t queued = now + (gap < ahead ? ahead - gap : 0);
+    uint64_t reuse_last = queued + 2 + gap;
+    for (unsigned k = 0; k <= ahead; ++k) {
+      uint64_t accepted = reuse_last - ahead + k;
+      env.book.remove(batch[k], accepted);
+      env.inject_reply(reply_word(traffic.requests[batch[k]][0].second, true), accepted - now);
+    }
+    env.run(queued - now);
     int64_t hit = int64_t(env.model.events_seen());
     env.set_event_gap(gap, gap);
-    uint64_t queued = env.cycle();
-    uint64_t reuse_last = queued + 2 + gap;
     env.send(env.book.cancel(victim, false, env.cycle()));
-    env.book.remove(reused, reuse_last);
     env.send(env.book.insert_time(reused, expiry_in(env, far + 600 + env.rng() % 500), reuse_last));
-    env.inject_reply(reply_word(first, true), reuse_last - queued);
     env.wait_events_sent();
     env.set_event_gap(2, 2);
     const mg::EventRecord& cancel = env.model.record(size_t(hit));
@@ -766,8 +786,9 @@ void test_pair_fault_hold_insert(Env& env) {
     if (cancel.event.opcode() != mg::kCancel || insert.event.opcode() != mg::kInsert || insert.cycle != reuse_last)
       throw Fail(format("%s: ev#%" PRId64 " and the next are not the CANCEL of h=%u and the INSERT at cycle %" PRIu64,
                         name.c_str(), hit, victim, reuse_last));
-    if (watch.replies.size() != 1 || watch.replies[0].first != reuse_last)
-      throw Fail(format("%s: the accept was not taken at cycle %" PRIu64, name.c_str(), reuse_last));
+    const auto& replies = traffic.replies[reused];
+    if (replies.size() != 1 || replies[0].first != reuse_last)
+      throw Fail(format("%s: the accept of h=%u was not taken at cycle %" PRIu64, name.c_str(), reused, reuse_last));
     wait_fault(env, 4000, kReadNothing, kAnySource, hit);
     env.run(100);
     uint32_t holds = pair_holds(env) - before;
