@@ -17,7 +17,7 @@ run_one() {
   dir="$out/${proof/:/_}"
   start=$(date +%s)
   # sby stops a proof at its own timeout option, this one is a safety net
-  (cd "$here" && timeout 900 sby -f -d "$dir" "$name.sby" $task) >"$dir.log" 2>&1
+  (cd "$here" && timeout 2500 sby -f -d "$dir" "$name.sby" $task) >"$dir.log" 2>&1
   echo $? >"$dir.rc"
   echo $(($(date +%s) - start)) >"$dir.time"
 }

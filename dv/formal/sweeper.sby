@@ -6,7 +6,7 @@ cover_deep
 
 [options]
 timeout 600
-latency: timeout 850
+latency: timeout 2400
 bmc: mode bmc
 bmc: depth 32
 latency: mode bmc

@@ -12,7 +12,7 @@ the book's event stream.
                  +-------------+   ops    +----------------------------+
  s_evt  ------>  | mg_frontend |--------->|       mg_list_engine       |
  (2 beats/event) +-------------+          |  arbiter, scoreboard,      |
-                 +----------------+ ops   |  P0..P6 list pipeline      |
+                 +----------------+ ops   |  S0..S6 list pipeline      |
  time_ns ----->  | mg_tick_engine |------>|  with forwarding           |
                  +----------------+       +----+-----------+-----------+
                  +----------+   ops            |           |
@@ -44,11 +44,13 @@ the book's event stream.
   queue, and exactly-once handling of cancels, fills and amends that race a
   request, including a stale-reject that overtakes its own event.
 - SECDED on every node word and list entry, with correction on every read, a
-  background scrubber that walks every list and checks its links and count
-  under any traffic, FAULT on an uncorrectable word or a scrubber mismatch,
-  and a rebuild from the book's snapshot that keeps cur, the bucket states,
-  the waiting closes and every due list not yet committed, so deadlines are
-  deferred and never lost. CLOSE and ROLL still take effect in FAULT.
+  background scrubber that walks every list and checks its links and count,
+  FAULT on an uncorrectable word or a scrubber mismatch, and a rebuild from
+  the book's snapshot that keeps cur, the bucket states, the waiting closes
+  and every due list not yet committed, so deadlines are deferred and never
+  lost. A scrubber walk covers the nodes its list held when it started, so a
+  round over all 512 lists has a bound in steps and cycles under traffic,
+  which `doc/interface.rst` gives. CLOSE and ROLL still take effect in FAULT.
 - APB registers, counters, a 16-entry error log and a level interrupt, with
   one wait state per transfer and every APB output driven from a flop. The
   register map is in `sw/mg_gtd_regs.h`.
@@ -82,12 +84,13 @@ packages it needs and runs `make lint`, `make test` and `make elab`, then
 | `make lint` | Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size |
 | `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on |
 | `make elab` | Yosys reads the whole design at full, small and layout size and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at the small size, see `dv/formal/README.rst` |
+| `make formal` | SymbiYosys proofs and covers at the small size, see `dv/formal/README.rst` |
+| `make formal-deep` | the whole-block latency task and the deeper covers, which take too long for CI (outside CI) |
 | `make coverage` | line, branch and cover-point coverage over the unit benches and the tests of `dv/coverage/tests.txt` |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs of the rows that change nothing |
 | `make model` | the Murphi models with rumur (outside CI) |
 | `make synth` | synthesis and static timing at the slow corner, full size or `SYNTH_NODE_AW=10` (outside CI) |
-| `make pnr` | the OpenROAD flow to GDS at `PNR_NODE_AW=10`, then `syn/pnr_report.tcl` on its results (outside CI) |
+| `make pnr PNR_UNIT=<unit>` | the OpenROAD flow to GDS for one top-level unit, or every unit with `PNR_UNIT=all`, then one table of every unit's cells, nets, DRC and slack (outside CI, see `syn/README.rst`) |
 | `make netlist-check` | the synthesized netlist at NODE_AW=10 from unknown state in Icarus, and top-level tests on it (outside CI) |
 
 Verilator 5.052, Yosys 0.69 with slang, slang 11, SymbiYosys and eqy with
