@@ -77,11 +77,23 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
+# The node store's twelve macros leave rows too short for the clock tree's
+# buffers at 40 %, where clock tree synthesis could not place two of them, so
+# it gets a lower utilization and a wider halo.
+MG_UTIL_node_store = 20
+MG_HALO_node_store = 5 5
+ifneq ($(strip $(MG_UTIL_$(PNR_UNIT))),)
+export CORE_UTILIZATION = $(MG_UTIL_$(PNR_UNIT))
+endif
+ifneq ($(strip $(MG_HALO_$(PNR_UNIT))),)
+export MACRO_PLACE_HALO = $(MG_HALO_$(PNR_UNIT))
+else
+export MACRO_PLACE_HALO = 2 2
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
 
 # The floorplan step only removes the synthesis buffers and does not repair
 # timing. Its internal reset is still one unbuffered net to every flop there,
