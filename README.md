@@ -113,35 +113,106 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | First request at the start of a level 0 page, a level 1 period and a level 2 period, time at the real rate, idle and under full-rate traffic | at most 40 cycles | 28 to 29 cycles | `make test` (perf_first_request_pages) |
 | Drain of 65,536 orders of one CLOSE, grant one cycle in two, replies within 56 cycles | at most 140,000 cycles | 131,107 cycles | `make test` (perf_drain) |
 | Rebuild from a 65,536-order snapshot, REBUILD_REQ to leaving FAULT at SNAP_END | at most 300,000 cycles | 196,642 cycles with a whole bucket deferred, then 131,113 cycles for its 65,536 deferred requests at grant one in two; 220,946 cycles to the last of 4,096 deferred TIME requests | `make test` (perf_rebuild_close, rebuild) |
-| Scrubber round over every list, 30,000-order list under steady cancels, SCRUB_INTERVAL 16 | (2^16 + 512) x 16 cycles | 530,400 cycles | `make test` (scrub_long_list) |
+| Scrubber round, 30,000-order list under steady cancels, SCRUB_INTERVAL 16 | (2^16 + 512) x 16 cycles | 508,800 cycles | `make test` (scrub_long_list) |
+| Scrubber round at one event every two cycles, every INSERT into the walked list, SCRUB_INTERVAL 0 / 3 / 64 | the round bound of `doc/interface.rst` (about 9.35 and 17 million cycles with the traffic terms at their largest) | longest round 5,923 / 5,901 / 38,443 cycles | `make test` (scrub_round_inserts) |
+| Scrubber round with a cascade checking out the walked list, SCRUB_INTERVAL 3 / 64 | the same bound | 49,373 / 191,054 cycles | `make test` (scrub_round_cascade) |
+| Scrubber round with a CLOSE draining the walked list, SCRUB_INTERVAL 0 / 3 | the same bound | 13,634 / 13,599 cycles | `make test` (scrub_round_drain) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,572 and 2,165,708 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack +132.9 ps, no failing endpoint (ninth run, ideal clocks before placement) | `make synth` |
-| Cells, flops and macros, full size, after buffering | none | 323,100 cells, 19,360 flops, 1,028 fakeregfile_128x64, 320,912 um2 (ninth run) | `make synth` |
-| Layout at NODE_AW=10 | every net routed, no DRC, no negative slack at WC and BC | best of two attempts: placed and passed clock tree synthesis at -414.6 ps WNS (APB read outputs, since registered), stopped in global routing | `make pnr` |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack +36.6 ps, no failing endpoint of 131,980 (tenth run, this RTL, ideal clocks before placement) | `make synth` |
+| Cells, flops and macros, full size, after buffering | none | 323,074 cells, 19,382 flops, 1,028 fakeregfile_128x64, 320,976 um2 (tenth run) | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | one of nine units passes: mg_audit (2,135 cells, 2,238 of 2,238 nets routed, no DRC, setup +128.4 / +591.4 ps and hold +82.9 / +38.0 ps at WC / BC); six more were placed and passed clock tree synthesis and were stopped in routing, and the front end and emitter were not run (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
-| Netlist at NODE_AW=10 against the model | one top-level test passes | 13 of 13 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
-| Formal proofs at 16 nodes with four-slot levels | every proof passes | 11 of 11 pass: queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), list integrity by BMC at depth 9, whole-block order, generation and first-request properties by BMC at depth 40, SECDED by BMC at depth 2, in about 6 minutes with FORMAL_JOBS=2 beside coverage and mutants (dv/formal/README.rst) | `make formal` |
-| Protocol models | no error | request protocol 3,950,476 states in 217 s, list pipeline with three operations in flight 2,733,864 states in 185 s, with two on two lists 595,252 states in 57 s | `make model` |
-| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.8 % of lines (2,509 of 2,515), 99.6 % of branches (757 of 760), 115 of 115 cover points hit and 3 excluded | `make coverage` |
-| Mutants | 28 of 30 killed, the rest equivalent or waived | 26 killed, 3 proved equivalent by eqy and 1 by a SymbiYosys miter, none waived | `make mutants` |
-| CI, all six targets | about half an hour | 1,145 s for all six on a clean clone with an empty HOME on this 8-core machine: lint, test and elab in 7.3 minutes (154 top-level runs passed, 4 listed known issues), then formal, coverage and mutants side by side in 11.8 minutes | `bash .ci/run` |
+| Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
+| Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached | list integrity by BMC at depth 11 in two groups (integrity 503 s, pipeline 296 s) with a relink cover at step 10; the whole-block order and generation properties by BMC at depth 32 from a simulated start state, with three of its six covers reached (steps 4, 29 and 31); the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst) | `make formal` |
+| Whole-block latency and deep covers | every proof passes, every cover reached | first request within 40 cycles passes by BMC at depth 45 from the simulated start state (628 s); `sweeper:cover_deep` not run to its end, its three covers unreached | `make formal-deep` |
+| Protocol models | no error | request protocol 3,950,476 states in 217 s, list pipeline with three operations in flight 2,733,864 states in 185 s, with two on two lists 595,252 states in 57 s (not rerun since the signal renames, which the models do not name) | `make model` |
+| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,526 of 2,528), 99.7 % of branches (766 of 768), 115 of 115 cover points hit and 3 excluded | `make coverage` |
+| Mutants | 28 of 30 killed, the rest equivalent or waived | 26 killed, 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), 1 waived with its reason (the le_next_s4 reset value, see Known issues) | `make mutants` |
+| CI, all six targets | about half an hour | 2,853 s for all six on a clean clone with an empty HOME on this 8-core machine while six unit layouts shared it for the first 34 minutes: 214 top-level runs passed and none listed as known issues; 8,238 s of processor time in all, so about 70 minutes on a 2-core machine. That run found the mutant waived since; the other five targets passed | `bash .ci/run` |
+
+### Layout by unit
+
+Each unit is laid out alone by `make pnr PNR_UNIT=<unit>` from `syn/config.mk`
+and `syn/constraints.sdc`, at full size except where the Size column says
+otherwise. Paths between units are timed only by the whole-block `make synth`.
+Each row names the commit its run recorded. Every one of these trees holds
+the released RTL of its unit, and the runs on fffe83e differ only in the
+shared include file mg_defs.vh, whose three scrubber constants none of those
+units uses.
+
+| Unit | Size | Tree | Cells after CTS | Setup WNS after CTS (WC) | Where it stopped |
+|---|---|---|---|---|---|
+| mg_audit | full | 379598d | 2,135 | +128.4 ps | passed: routed, no DRC, hold and BC met |
+| mg_node_store | NODE_AW=10 | 63004d6 | 4,029 | -124.6 ps (macro read through the SECDED decode to the ns_dbe port) | second attempt: detailed routing, 90 % of its first pass, 624 violations (the first failed placement of two clock buffers between the macros at 40 % utilization) |
+| mg_slot_table | full | fffe83e | 9,229 | +0.7 ps | detailed routing after its first pass, 3,206 violations |
+| mg_regs | full | fffe83e | 10,801 | +445.7 ps | detailed routing, 90 % of its first pass, 1,558 violations |
+| mg_tick_engine | full | fffe83e | 17,338 | +385.7 ps | detailed routing, 60 % of its first pass, 1,294 violations |
+| mg_session | full | 8fe2233 | 14,074 | +246.8 ps | detailed routing, 40 % of its first pass, 928 violations (a trial on an older tree took 93 minutes to end its first pass with 4,873) |
+| mg_list_engine | full | 379598d | 10,866 | -244.3 ps (le_node_s5 to the le_res_head port) | global routing |
+| mg_frontend | SESS_BITS=2, DATE_BITS=4 | - | 39,881 after synthesis | - | not run |
+| mg_emitter | full | - | 35,824 after synthesis | - | not run |
 
 ## Known issues
 
 Each item is a line and its reason. Release 1.0 is not claimed, because the
-first item misses the layout that the requirements ask of a release.
+first two items miss the layout and a formal depth that the requirements ask
+of a release.
 
-- `make pnr` at NODE_AW=10 does not pass after two attempts. The better one
-  placed about 123,000 cells and passed clock tree synthesis with a setup WNS
-  of -414.6 ps at the WC corner, all on apb_prdata and apb_pslverr, and was
-  stopped in global routing, so routing, DRC and the BC corner were not
-  reached. Every APB transfer now takes one wait state and those outputs come
-  from flops (+477.9 ps in a synthesis of mg_regs alone with 600 ps of clock
-  latency), but no layout has been run since. The block is past the 40,000
-  cells at which the requirements call for a smaller size or a unit-by-unit
-  layout. The full-size `make synth` meets 600 MHz before placement with
-  +132.9 ps, which placement and the clock tree may still use up.
+- The unit-by-unit layout (`make pnr`) passes for mg_audit only. The other
+  units of the first attempt were stopped when the session ran out of time,
+  on a machine whose load average stayed between 25 and 40, and the front end
+  and emitter were not started (table under Measured results). The two
+  negative setup figures there are paths from a register through logic to a
+  unit's output port, which the one SDC gives 30 % of the period as external
+  delay on every port, so they may or may not be real paths of the block.
+  The front end is laid out at SESS_BITS=2 and DATE_BITS=4, the least
+  reduction that takes it under 40,000 cells (42,531 at full size), only 119
+  cells under that limit.
+- The whole-block formal proofs start from one simulated state, with five
+  orders filed, and check every continuation of that trace, not every run.
+  `sweeper:bmc` runs to depth 32, short of the 71 its deepest reached cover
+  asks for (cover at step 31 plus the 40-cycle bound), because each step after
+  the first request costs three to four times the one before. Within it the
+  TIME order is checked on one pair and the generation on two requests, and
+  the session-list order property is not reached. Three covers (a TIME
+  request after one of an earlier tick, a session-list request and a second
+  one) were not reached in 25 minutes up to step 35, so they sit in
+  `sweeper:cover_deep` under `make formal-deep`, outside CI, with the
+  latency task. The latency task passes at depth 45 there in 628 s, which
+  is too long to run beside coverage and mutants in CI.
+- List integrity is a BMC of depth 11, split into an integrity and a pipeline
+  group that each assume the other one step back, with a cover that reaches
+  a node linked, unlinked and linked again with the UNLINK and the relink
+  each on forwarded words (step 10). The first LINK of that cover is not
+  itself forwarded, which needs depth 12. Induction did not close: split one
+  task per property, every pipeline property and most list properties closed
+  at k=1, but the head half of `a_rank`, `a_next_link` and `a_prev_link` were
+  undecided after 400 to 900 s each (on the tree before the signal renames).
+- The emitter's kill proof is the only check of a kill that meets an
+  uncommitted request waiting in the request register: a fault planted there
+  was caught by the proof and by none of six top-level tests.
+- CNT_ERRLOG_LOST is exact only when no ERRLOG_POP frees a slot inside the
+  window of an entry that can meet a full log (t+15 to t+72 after the event's
+  last beat, t+20 to t+77 for HANDLE_LIVE), because an entry waits at the
+  skid queue's head behind events that need list slots, and its cycle
+  depends on arbitration. Inside a window the specification allows either
+  count and the model takes the range. An exact rule needs a pop count
+  carried with each event from the skid queue push (about 300 flops and a
+  port from mg_regs to mg_frontend), which is not built. The latest edges of
+  the windows are derived from the event latency bound and not measured.
+- The scrubber hands over a list that a drain or cascade has checked out
+  and counts it without a check, so a list checked out every time the walk
+  reaches it (a drain the book never grants, say) is never count-checked.
+  The round bound has two traffic terms, F for refiles ahead of the walk and
+  H for the cycles taken by work that outranks a waiting step, and H has no
+  bound under a sustained all-amend stream or a skid queue held above its
+  threshold. No test is shown to reach a guarded step (one that waited 64
+  cycles), no test sets SCRUB_EN during the init pass, and none cancels a
+  node while a walk is paused. The older scrubber tests still wait with the
+  old round figure of 2^NODE_AW + 512 steps at SCRUB_INTERVAL cycles each,
+  which their small lists meet, but which is below what the specification
+  now allows for a full round.
 - `make netlist-test` builds the testbench on the netlist with behavioural
   models of its two flop cells (DFFHQx4 and DFFASRHQNx1, in
   `dv/netlist/flops.v`), because Verilator 5.052 gets the platform's
@@ -149,46 +220,20 @@ first item misses the layout that the requirements ask of a release.
   takes its new value one edge early after reset release, where Icarus does
   not. The logic cells are the platform's and the macro models the
   project's, and `make netlist-reset` in Icarus uses every platform model.
-- `reuse_race_random` fails on seeds 7050 and 7065 (listed xfail, and 7097
-  fails the same way) on the window checker's `win_reply_stale` assertion,
-  one or two cycles after a stale-reject of a refiled order followed by a
-  CANCEL, FILL or INSERT of its handle. Run past the assertion, both seeds
-  match the model at the ports to the end, so the fault is in the window's
-  internal state or in the checker, and it has not been found.
-- `scrub_traffic` fails on 11 of 24 new seeds (7003 is listed xfail): under
-  its traffic CNT_SCRUB_LISTS stops for 300,000 cycles, while the walk
-  follows wheel lists whose tails grow about as fast as it steps and that a
-  cascade then checks out, so they are skipped. The specification gives no
-  scrub rate under traffic, so either the test asks too much or the walk
-  needs a bound, and which has not been settled.
-- `dual` fails on seed 7058 (listed xfail) because the testbench's random bad
-  events reuse a handle whose order is due but not yet requested, against
-  the book's contract. The design's answer is within the specification.
-- The specification does not say in which cycle an error-log entry meets the
-  full-log check, so CNT_ERRLOG_LOST is exact only while no ERRLOG_POP lands
-  within an event's window. `mix_errors` 17 at NODE_AW=10, where stale events
-  with random handles fill the log, reads 25 lost where the model counts 32
-  (38 against 46 on an older tree, on the RTL and the netlist alike), so it
-  is left out of the netlist tests. The model
-  also frees a popped log slot at the end of the APB transfer rather than at
-  the end of its first access cycle.
+- The worst path of the tenth full-size synthesis (+36.6 ps) runs from the
+  list pipeline's le_node_s5 register, which fans out to about 150
+  comparator inputs per bit in the emitter, to the prefetch queue's late-gone
+  flag. A duplicated le_node_s5 register for the emitter would shorten its
+  buffer tree and has not been built, so placement may take that margin.
+- Reset release is not timed. rst_n is a false path into the reset
+  synchronizer, and recovery and removal checks are off in `make synth` and
+  in the unit layouts, whose resets enter as ports.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
   page (about 8.2 cycles per page, 2.1 million cycles in all), so catch-up
   grows with the elapsed pages rather than with the occupied slots only.
 - A TIME expiry more than 2^48 ns (about 78 hours) away from now_tick is
   rejected as PAST_HORIZON or ELAPSED, which is wrong only when cur is more
   than about three horizons away from now_tick.
-- The specification does not say when the overdue list returns to the pool
-  after a rebuild, nor whether a duplicate snapshot record that needs the
-  overdue list is rejected with SNAP_MISPLACED or HANDLE_LIVE. The model takes
-  SNAP_MISPLACED, and no test covers the second case.
-- `make formal` proves the queues, the find-next-set and the request window
-  by induction, but list integrity only by a BMC of depth 9 (its induction
-  did not finish). Within that depth the LINK half of a reusing INSERT pair
-  whose UNLINK half succeeds reaches only P4. The whole-block BMC of depth 40
-  ends before the first request can leave (INIT_DONE rises at step 35), so
-  request order, stale generations and the first-request bound are checked
-  on the whole block in simulation only, by mg_expiry_checker.
 - The protocol models leave out ticks and request order, and the list
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (model/README.rst says what each leaves out). The
@@ -198,20 +243,16 @@ first item misses the layout that the requirements ask of a release.
   taken off its list before the accept's removal reached it. It demands the
   second request only when the order's tick was reached, nothing was due
   ahead of it and the block had been quiet for 64 cycles before the accept,
-  and takes either outcome otherwise. An INSERT refused in the list pipeline still drops
-  a pending second request in the design, which the model would report as
-  missing if it had demanded it. No test has reached that case.
-- `pair_fault_hold` forces a fault behind the first half of an AMEND pair
-  only. The same hold behind a reusing INSERT pair is checked by the list
-  unit bench (`arb_pair_hold`) and not at the top level.
+  and takes either outcome otherwise. An INSERT refused in the list pipeline
+  still drops a pending second request in the design, which the model would
+  report as missing if it had demanded it. No test has reached that case.
 - `make mutants` kills 26 of the 30 drawn faults, short of the 28 asked for,
-  because four drawn lines change nothing at the ports. Three of them (reset
+  because four drawn lines change nothing at the ports. Two of them (reset
   values) are proved equivalent by eqy. The arbiter's placement bubble is
   proved by SymbiYosys instead, because eqy cuts the arbiter at the front
   end's registers and drops the front-end invariants its proof needs. The
-  register names that the eqy scripts group by hand are not checked, so a
-  rename gives a warning rather than a failure.
-- `dv/run_tests.sh` has no wall-clock limit of its own, so a hang outside the
-  cycle watchdog would only end at CI's limit.
-- rtl/mg_list_pipe.v still holds about 615 lines of logic after the issue
-  select moved into mg_list_issue.v, a little past the split at about 600.
+  reset value of le_next_s4 is waived: since the bounded scrubber walk, it
+  reaches mg_list_pipe's port le_res_last, but only while le_res_valid is
+  low, and mg_audit reads le_res_last only with le_res_valid, so its eqy
+  script, which compares the ports of mg_list_pipe, proves 402 of 403
+  partitions and fails on that one.
