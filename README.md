@@ -160,7 +160,7 @@ first two items miss the layout and a formal depth that the requirements ask
 of a release.
 
 - The unit-by-unit layout (`make pnr`) passes for mg_audit only. The other
-  units of the first attempt were stopped when the session ran out of time,
+  units of the first attempt were stopped before they finished,
   on a machine whose load average stayed between 25 and 40, and the front end
   and emitter were not started (table under Measured results). The two
   negative setup figures there are paths from a register through logic to a
