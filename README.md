@@ -129,7 +129,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Protocol models | no error | request protocol 3,950,476 states in 217 s, list pipeline with three operations in flight 2,733,864 states in 185 s, with two on two lists 595,252 states in 57 s (not rerun since the signal renames, which the models do not name) | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,526 of 2,528), 99.7 % of branches (766 of 768), 115 of 115 cover points hit and 3 excluded | `make coverage` |
 | Mutants | 28 of 30 killed, the rest equivalent or waived | 26 killed, 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), 1 waived with its reason (the le_next_s4 reset value, see Known issues), 249 s on this tree | `make mutants` |
-| CI, all six targets | about half an hour | 2,853 s for all six on a clean clone with an empty HOME on this 8-core machine while six unit layouts shared it for the first 34 minutes: 214 top-level runs passed and none listed as known issues; 8,238 s of processor time in all, so about 70 minutes on a 2-core machine. That run found the mutant waived since; the other five targets passed | `bash .ci/run` |
+| CI, all six targets | about half an hour | 1,080 s for all six on a clean clone with an empty HOME on this 8-core machine, 214 top-level runs passed and none listed as known issues; an earlier run of the same targets used 8,238 s of processor time, so about 70 minutes on a 2-core machine | `bash .ci/run` |
 
 ### Layout by unit
 
