@@ -63,6 +63,7 @@ module mg_list_engine (
     le_res_code,
     le_res_status,
     le_res_node,
+    le_res_em_node,
     le_res_gen,
     le_res_class,
     le_res_key,
@@ -214,6 +215,7 @@ module mg_list_engine (
   output [LOP_W-1:0] le_res_code;
   output [RES_W-1:0] le_res_status;
   output [NODE_AW-1:0] le_res_node;
+  output [NODE_AW-1:0] le_res_em_node;  // le_res_node for the emitter's comparators
   output [GEN_W-1:0] le_res_gen;
   output [CLASS_W-1:0] le_res_class;
   output [KEY_W-1:0] le_res_key;
@@ -422,6 +424,7 @@ module mg_list_engine (
       .le_res_code(le_res_code),
       .le_res_status(le_res_status),
       .le_res_node(le_res_node),
+      .le_res_em_node(le_res_em_node),
       .le_res_gen(le_res_gen),
       .le_res_class(le_res_class),
       .le_res_key(le_res_key),

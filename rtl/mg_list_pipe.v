@@ -52,6 +52,7 @@ module mg_list_pipe (
     le_res_code,
     le_res_status,
     le_res_node,
+    le_res_em_node,
     le_res_gen,
     le_res_class,
     le_res_key,
@@ -188,6 +189,7 @@ module mg_list_pipe (
   output [LOP_W-1:0] le_res_code;
   output [RES_W-1:0] le_res_status;
   output [NODE_AW-1:0] le_res_node;
+  output [NODE_AW-1:0] le_res_em_node;
   output [GEN_W-1:0] le_res_gen;
   output [CLASS_W-1:0] le_res_class;
   output [KEY_W-1:0] le_res_key;
@@ -297,6 +299,7 @@ module mg_list_pipe (
   wire [LIST_W-1:0] le_entry_list_s4;
 
   reg le_valid_s5;
+  reg [NODE_AW-1:0] le_em_node_s5;
   wire [SRC_W-1:0] le_src_s5;
   wire [LOP_W-1:0] le_code_s5;
   wire [NODE_AW-1:0] le_node_s5;
@@ -755,6 +758,7 @@ module mg_list_pipe (
   assign le_res_code = le_code_s5;
   assign le_res_status = le_status_s5;
   assign le_res_node = le_node_s5;
+  assign le_res_em_node = le_em_node_s5;
   assign le_due_push = le_due_push_s5;
   assign le_due_list = le_list_s5;
   assign le_walk_prev = le_prev_fwd_s5;
@@ -885,6 +889,20 @@ module mg_list_pipe (
       if (le_valid_s5 && (le_code_s5 == LOP_UNLINK) && le_pair_s5) begin
         le_pair_ok <= (le_status_s5 == RES_OK);
       end
+    end
+  end
+
+  // The emitter's copy of le_node_s5. The emitter compares the node of each
+  // of its POP results with every window and flight entry, and that fan-out
+  // put le_node_s5 at the start of the worst path of make synth, so those
+  // comparators get a register of their own. It loads only for an emitter
+  // operation, the only result the emitter reads it with, and that enable
+  // also keeps synthesis from merging it back into le_node_s5.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      le_em_node_s5 <= {NODE_AW{1'b0}};
+    end else if (le_valid_s4 && (le_src_s4 == SRC_EM)) begin
+      le_em_node_s5 <= le_node_s4;
     end
   end
 

@@ -224,6 +224,7 @@ module mg_sweeper (
   wire [LOP_W-1:0] le_res_code;
   wire [RES_W-1:0] le_res_status;
   wire [NODE_AW-1:0] le_res_node;
+  wire [NODE_AW-1:0] le_res_em_node;
   wire [GEN_W-1:0] le_res_gen;
   wire [CLASS_W-1:0] le_res_class;
   wire [KEY_W-1:0] le_res_key;
@@ -481,7 +482,7 @@ module mg_sweeper (
       .le_res_src         (le_res_src),
       .le_res_code        (le_res_code),
       .le_res_status      (le_res_status),
-      .le_res_node        (le_res_node),
+      .le_res_node        (le_res_em_node),
       .le_res_gen         (le_res_gen),
       .le_res_class       (le_res_class),
       .le_res_key         (le_res_key),
@@ -700,6 +701,7 @@ module mg_sweeper (
       .le_res_code     (le_res_code),
       .le_res_status   (le_res_status),
       .le_res_node     (le_res_node),
+      .le_res_em_node  (le_res_em_node),
       .le_res_gen      (le_res_gen),
       .le_res_class    (le_res_class),
       .le_res_key      (le_res_key),
