@@ -375,6 +375,7 @@ c_corrected                 a single-bit error corrected
 c_uncorrectable             a double-bit error found
 c_scrub_list                the scrubber completes a list
 c_scrub_mismatch            the scrubber finds a mismatch
+c_scrub_guarded             a guarded scrubber step takes its list slot
 c_reset_busy                rst_n asserted with traffic or operations in flight
 ==========================  ==========================================================
 

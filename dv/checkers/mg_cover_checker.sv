@@ -39,6 +39,8 @@ module mg_cover_checker (
     au_fault_info,
     au_cnt_scrub_list,
     au_cnt_scrub_mismatch,
+    au_op_guard,
+    le_au_grant,
     rg_enable,
     le_iss_valid,
     le_iss_src,
@@ -121,6 +123,8 @@ module mg_cover_checker (
   /* verilator lint_on UNUSEDSIGNAL */
   input au_cnt_scrub_list;
   input au_cnt_scrub_mismatch;
+  input au_op_guard;
+  input le_au_grant;
   input rg_enable;
   input le_iss_valid;
   input [SRC_W-1:0] le_iss_src;
@@ -596,6 +600,7 @@ module mg_cover_checker (
   c_uncorrectable: cover property (@(posedge clk) live && le_uncorrectable);
   c_scrub_list: cover property (@(posedge clk) live && au_cnt_scrub_list);
   c_scrub_mismatch: cover property (@(posedge clk) live && au_cnt_scrub_mismatch);
+  c_scrub_guarded: cover property (@(posedge clk) live && au_op_valid && au_op_guard && le_au_grant);
 
   // Reset under traffic
   c_reset_busy: cover property (@(posedge clk) !rst_n && rst_q && busy_q);
