@@ -149,9 +149,9 @@ mg_list_write_record the S6 write and the retired record behind it. A stage
 register carries its stage in its name, so the node of the operation at S4 is
 le_node_s4.
 
-The emitter compares the node of every POP result with each window, flight
-and prefetch entry, a fan-out that put le_node_s5 at the start of the worst
-path of the full-size synthesis. mg_list_pipe therefore keeps a second copy,
+The emitter compares the node of every POP result with each window and
+flight entry and writes it into the prefetch queue, a fan-out that put
+le_node_s5 at the start of the worst path of the full-size synthesis. mg_list_pipe therefore keeps a second copy,
 le_em_node_s5, for those comparators (the port le_res_em_node). It loads only
 for an emitter operation, which is the only result the emitter reads it
 with, and because of that enable synthesis cannot merge it back into
