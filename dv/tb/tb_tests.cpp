@@ -42,6 +42,7 @@ void test_accept_amend_behind(Env& env);
 void test_accept_refiled_second(Env& env);
 void test_pair_fault_hold(Env& env);
 void test_pair_fault_hold_insert(Env& env);
+void test_kill_waiting_request(Env& env);
 
 // tb_tests_reuse.cpp
 void test_reuse_after_accept(Env& env);
@@ -256,6 +257,7 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_round_inserts", test_scrub_round_inserts, false, 1200000},
       {"scrub_round_cascade", test_scrub_round_cascade, false, 1200000},
       {"scrub_round_drain", test_scrub_round_drain, false, 1200000},
+      {"kill_waiting_request", test_kill_waiting_request, false, 600000},
   };
   return tests;
 }

@@ -1,9 +1,11 @@
 // Events and replies against the requests of their orders
 
 #include <algorithm>
+#include <cctype>
 #include <cinttypes>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -801,6 +803,244 @@ void test_pair_fault_hold_insert(Env& env) {
   detach(env);
   if (!met) throw Fail("no reusing INSERT had its UNLINK half granted in the cycle of the fault result");
   env.final_checks();
+}
+
+// The book holds the replies of 32 blockers, so the request of the next due
+// order has its tag outstanding and waits uncommitted. A CANCEL, FILL or
+// AMEND of that order has its last beat placed to the cycle, either around
+// the handshake of the last blocker, which the test holds on the port with
+// the grant low while the order waits right behind it, or around the edge of
+// the order's own tick with the window already full. The window is released
+// no sooner than 76 cycles after the kill, beyond the 72 cycles in which its
+// request may still rise, so the killed order must never be requested.
+void test_kill_waiting_request(Env& env) {
+  start_exact(env);
+  Traffic traffic;
+  traffic.attach(env);
+  const unsigned window = unsigned(env.model.params().window);
+  const unsigned rounds_per_kind = 60;
+
+  // The grant drops in the cycle of the second-last blocker's handshake, so
+  // the last one waits on the port
+  bool hold_last = false;
+  auto follow = env.on_request;
+  env.on_request = [&, follow](uint64_t cycle, const mg::Request& q, uint32_t filing) {
+    follow(cycle, q, filing);
+    if (hold_last && env.outstanding() == window - 1) {
+      env.set_grant(Grant::kOff);
+      hold_last = false;
+    }
+  };
+
+  std::vector<unsigned> kinds;
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend}) kinds.insert(kinds.end(), rounds_per_kind, opcode);
+  std::shuffle(kinds.begin(), kinds.end(), env.rng);
+
+  std::set<unsigned> used;
+  auto fresh = [&] {
+    for (;;) {
+      unsigned h = unsigned(env.rng() & 0xFFFF);
+      if (used.insert(h).second) return h;
+    }
+  };
+
+  // Half the kills at a tick edge fall in the cycles around the first
+  // request of the tick, where the order reaches the request register
+  struct Place {
+    const char* name;
+    int earliest, latest, near_low, near_high;
+  };
+  const Place places[] = {{"behind the last blocker", -24, 40, -24, 40}, {"at its tick edge", -64, 96, -4, 28}};
+  struct Tally {
+    unsigned kills = 0, dropped = 0;
+    std::vector<int> hits, misses;
+  };
+  std::map<std::pair<unsigned, unsigned>, Tally> tally;
+  unsigned round = 0;
+  for (unsigned opcode : kinds) {
+    unsigned place = env.rng() % 2;
+    const Place& p = places[place];
+    bool near = env.rng() % 2 == 0;
+    int low = near ? p.near_low : p.earliest, high = near ? p.near_high : p.latest;
+    int offset = low + int(env.rng() % unsigned(high - low + 1));
+    bool next_tick = place == 0 && env.rng() % 3 == 0;
+    wait_answered(env, Port::kEmpty, 40000);
+    uint32_t dropped_before = env.read(MG_GTD_CNT_DROPPED);
+    hold_last = place == 0;
+
+    // The waiting order and the orders behind it. The model raises its bound
+    // on CNT_DROPPED once a later request passes the killed order, so every
+    // round has one in a later tick.
+    unsigned victim = 0, victim_gen = 0;
+    uint64_t victim_tick = 0;
+    std::vector<std::pair<unsigned, uint64_t>> behind;
+    auto waiting_order = [&](uint64_t tick) {
+      victim = fresh();
+      victim_tick = tick;
+      insert_time(env, victim, tick);
+      victim_gen = env.book.find(victim)->gen;
+      for (unsigned k = unsigned(env.rng() % 4); k > 0; --k) {
+        unsigned h = fresh();
+        insert_time(env, h, tick);
+        behind.push_back({h, tick});
+      }
+      for (unsigned k = 1 + unsigned(env.rng() % 3); k > 0; --k) {
+        unsigned h = fresh();
+        uint64_t later = tick + 1 + env.rng() % 3;
+        insert_time(env, h, later);
+        behind.push_back({h, later});
+      }
+    };
+
+    // Blockers
+    uint64_t tick = safe_tick(env) + 2;
+    std::vector<unsigned> blockers;
+    for (unsigned k = 0; k < window; ++k) {
+      unsigned h = fresh();
+      env.book.hold(h);
+      insert_time(env, h, tick);
+      blockers.push_back(h);
+    }
+    if (place == 0) waiting_order(tick + (next_tick ? 1 : 0));
+    env.wait_events_sent();
+    std::string name = format("round %u, %s %d cycles from the %s", round, mg::opcode_name(opcode), offset,
+                              place == 0 ? "last blocker's handshake" : "edge of its tick");
+
+    // The anchor of the offset is the grant of the last blocker or the tick edge
+    unsigned last = blockers.back();
+    uint64_t anchor = 0;
+    if (place == 0) {
+      env.wait_until([&] { return env.request_waiting() && env.outstanding() == window - 1; }, 20000,
+                     name + ": the last blocker on the port");
+      if (mg::Request::decode(env.waiting_data()).handle != last)
+        throw Fail(format("%s: h=%u waits on the port, expected the last blocker h=%u", name.c_str(),
+                          mg::Request::decode(env.waiting_data()).handle, last));
+      if (next_tick) run_to_tick(env, victim_tick + 1);
+      env.run(env.rng() % 16);
+      anchor = env.cycle() + 32;
+    } else {
+      env.wait_until([&] { return env.outstanding() == window; }, 20000, name + ": the window to fill");
+      waiting_order(safe_tick(env) + 1);
+      env.wait_events_sent();
+      for (anchor = env.model.timeline().crossing(victim_tick); anchor == mg::kNever;
+           anchor = env.model.timeline().crossing(victim_tick))
+        env.run(16);
+    }
+    name = format("%s, h=%u g=%u of tick %" PRIu64, name.c_str(), victim, victim_gen, victim_tick);
+    uint64_t kill_at = uint64_t(int64_t(anchor) + offset);
+    if (kill_at < env.cycle() + 2)
+      throw Fail(format("%s: the kill cannot be placed at cycle %" PRIu64 " from cycle %" PRIu64, name.c_str(), kill_at,
+                        env.cycle()));
+
+    // Grant and kill, each placed to the cycle
+    uint64_t moved = 0;
+    bool sent = false, granted = place != 0;
+    while (!sent || !granted) {
+      if (!sent && env.cycle() + 2 == kill_at) {
+        if (opcode == mg::kAmend) {
+          moved = safe_tick(env) + 2 + env.rng() % 8;
+          env.send(env.book.amend(victim, far_time(env, moved)));
+        } else {
+          env.send(env.book.cancel(victim, opcode == mg::kFill, env.cycle()));
+        }
+        sent = true;
+      }
+      if (!granted && env.cycle() + 1 == anchor) {
+        env.set_grant(Grant::kAlways);
+        granted = true;
+      }
+      env.step();
+    }
+    const mg::EventRecord record = last_record(env, kill_at, mg::opcode_name(opcode));
+    if (place == 0) {
+      env.wait_until([&] { return traffic.count(last) == 1; }, 100, name + ": the last blocker's handshake");
+      if (traffic.requests[last][0].first != anchor)
+        throw Fail(format("%s: the last blocker was taken at cycle %" PRIu64 ", the test granted it at %" PRIu64,
+                          name.c_str(), traffic.requests[last][0].first, anchor));
+    }
+    if (record.possible != mg::kEffect)
+      throw Fail(format("%s: the model does not apply %s", name.c_str(), record.event.text().c_str()));
+
+    // The window is still full when LEVELS is read
+    uint64_t release_at = kill_at + 76 + env.rng() % 48;
+    if (release_at > env.cycle() + 4) env.run(release_at - env.cycle() - 4);
+    uint32_t levels = env.read(MG_GTD_LEVELS);
+    mg::Counter lists = env.model.due_lists(env.apb_access_cycle(), nullptr);
+    if (env.request_waiting() || MG_GTD_LEVELS_WINDOW(levels) != window || env.outstanding() != window ||
+        !lists.contains(MG_GTD_LEVELS_DUE(levels)))
+      throw Fail(format("%s: LEVELS window %u and due lists %u before the release, expected %u and %s, %s", name.c_str(),
+                        MG_GTD_LEVELS_WINDOW(levels), MG_GTD_LEVELS_DUE(levels), window, lists.text().c_str(),
+                        env.request_waiting() ? "with a request on the port" : "no request on the port"));
+
+    // Release the window in random order
+    std::vector<unsigned> order = blockers;
+    std::shuffle(order.begin(), order.end(), env.rng);
+    for (size_t k = 0; k < order.size(); ++k) {
+      env.book.remove(order[k], env.cycle());
+      env.inject_reply(reply_word(traffic.requests[order[k]][0].second, true), 1 + k);
+    }
+
+    // Every order behind is requested once, and an amended one once at its new tick
+    uint64_t last_tick = std::max(victim_tick, moved);
+    for (const auto& b : behind) last_tick = std::max(last_tick, b.second);
+    run_to_tick(env, last_tick + 1);
+    auto done = [&] {
+      for (const auto& b : behind)
+        if (traffic.count(b.first) == 0) return false;
+      return opcode != mg::kAmend || traffic.count(victim) > 0;
+    };
+    env.wait_until(done, 20000, name + ": the requests behind the waiting order");
+    wait_answered(env, Port::kEmpty, 20000);
+    env.run(100);
+    for (const auto& b : behind)
+      if (traffic.count(b.first) != 1)
+        throw Fail(format("%s: %zu requests for h=%u of tick %" PRIu64, name.c_str(), traffic.count(b.first), b.first,
+                          b.second));
+    size_t expect = opcode == mg::kAmend ? 1 : 0;
+    if (traffic.count(victim) != expect) {
+      const mg::Request& q = traffic.requests[victim].back().second;
+      throw Fail(format("%s: %zu requests for h=%u, the last g=%u key=%u at cycle %" PRIu64 ", expected %zu", name.c_str(),
+                        traffic.count(victim), victim, q.gen, q.key, traffic.requests[victim].back().first, expect));
+    }
+    if (expect) {
+      const mg::Request& q = traffic.requests[victim][0].second;
+      if (q.gen != victim_gen || q.key != uint32_t(moved))
+        throw Fail(format("%s: request g=%u key=%u, expected g=%u key=%" PRIu64 " from the AMEND", name.c_str(), q.gen,
+                          q.key, victim_gen, moved));
+    }
+    env.check_counters();
+
+    // CNT_DROPPED shows whether the block had taken the order off its list
+    uint32_t dropped = env.read(MG_GTD_CNT_DROPPED) - dropped_before;
+    if (dropped > 1) throw Fail(format("%s: CNT_DROPPED rose by %u", name.c_str(), dropped));
+    Tally& t = tally[{opcode, place}];
+    ++t.kills;
+    t.dropped += dropped;
+    (dropped ? t.hits : t.misses).push_back(offset);
+    ++round;
+  }
+
+  detach(env);
+  env.final_checks();
+  auto span = [](const std::vector<int>& offsets) {
+    if (offsets.empty()) return std::string("0");
+    auto range = std::minmax_element(offsets.begin(), offsets.end());
+    return format("%zu (offsets %d to %d)", offsets.size(), *range.first, *range.second);
+  };
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend}) {
+    unsigned kills = 0, dropped = 0;
+    for (unsigned place = 0; place < 2; ++place) {
+      const Tally& t = tally[{opcode, place}];
+      kills += t.kills;
+      dropped += t.dropped;
+      env.info(format("%s %s: %u kills, %s dropped a waiting request and %s found none", mg::opcode_name(opcode),
+                      places[place].name, t.kills, span(t.hits).c_str(), span(t.misses).c_str()));
+    }
+    std::string kind = mg::opcode_name(opcode);
+    std::transform(kind.begin(), kind.end(), kind.begin(), [](char c) { return char(std::tolower(c)); });
+    env.metric(format("kill_waiting_%s_dropped", kind.c_str()), double(dropped), double(kills));
+    if (!dropped) throw Fail(format("no %s met a waiting request, CNT_DROPPED never rose", mg::opcode_name(opcode)));
+  }
 }
 
 }  // namespace tb
