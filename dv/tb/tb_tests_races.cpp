@@ -807,18 +807,21 @@ void test_pair_fault_hold_insert(Env& env) {
 
 // The book holds the replies of 32 blockers, so the request of the next due
 // order has its tag outstanding and waits uncommitted. A CANCEL, FILL or
-// AMEND of that order has its last beat placed to the cycle, either around
-// the handshake of the last blocker, which the test holds on the port with
-// the grant low while the order waits right behind it, or around the edge of
-// the order's own tick with the window already full. The window is released
-// no sooner than 76 cycles after the kill, beyond the 72 cycles in which its
-// request may still rise, so the killed order must never be requested.
+// AMEND of that order has its last beat placed to the cycle, around the
+// handshake of the last blocker, which the test holds on the port with the
+// grant low while the order waits right behind it, around the edge of the
+// order's own tick with the window already full, or around a late CLOSE
+// whose list the order heads. The window is released no sooner than 76
+// cycles after the kill, beyond the 72 cycles in which its request may still
+// rise, so the killed order must never be requested. Control rounds send a
+// stale event for the waiting order's handle or kill the order behind it,
+// and the waiting order must then be requested.
 void test_kill_waiting_request(Env& env) {
   start_exact(env);
   Traffic traffic;
   traffic.attach(env);
   const unsigned window = unsigned(env.model.params().window);
-  const unsigned rounds_per_kind = 60;
+  const unsigned rounds_per_kind = 60, controls_per_kind = 8;
 
   // The grant drops in the cycle of the second-last blocker's handshake, so
   // the last one waits on the port
@@ -832,8 +835,14 @@ void test_kill_waiting_request(Env& env) {
     }
   };
 
-  std::vector<unsigned> kinds;
-  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend}) kinds.insert(kinds.end(), rounds_per_kind, opcode);
+  enum Target : unsigned { kWaiting, kStaleGen, kNeighbour };
+  const char* target_names[] = {"", " with a stale generation", " of the order behind"};
+  std::vector<std::pair<unsigned, unsigned>> kinds;
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend}) {
+    kinds.insert(kinds.end(), rounds_per_kind, {opcode, kWaiting});
+    kinds.insert(kinds.end(), controls_per_kind, {opcode, kStaleGen});
+    kinds.insert(kinds.end(), controls_per_kind, {opcode, kNeighbour});
+  }
   std::shuffle(kinds.begin(), kinds.end(), env.rng);
 
   std::set<unsigned> used;
@@ -844,49 +853,67 @@ void test_kill_waiting_request(Env& env) {
     }
   };
 
-  // Half the kills at a tick edge fall in the cycles around the first
-  // request of the tick, where the order reaches the request register
+  // Half the kills at a tick edge or a CLOSE fall in a narrow range around
+  // the cycle in which the order is taken off its list
   struct Place {
     const char* name;
     int earliest, latest, near_low, near_high;
   };
-  const Place places[] = {{"behind the last blocker", -24, 40, -24, 40}, {"at its tick edge", -64, 96, -4, 28}};
+  const Place places[] = {{"behind the last blocker", -24, 40, -24, 40},
+                          {"at its tick edge", -64, 96, 0, 20},
+                          {"at the head of a CLOSE list", -16, 96, 6, 26}};
+  const unsigned place_count = 3;
   struct Tally {
     unsigned kills = 0, dropped = 0;
     std::vector<int> hits, misses;
   };
   std::map<std::pair<unsigned, unsigned>, Tally> tally;
+  std::map<unsigned, unsigned> controls;
   unsigned round = 0;
-  for (unsigned opcode : kinds) {
-    unsigned place = env.rng() % 2;
+  for (const auto& kind : kinds) {
+    unsigned opcode = kind.first, target = kind.second;
+    unsigned place = env.rng() % place_count;
     const Place& p = places[place];
     bool near = env.rng() % 2 == 0;
     int low = near ? p.near_low : p.earliest, high = near ? p.near_high : p.latest;
     int offset = low + int(env.rng() % unsigned(high - low + 1));
+    // Events from an idle queue are two cycles apart at the least
+    if (place == 2 && offset > -2 && offset < 2) offset = 2;
+    unsigned bucket = env.rng() % 8;
     bool next_tick = place == 0 && env.rng() % 3 == 0;
     wait_answered(env, Port::kEmpty, 40000);
     uint32_t dropped_before = env.read(MG_GTD_CNT_DROPPED);
     hold_last = place == 0;
 
-    // The waiting order and the orders behind it. The model raises its bound
-    // on CNT_DROPPED once a later request passes the killed order, so every
+    // The waiting order and the orders behind it, TIME orders of one tick
+    // or DAY orders of one bucket (tick 0). The model raises its bound on
+    // CNT_DROPPED once a later request passes the killed order, so every
     // round has one in a later tick.
-    unsigned victim = 0, victim_gen = 0;
+    unsigned victim = 0, victim_gen = 0, neighbour = 0;
     uint64_t victim_tick = 0;
     std::vector<std::pair<unsigned, uint64_t>> behind;
     auto waiting_order = [&](uint64_t tick) {
+      auto add = [&](unsigned h) {
+        env.send(tick ? env.book.insert_time(h, expiry_in(env, tick), env.cycle())
+                      : env.book.insert_day(h, bucket, env.cycle()));
+      };
       victim = fresh();
       victim_tick = tick;
-      insert_time(env, victim, tick);
+      add(victim);
       victim_gen = env.book.find(victim)->gen;
+      if (target == kNeighbour) {
+        neighbour = fresh();
+        add(neighbour);
+      }
       for (unsigned k = unsigned(env.rng() % 4); k > 0; --k) {
         unsigned h = fresh();
-        insert_time(env, h, tick);
+        add(h);
         behind.push_back({h, tick});
       }
+      uint64_t next = tick ? tick + 1 : safe_tick(env) + 6;
       for (unsigned k = 1 + unsigned(env.rng() % 3); k > 0; --k) {
         unsigned h = fresh();
-        uint64_t later = tick + 1 + env.rng() % 3;
+        uint64_t later = next + env.rng() % 3;
         insert_time(env, h, later);
         behind.push_back({h, later});
       }
@@ -903,10 +930,12 @@ void test_kill_waiting_request(Env& env) {
     }
     if (place == 0) waiting_order(tick + (next_tick ? 1 : 0));
     env.wait_events_sent();
-    std::string name = format("round %u, %s %d cycles from the %s", round, mg::opcode_name(opcode), offset,
-                              place == 0 ? "last blocker's handshake" : "edge of its tick");
+    const char* anchors[] = {"last blocker's handshake", "edge of its tick", "CLOSE"};
+    std::string name = format("round %u, %s%s %d cycles from the %s", round, mg::opcode_name(opcode),
+                              target_names[target], offset, anchors[place]);
 
-    // The anchor of the offset is the grant of the last blocker or the tick edge
+    // The anchor of the offset is the grant of the last blocker, the tick
+    // edge or the last beat of the CLOSE
     unsigned last = blockers.back();
     uint64_t anchor = 0;
     if (place == 0) {
@@ -918,48 +947,76 @@ void test_kill_waiting_request(Env& env) {
       if (next_tick) run_to_tick(env, victim_tick + 1);
       env.run(env.rng() % 16);
       anchor = env.cycle() + 32;
-    } else {
+    } else if (place == 1) {
       env.wait_until([&] { return env.outstanding() == window; }, 20000, name + ": the window to fill");
       waiting_order(safe_tick(env) + 1);
       env.wait_events_sent();
       for (anchor = env.model.timeline().crossing(victim_tick); anchor == mg::kNever;
            anchor = env.model.timeline().crossing(victim_tick))
         env.run(16);
+    } else {
+      env.wait_until([&] { return env.outstanding() == window; }, 20000, name + ": the window to fill");
+      waiting_order(0);
+      env.wait_events_sent();
+      env.run(8);
+      anchor = env.cycle() + 24;
     }
-    name = format("%s, h=%u g=%u of tick %" PRIu64, name.c_str(), victim, victim_gen, victim_tick);
+    name = place == 2 ? format("%s, h=%u g=%u of bucket %u", name.c_str(), victim, victim_gen, bucket)
+                      : format("%s, h=%u g=%u of tick %" PRIu64, name.c_str(), victim, victim_gen, victim_tick);
     uint64_t kill_at = uint64_t(int64_t(anchor) + offset);
     if (kill_at < env.cycle() + 2)
       throw Fail(format("%s: the kill cannot be placed at cycle %" PRIu64 " from cycle %" PRIu64, name.c_str(), kill_at,
                         env.cycle()));
 
-    // Grant and kill, each placed to the cycle
+    // Grant or CLOSE, and the kill, each placed to the cycle
     uint64_t moved = 0;
-    bool sent = false, granted = place != 0;
+    bool sent = false, granted = place == 1;
     while (!sent || !granted) {
+      if (!granted && place == 2 && env.cycle() + 2 == anchor) {
+        env.send(Event::close(bucket));
+        granted = true;
+      }
       if (!sent && env.cycle() + 2 == kill_at) {
-        if (opcode == mg::kAmend) {
-          moved = safe_tick(env) + 2 + env.rng() % 8;
-          env.send(env.book.amend(victim, far_time(env, moved)));
+        unsigned h = target == kNeighbour ? neighbour : victim;
+        if (opcode == mg::kAmend) moved = safe_tick(env) + 2 + env.rng() % 8;
+        if (target == kStaleGen) {
+          unsigned gen = victim_gen % 255 + 1;
+          env.send(opcode == mg::kAmend ? Event::time_order(mg::kAmend, h, gen, expiry_in(env, moved))
+                                        : Event::remove(opcode, h, gen));
+        } else if (opcode == mg::kAmend) {
+          env.send(env.book.amend(h, far_time(env, moved)));
         } else {
-          env.send(env.book.cancel(victim, opcode == mg::kFill, env.cycle()));
+          env.send(env.book.cancel(h, opcode == mg::kFill, env.cycle()));
         }
         sent = true;
       }
-      if (!granted && env.cycle() + 1 == anchor) {
+      if (!granted && place == 0 && env.cycle() + 1 == anchor) {
         env.set_grant(Grant::kAlways);
         granted = true;
       }
       env.step();
     }
-    const mg::EventRecord record = last_record(env, kill_at, mg::opcode_name(opcode));
+    env.wait_events_sent();
+    uint64_t newest = env.model.events_seen() - 1;
+    const mg::EventRecord record = env.model.record(place == 2 && offset < 0 ? newest - 1 : newest);
+    if (record.cycle != kill_at || record.event.opcode() != opcode)
+      throw Fail(format("%s: %s taken at cycle %" PRIu64 ", the test placed the %s at %" PRIu64, name.c_str(),
+                        record.event.text().c_str(), record.cycle, mg::opcode_name(opcode), kill_at));
+    if (place == 2) {
+      const mg::EventRecord& close = env.model.record(offset < 0 ? newest : newest - 1);
+      if (close.cycle != anchor || close.event.opcode() != mg::kClose)
+        throw Fail(format("%s: %s taken at cycle %" PRIu64 ", the test placed the CLOSE at %" PRIu64, name.c_str(),
+                          close.event.text().c_str(), close.cycle, anchor));
+    }
     if (place == 0) {
       env.wait_until([&] { return traffic.count(last) == 1; }, 100, name + ": the last blocker's handshake");
       if (traffic.requests[last][0].first != anchor)
         throw Fail(format("%s: the last blocker was taken at cycle %" PRIu64 ", the test granted it at %" PRIu64,
                           name.c_str(), traffic.requests[last][0].first, anchor));
     }
-    if (record.possible != mg::kEffect)
-      throw Fail(format("%s: the model does not apply %s", name.c_str(), record.event.text().c_str()));
+    if (record.possible != (target == kStaleGen ? mg::kStale : mg::kEffect))
+      throw Fail(format("%s: the model does not count %s as %s", name.c_str(), record.event.text().c_str(),
+                        target == kStaleGen ? "stale" : "taking effect"));
 
     // The window is still full when LEVELS is read
     uint64_t release_at = kill_at + 76 + env.rng() % 48;
@@ -980,44 +1037,64 @@ void test_kill_waiting_request(Env& env) {
       env.inject_reply(reply_word(traffic.requests[order[k]][0].second, true), 1 + k);
     }
 
-    // Every order behind is requested once, and an amended one once at its new tick
+    // Every order behind is requested once, and an amended one once at its
+    // new tick. The waiting order is requested at its own tick unless it was
+    // killed.
+    if (target != kWaiting) behind.insert(behind.begin(), {victim, victim_tick});
+    unsigned killed = target == kWaiting ? victim : target == kNeighbour ? neighbour : 0;
     uint64_t last_tick = std::max(victim_tick, moved);
     for (const auto& b : behind) last_tick = std::max(last_tick, b.second);
     run_to_tick(env, last_tick + 1);
+    if (place == 2) env.send(Event::roll((env.model.date() + 1) & 0xFFFF, bucket));
     auto done = [&] {
       for (const auto& b : behind)
         if (traffic.count(b.first) == 0) return false;
-      return opcode != mg::kAmend || traffic.count(victim) > 0;
+      return !killed || opcode != mg::kAmend || traffic.count(killed) > 0;
     };
     env.wait_until(done, 20000, name + ": the requests behind the waiting order");
     wait_answered(env, Port::kEmpty, 20000);
     env.run(100);
     for (const auto& b : behind)
       if (traffic.count(b.first) != 1)
-        throw Fail(format("%s: %zu requests for h=%u of tick %" PRIu64, name.c_str(), traffic.count(b.first), b.first,
-                          b.second));
-    size_t expect = opcode == mg::kAmend ? 1 : 0;
-    if (traffic.count(victim) != expect) {
-      const mg::Request& q = traffic.requests[victim].back().second;
-      throw Fail(format("%s: %zu requests for h=%u, the last g=%u key=%u at cycle %" PRIu64 ", expected %zu", name.c_str(),
-                        traffic.count(victim), victim, q.gen, q.key, traffic.requests[victim].back().first, expect));
-    }
-    if (expect) {
+        throw Fail(format("%s: %zu requests for h=%u of %s %" PRIu64, name.c_str(), traffic.count(b.first), b.first,
+                          b.second ? "tick" : "bucket", b.second ? b.second : uint64_t(bucket)));
+    if (target != kWaiting) {
       const mg::Request& q = traffic.requests[victim][0].second;
-      if (q.gen != victim_gen || q.key != uint32_t(moved))
-        throw Fail(format("%s: request g=%u key=%u, expected g=%u key=%" PRIu64 " from the AMEND", name.c_str(), q.gen,
-                          q.key, victim_gen, moved));
+      uint32_t key = place == 2 ? bucket : uint32_t(victim_tick);
+      if (q.gen != victim_gen || q.key != key)
+        throw Fail(format("%s: request for the waiting order g=%u key=%u, expected g=%u key=%u", name.c_str(), q.gen,
+                          q.key, victim_gen, key));
+    }
+    size_t expect = opcode == mg::kAmend ? 1 : 0;
+    if (killed && traffic.count(killed) != expect) {
+      const mg::Request& q = traffic.requests[killed].back().second;
+      throw Fail(format("%s: %zu requests for h=%u, the last g=%u key=%u at cycle %" PRIu64 ", expected %zu", name.c_str(),
+                        traffic.count(killed), killed, q.gen, q.key, traffic.requests[killed].back().first, expect));
+    }
+    if (killed && expect) {
+      const mg::Request& q = traffic.requests[killed][0].second;
+      if (q.key != uint32_t(moved))
+        throw Fail(format("%s: request for h=%u g=%u key=%u, expected key %" PRIu64 " from the AMEND", name.c_str(),
+                          killed, q.gen, q.key, moved));
     }
     env.check_counters();
+    uint32_t pool = env.read(MG_GTD_POOL);
+    mg::Counter free_lists = env.model.pool(env.apb_access_cycle());
+    if (!free_lists.contains(pool))
+      throw Fail(format("%s: POOL = %u, model expects %s", name.c_str(), pool, free_lists.text().c_str()));
 
     // CNT_DROPPED shows whether the block had taken the order off its list
     uint32_t dropped = env.read(MG_GTD_CNT_DROPPED) - dropped_before;
-    if (dropped > 1) throw Fail(format("%s: CNT_DROPPED rose by %u", name.c_str(), dropped));
+    if (dropped > (target == kStaleGen ? 0u : 1u)) throw Fail(format("%s: CNT_DROPPED rose by %u", name.c_str(), dropped));
+    ++round;
+    if (target != kWaiting) {
+      ++controls[target];
+      continue;
+    }
     Tally& t = tally[{opcode, place}];
     ++t.kills;
     t.dropped += dropped;
     (dropped ? t.hits : t.misses).push_back(offset);
-    ++round;
   }
 
   detach(env);
@@ -1029,7 +1106,7 @@ void test_kill_waiting_request(Env& env) {
   };
   for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend}) {
     unsigned kills = 0, dropped = 0;
-    for (unsigned place = 0; place < 2; ++place) {
+    for (unsigned place = 0; place < place_count; ++place) {
       const Tally& t = tally[{opcode, place}];
       kills += t.kills;
       dropped += t.dropped;
@@ -1041,6 +1118,9 @@ void test_kill_waiting_request(Env& env) {
     env.metric(format("kill_waiting_%s_dropped", kind.c_str()), double(dropped), double(kills));
     if (!dropped) throw Fail(format("no %s met a waiting request, CNT_DROPPED never rose", mg::opcode_name(opcode)));
   }
+  env.info(format("control rounds: %u with a stale generation and %u killing the order behind, the waiting order "
+                  "requested in each",
+                  controls[kStaleGen], controls[kNeighbour]));
 }
 
 }  // namespace tb
