@@ -1025,8 +1025,9 @@ void test_kill_waiting_request(Env& env) {
     mg::Counter lists = env.model.due_lists(env.apb_access_cycle(), nullptr);
     if (env.request_waiting() || MG_GTD_LEVELS_WINDOW(levels) != window || env.outstanding() != window ||
         !lists.contains(MG_GTD_LEVELS_DUE(levels)))
-      throw Fail(format("%s: LEVELS window %u and due lists %u before the release, expected %u and %s, %s", name.c_str(),
-                        MG_GTD_LEVELS_WINDOW(levels), MG_GTD_LEVELS_DUE(levels), window, lists.text().c_str(),
+      throw Fail(format("%s: LEVELS window %u and due lists %u before the release, expected %u and %s, %s",
+                        name.c_str(), MG_GTD_LEVELS_WINDOW(levels), MG_GTD_LEVELS_DUE(levels), window,
+                        lists.text().c_str(),
                         env.request_waiting() ? "with a request on the port" : "no request on the port"));
 
     // Release the window in random order
@@ -1067,9 +1068,10 @@ void test_kill_waiting_request(Env& env) {
     }
     size_t expect = opcode == mg::kAmend ? 1 : 0;
     if (killed && traffic.count(killed) != expect) {
-      const mg::Request& q = traffic.requests[killed].back().second;
-      throw Fail(format("%s: %zu requests for h=%u, the last g=%u key=%u at cycle %" PRIu64 ", expected %zu", name.c_str(),
-                        traffic.count(killed), killed, q.gen, q.key, traffic.requests[killed].back().first, expect));
+      const auto& seen = traffic.requests[killed].back();
+      throw Fail(format("%s: %zu requests for h=%u, the last g=%u key=%u at cycle %" PRIu64 ", expected %zu",
+                        name.c_str(), traffic.count(killed), killed, seen.second.gen, seen.second.key, seen.first,
+                        expect));
     }
     if (killed && expect) {
       const mg::Request& q = traffic.requests[killed][0].second;
@@ -1085,7 +1087,8 @@ void test_kill_waiting_request(Env& env) {
 
     // CNT_DROPPED shows whether the block had taken the order off its list
     uint32_t dropped = env.read(MG_GTD_CNT_DROPPED) - dropped_before;
-    if (dropped > (target == kStaleGen ? 0u : 1u)) throw Fail(format("%s: CNT_DROPPED rose by %u", name.c_str(), dropped));
+    if (dropped > (target == kStaleGen ? 0u : 1u))
+      throw Fail(format("%s: CNT_DROPPED rose by %u", name.c_str(), dropped));
     ++round;
     if (target != kWaiting) {
       ++controls[target];
