@@ -1,9 +1,11 @@
 // Events and replies against the requests of their orders
 
 #include <algorithm>
+#include <cctype>
 #include <cinttypes>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -801,6 +803,327 @@ void test_pair_fault_hold_insert(Env& env) {
   detach(env);
   if (!met) throw Fail("no reusing INSERT had its UNLINK half granted in the cycle of the fault result");
   env.final_checks();
+}
+
+// The book holds the replies of 32 blockers, so the request of the next due
+// order has its tag outstanding and waits uncommitted. A CANCEL, FILL or
+// AMEND of that order has its last beat placed to the cycle, around the
+// handshake of the last blocker, which the test holds on the port with the
+// grant low while the order waits right behind it, around the edge of the
+// order's own tick with the window already full, or around a late CLOSE
+// whose list the order heads. The window is released no sooner than 76
+// cycles after the kill, beyond the 72 cycles in which its request may still
+// rise, so the killed order must never be requested. Control rounds send a
+// stale event for the waiting order's handle or kill the order behind it,
+// and the waiting order must then be requested.
+void test_kill_waiting_request(Env& env) {
+  start_exact(env);
+  Traffic traffic;
+  traffic.attach(env);
+  const unsigned window = unsigned(env.model.params().window);
+  const unsigned rounds_per_kind = 60, controls_per_kind = 8;
+
+  // The grant drops in the cycle of the second-last blocker's handshake, so
+  // the last one waits on the port
+  bool hold_last = false;
+  auto follow = env.on_request;
+  env.on_request = [&, follow](uint64_t cycle, const mg::Request& q, uint32_t filing) {
+    follow(cycle, q, filing);
+    if (hold_last && env.outstanding() == window - 1) {
+      env.set_grant(Grant::kOff);
+      hold_last = false;
+    }
+  };
+
+  enum Target : unsigned { kWaiting, kStaleGen, kNeighbour };
+  const char* target_names[] = {"", " with a stale generation", " of the order behind"};
+  std::vector<std::pair<unsigned, unsigned>> kinds;
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend}) {
+    kinds.insert(kinds.end(), rounds_per_kind, {opcode, kWaiting});
+    kinds.insert(kinds.end(), controls_per_kind, {opcode, kStaleGen});
+    kinds.insert(kinds.end(), controls_per_kind, {opcode, kNeighbour});
+  }
+  std::shuffle(kinds.begin(), kinds.end(), env.rng);
+
+  std::set<unsigned> used;
+  auto fresh = [&] {
+    for (;;) {
+      unsigned h = unsigned(env.rng() & 0xFFFF);
+      if (used.insert(h).second) return h;
+    }
+  };
+
+  // Half the kills at a tick edge or a CLOSE fall in a narrow range around
+  // the cycle in which the order is taken off its list
+  struct Place {
+    const char* name;
+    int earliest, latest, near_low, near_high;
+  };
+  const Place places[] = {{"behind the last blocker", -24, 40, -24, 40},
+                          {"at its tick edge", -64, 96, 0, 20},
+                          {"at the head of a CLOSE list", -16, 96, 6, 26}};
+  const unsigned place_count = 3;
+  struct Tally {
+    unsigned kills = 0, dropped = 0;
+    std::vector<int> hits, misses;
+  };
+  std::map<std::pair<unsigned, unsigned>, Tally> tally;
+  std::map<unsigned, unsigned> controls;
+  unsigned round = 0;
+  for (const auto& kind : kinds) {
+    unsigned opcode = kind.first, target = kind.second;
+    unsigned place = env.rng() % place_count;
+    const Place& p = places[place];
+    bool near = env.rng() % 2 == 0;
+    int low = near ? p.near_low : p.earliest, high = near ? p.near_high : p.latest;
+    int offset = low + int(env.rng() % unsigned(high - low + 1));
+    // Events from an idle queue are two cycles apart at the least
+    if (place == 2 && offset > -2 && offset < 2) offset = 2;
+    unsigned bucket = env.rng() % 8;
+    bool next_tick = place == 0 && env.rng() % 3 == 0;
+    wait_answered(env, Port::kEmpty, 40000);
+    uint32_t dropped_before = env.read(MG_GTD_CNT_DROPPED);
+    hold_last = place == 0;
+
+    // The waiting order and the orders behind it, TIME orders of one tick
+    // or DAY orders of one bucket (tick 0). The model raises its bound on
+    // CNT_DROPPED once a later request passes the killed order, so every
+    // round has one in a later tick.
+    unsigned victim = 0, victim_gen = 0, neighbour = 0;
+    uint64_t victim_tick = 0;
+    std::vector<std::pair<unsigned, uint64_t>> behind;
+    auto waiting_order = [&](uint64_t tick) {
+      auto add = [&](unsigned h) {
+        env.send(tick ? env.book.insert_time(h, expiry_in(env, tick), env.cycle())
+                      : env.book.insert_day(h, bucket, env.cycle()));
+      };
+      victim = fresh();
+      victim_tick = tick;
+      add(victim);
+      victim_gen = env.book.find(victim)->gen;
+      if (target == kNeighbour) {
+        neighbour = fresh();
+        add(neighbour);
+      }
+      for (unsigned k = unsigned(env.rng() % 4); k > 0; --k) {
+        unsigned h = fresh();
+        add(h);
+        behind.push_back({h, tick});
+      }
+      uint64_t next = tick ? tick + 1 : safe_tick(env) + 6;
+      for (unsigned k = 1 + unsigned(env.rng() % 3); k > 0; --k) {
+        unsigned h = fresh();
+        uint64_t later = next + env.rng() % 3;
+        insert_time(env, h, later);
+        behind.push_back({h, later});
+      }
+    };
+
+    // Blockers
+    uint64_t tick = safe_tick(env) + 2;
+    std::vector<unsigned> blockers;
+    for (unsigned k = 0; k < window; ++k) {
+      unsigned h = fresh();
+      env.book.hold(h);
+      insert_time(env, h, tick);
+      blockers.push_back(h);
+    }
+    if (place == 0) waiting_order(tick + (next_tick ? 1 : 0));
+    env.wait_events_sent();
+    const char* anchors[] = {"last blocker's handshake", "edge of its tick", "CLOSE"};
+    std::string name = format("round %u, %s%s %d cycles from the %s", round, mg::opcode_name(opcode),
+                              target_names[target], offset, anchors[place]);
+
+    // The anchor of the offset is the grant of the last blocker, the tick
+    // edge or the last beat of the CLOSE
+    unsigned last = blockers.back();
+    uint64_t anchor = 0;
+    if (place == 0) {
+      env.wait_until([&] { return env.request_waiting() && env.outstanding() == window - 1; }, 20000,
+                     name + ": the last blocker on the port");
+      if (mg::Request::decode(env.waiting_data()).handle != last)
+        throw Fail(format("%s: h=%u waits on the port, expected the last blocker h=%u", name.c_str(),
+                          mg::Request::decode(env.waiting_data()).handle, last));
+      if (next_tick) run_to_tick(env, victim_tick + 1);
+      env.run(env.rng() % 16);
+      anchor = env.cycle() + 32;
+    } else if (place == 1) {
+      env.wait_until([&] { return env.outstanding() == window; }, 20000, name + ": the window to fill");
+      waiting_order(safe_tick(env) + 1);
+      env.wait_events_sent();
+      for (anchor = env.model.timeline().crossing(victim_tick); anchor == mg::kNever;
+           anchor = env.model.timeline().crossing(victim_tick))
+        env.run(16);
+    } else {
+      env.wait_until([&] { return env.outstanding() == window; }, 20000, name + ": the window to fill");
+      waiting_order(0);
+      env.wait_events_sent();
+      env.run(8);
+      anchor = env.cycle() + 24;
+    }
+    name = place == 2 ? format("%s, h=%u g=%u of bucket %u", name.c_str(), victim, victim_gen, bucket)
+                      : format("%s, h=%u g=%u of tick %" PRIu64, name.c_str(), victim, victim_gen, victim_tick);
+    uint64_t kill_at = uint64_t(int64_t(anchor) + offset);
+    if (kill_at < env.cycle() + 2)
+      throw Fail(format("%s: the kill cannot be placed at cycle %" PRIu64 " from cycle %" PRIu64, name.c_str(), kill_at,
+                        env.cycle()));
+
+    // Grant or CLOSE, and the kill, each placed to the cycle
+    uint64_t moved = 0;
+    bool sent = false, granted = place == 1;
+    while (!sent || !granted) {
+      if (!granted && place == 2 && env.cycle() + 2 == anchor) {
+        env.send(Event::close(bucket));
+        granted = true;
+      }
+      if (!sent && env.cycle() + 2 == kill_at) {
+        unsigned h = target == kNeighbour ? neighbour : victim;
+        if (opcode == mg::kAmend) moved = safe_tick(env) + 2 + env.rng() % 8;
+        if (target == kStaleGen) {
+          unsigned gen = victim_gen % 255 + 1;
+          env.send(opcode == mg::kAmend ? Event::time_order(mg::kAmend, h, gen, expiry_in(env, moved))
+                                        : Event::remove(opcode, h, gen));
+        } else if (opcode == mg::kAmend) {
+          env.send(env.book.amend(h, far_time(env, moved)));
+        } else {
+          env.send(env.book.cancel(h, opcode == mg::kFill, env.cycle()));
+        }
+        sent = true;
+      }
+      if (!granted && place == 0 && env.cycle() + 1 == anchor) {
+        env.set_grant(Grant::kAlways);
+        granted = true;
+      }
+      env.step();
+    }
+    env.wait_events_sent();
+    uint64_t newest = env.model.events_seen() - 1;
+    const mg::EventRecord record = env.model.record(place == 2 && offset < 0 ? newest - 1 : newest);
+    if (record.cycle != kill_at || record.event.opcode() != opcode)
+      throw Fail(format("%s: %s taken at cycle %" PRIu64 ", the test placed the %s at %" PRIu64, name.c_str(),
+                        record.event.text().c_str(), record.cycle, mg::opcode_name(opcode), kill_at));
+    if (place == 2) {
+      const mg::EventRecord& close = env.model.record(offset < 0 ? newest : newest - 1);
+      if (close.cycle != anchor || close.event.opcode() != mg::kClose)
+        throw Fail(format("%s: %s taken at cycle %" PRIu64 ", the test placed the CLOSE at %" PRIu64, name.c_str(),
+                          close.event.text().c_str(), close.cycle, anchor));
+    }
+    if (place == 0) {
+      env.wait_until([&] { return traffic.count(last) == 1; }, 100, name + ": the last blocker's handshake");
+      if (traffic.requests[last][0].first != anchor)
+        throw Fail(format("%s: the last blocker was taken at cycle %" PRIu64 ", the test granted it at %" PRIu64,
+                          name.c_str(), traffic.requests[last][0].first, anchor));
+    }
+    if (record.possible != (target == kStaleGen ? mg::kStale : mg::kEffect))
+      throw Fail(format("%s: the model does not count %s as %s", name.c_str(), record.event.text().c_str(),
+                        target == kStaleGen ? "stale" : "taking effect"));
+
+    // The window is still full when LEVELS is read
+    uint64_t release_at = kill_at + 76 + env.rng() % 48;
+    if (release_at > env.cycle() + 4) env.run(release_at - env.cycle() - 4);
+    uint32_t levels = env.read(MG_GTD_LEVELS);
+    mg::Counter lists = env.model.due_lists(env.apb_access_cycle(), nullptr);
+    if (env.request_waiting() || MG_GTD_LEVELS_WINDOW(levels) != window || env.outstanding() != window ||
+        !lists.contains(MG_GTD_LEVELS_DUE(levels)))
+      throw Fail(format("%s: LEVELS window %u and due lists %u before the release, expected %u and %s, %s",
+                        name.c_str(), MG_GTD_LEVELS_WINDOW(levels), MG_GTD_LEVELS_DUE(levels), window,
+                        lists.text().c_str(),
+                        env.request_waiting() ? "with a request on the port" : "no request on the port"));
+
+    // Release the window in random order
+    std::vector<unsigned> order = blockers;
+    std::shuffle(order.begin(), order.end(), env.rng);
+    for (size_t k = 0; k < order.size(); ++k) {
+      env.book.remove(order[k], env.cycle());
+      env.inject_reply(reply_word(traffic.requests[order[k]][0].second, true), 1 + k);
+    }
+
+    // Every order behind is requested once, and an amended one once at its
+    // new tick. The waiting order is requested at its own tick unless it was
+    // killed.
+    if (target != kWaiting) behind.insert(behind.begin(), {victim, victim_tick});
+    unsigned killed = target == kWaiting ? victim : target == kNeighbour ? neighbour : 0;
+    uint64_t last_tick = std::max(victim_tick, moved);
+    for (const auto& b : behind) last_tick = std::max(last_tick, b.second);
+    run_to_tick(env, last_tick + 1);
+    if (place == 2) env.send(Event::roll((env.model.date() + 1) & 0xFFFF, bucket));
+    auto done = [&] {
+      for (const auto& b : behind)
+        if (traffic.count(b.first) == 0) return false;
+      return !killed || opcode != mg::kAmend || traffic.count(killed) > 0;
+    };
+    env.wait_until(done, 20000, name + ": the requests behind the waiting order");
+    wait_answered(env, Port::kEmpty, 20000);
+    env.run(100);
+    for (const auto& b : behind)
+      if (traffic.count(b.first) != 1)
+        throw Fail(format("%s: %zu requests for h=%u of %s %" PRIu64, name.c_str(), traffic.count(b.first), b.first,
+                          b.second ? "tick" : "bucket", b.second ? b.second : uint64_t(bucket)));
+    if (target != kWaiting) {
+      const mg::Request& q = traffic.requests[victim][0].second;
+      uint32_t key = place == 2 ? bucket : uint32_t(victim_tick);
+      if (q.gen != victim_gen || q.key != key)
+        throw Fail(format("%s: request for the waiting order g=%u key=%u, expected g=%u key=%u", name.c_str(), q.gen,
+                          q.key, victim_gen, key));
+    }
+    size_t expect = opcode == mg::kAmend ? 1 : 0;
+    if (killed && traffic.count(killed) != expect) {
+      const auto& seen = traffic.requests[killed].back();
+      throw Fail(format("%s: %zu requests for h=%u, the last g=%u key=%u at cycle %" PRIu64 ", expected %zu",
+                        name.c_str(), traffic.count(killed), killed, seen.second.gen, seen.second.key, seen.first,
+                        expect));
+    }
+    if (killed && expect) {
+      const mg::Request& q = traffic.requests[killed][0].second;
+      if (q.key != uint32_t(moved))
+        throw Fail(format("%s: request for h=%u g=%u key=%u, expected key %" PRIu64 " from the AMEND", name.c_str(),
+                          killed, q.gen, q.key, moved));
+    }
+    env.check_counters();
+    uint32_t pool = env.read(MG_GTD_POOL);
+    mg::Counter free_lists = env.model.pool(env.apb_access_cycle());
+    if (!free_lists.contains(pool))
+      throw Fail(format("%s: POOL = %u, model expects %s", name.c_str(), pool, free_lists.text().c_str()));
+
+    // CNT_DROPPED shows whether the block had taken the order off its list
+    uint32_t dropped = env.read(MG_GTD_CNT_DROPPED) - dropped_before;
+    if (dropped > (target == kStaleGen ? 0u : 1u))
+      throw Fail(format("%s: CNT_DROPPED rose by %u", name.c_str(), dropped));
+    ++round;
+    if (target != kWaiting) {
+      ++controls[target];
+      continue;
+    }
+    Tally& t = tally[{opcode, place}];
+    ++t.kills;
+    t.dropped += dropped;
+    (dropped ? t.hits : t.misses).push_back(offset);
+  }
+
+  detach(env);
+  env.final_checks();
+  auto span = [](const std::vector<int>& offsets) {
+    if (offsets.empty()) return std::string("0");
+    auto range = std::minmax_element(offsets.begin(), offsets.end());
+    return format("%zu (offsets %d to %d)", offsets.size(), *range.first, *range.second);
+  };
+  for (unsigned opcode : {mg::kCancel, mg::kFill, mg::kAmend}) {
+    unsigned kills = 0, dropped = 0;
+    for (unsigned place = 0; place < place_count; ++place) {
+      const Tally& t = tally[{opcode, place}];
+      kills += t.kills;
+      dropped += t.dropped;
+      env.info(format("%s %s: %u kills, %s dropped a waiting request and %s found none", mg::opcode_name(opcode),
+                      places[place].name, t.kills, span(t.hits).c_str(), span(t.misses).c_str()));
+    }
+    std::string kind = mg::opcode_name(opcode);
+    std::transform(kind.begin(), kind.end(), kind.begin(), [](char c) { return char(std::tolower(c)); });
+    env.metric(format("kill_waiting_%s_dropped", kind.c_str()), double(dropped), double(kills));
+    if (!dropped) throw Fail(format("no %s met a waiting request, CNT_DROPPED never rose", mg::opcode_name(opcode)));
+  }
+  env.info(format("control rounds: %u with a stale generation and %u killing the order behind, the waiting order "
+                  "requested in each",
+                  controls[kStaleGen], controls[kNeighbour]));
 }
 
 }  // namespace tb
