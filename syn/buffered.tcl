@@ -21,5 +21,8 @@ foreach pattern $::env(MG_DONT_USE) {
 
 repair_design -pre_placement
 
+# The internal reset now has a buffer tree like any other high-fanout net,
+# so its release is timed here and a recovery violation fails like setup.
 set view "after repair_design"
+set reset_release 1
 source [file join [file dirname [info script]] report.tcl]

@@ -3,8 +3,9 @@
 set reports $::env(MG_REPORTS)
 file mkdir $reports
 
-# Recovery and removal checks wait for layout. Before placement the internal
-# reset is one unbuffered net to every flop, and its delay means nothing yet.
+# Recovery and removal stay off for the setup figures, so that WNS and TNS
+# mean setup alone in every view. The caller sets reset_release to time them
+# afterwards.
 set sta_recovery_removal_checks_enabled 0
 
 # netlist contents
@@ -56,6 +57,49 @@ set tns [sta::total_negative_slack -max]
 set violations [sta::endpoint_violation_count max]
 set endpoints [sta::endpoint_count]
 
+# reset release
+# Every asynchronous pin that is not tied off must be reached from the
+# synchronizer's output flop. The synchronizer's own two flops are left out,
+# because rst_n clears them through a false path.
+set failures {}
+if {$reset_release} {
+  set reset_sync [get_cells -quiet u_reset_sync.*]
+  if {[llength $reset_sync] == 0} {
+    error "no reset synchronizer (u_reset_sync) in the netlist"
+  }
+  set async_pins [all_registers -edge_triggered -async_pins]
+  set reset_pins 0
+  foreach pin $async_pins {
+    set tied [expr {[sta::pin_sim_logic_value $pin] ne "X"}]
+    if {!$tied && ![string match u_reset_sync.* [get_full_name $pin]]} {
+      incr reset_pins
+    }
+  }
+
+  set sta_recovery_removal_checks_enabled 1
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -from $reset_sync -path_group asynchronous -path_delay $delay \
+      -group_path_count [llength $async_pins] -endpoint_path_count 1]
+    set worst ""
+    foreach path $paths {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    set reset_count($check) [llength $paths]
+    set reset_wns($check) $worst
+    if {[llength $paths] == 0 || [llength $paths] != $reset_pins} {
+      lappend failures "$check is timed at [llength $paths] of $reset_pins reset pins"
+    }
+  }
+
+  report_checks -path_delay max -from $reset_sync -path_group asynchronous \
+    -fields {fanout capacitance slew} -digits 1 > $reports/reset_paths.rpt
+  report_checks -path_delay min -from $reset_sync -path_group asynchronous \
+    -fields {fanout capacitance slew} -digits 1 >> $reports/reset_paths.rpt
+}
+
 # summary
 set summary [open $reports/summary.txt w]
 puts $summary [format "%-24s %s" "view" $view]
@@ -70,6 +114,18 @@ puts $summary [format "%-24s %.1f" "period (ps)" [get_property [get_clocks clk] 
 puts $summary [format "%-24s %.1f" "WNS (ps)" $wns]
 puts $summary [format "%-24s %.1f" "TNS (ps)" $tns]
 puts $summary [format "%-24s %d of %d" "violating endpoints" $violations $endpoints]
+if {$reset_release} {
+  foreach check {recovery removal} {
+    if {$reset_count($check) > 0} {
+      puts $summary [format "%-24s %.1f" "$check WNS (ps)" $reset_wns($check)]
+    } else {
+      puts $summary [format "%-24s %s" "$check WNS (ps)" "no paths"]
+    }
+  }
+  puts $summary [format "%-24s %d of %d" "reset endpoints" $reset_count(recovery) $reset_pins]
+} else {
+  puts $summary [format "%-24s %s" "reset release" "not timed in this view"]
+}
 close $summary
 
 set file [open $reports/summary.txt]
@@ -77,6 +133,15 @@ puts [read $file]
 close $file
 puts "reports in $reports"
 
+# gates
+# Removal does not gate, like hold, because after clock tree synthesis it is
+# decided by the clock skew that ideal clocks leave out.
 if {$::env(MG_TIMING_GATE) && $wns < 0} {
-  error "timing fails at the slow corner ($view), WNS [format %.1f $wns] ps"
+  lappend failures "WNS [format %.1f $wns] ps"
+}
+if {$::env(MG_TIMING_GATE) && $reset_release && $reset_count(recovery) > 0 && $reset_wns(recovery) < 0} {
+  lappend failures "recovery WNS [format %.1f $reset_wns(recovery)] ps"
+}
+if {[llength $failures] > 0} {
+  error "timing fails at the slow corner ($view): [join $failures {, }]"
 }

@@ -20,5 +20,8 @@ read_verilog $::env(MG_NETLIST)
 link_design mg_sweeper
 read_sdc $::env(MG_SDC)
 
+# Recovery and removal stay off here. The internal reset is still one
+# unbuffered net to every reset flop, and its slew alone would decide them.
 set view "synthesized netlist"
+set reset_release 0
 source [file join [file dirname [info script]] report.tcl]
