@@ -21,7 +21,6 @@ struct Layout {
   unsigned code_width(Ram ram) const {
     return ram == Ram::kInfo ? info_code_w : ram == Ram::kSlots ? entry_code_w : ptr_code_w;
   }
-  uint64_t scrub_round_steps() const { return (uint64_t(1) << node_aw) + list_count; }
 };
 
 const Layout& layout();

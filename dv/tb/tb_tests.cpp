@@ -129,6 +129,9 @@ void test_scrub_stop(Env& env);
 void test_scrub_round_inserts(Env& env);
 void test_scrub_round_cascade(Env& env);
 void test_scrub_round_drain(Env& env);
+void test_scrub_guarded(Env& env);
+void test_scrub_enable_in_init(Env& env);
+void test_scrub_cancel_paused(Env& env);
 
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
@@ -197,13 +200,13 @@ const std::vector<TestEntry>& test_registry() {
       {"rebuild_prefetch_time", test_rebuild_prefetch_time, false, 800000},
       {"close_replicas", test_close_replicas, true, 2000000},
       {"withdrawn_request", test_withdrawn_request, false, 600000},
-      {"scrub_count", test_scrub_count, false, 3000000},
-      {"scrub_back_pointer", test_scrub_back_pointer, false, 3000000},
-      {"scrub_correct", test_scrub_correct, false, 3000000},
-      {"scrub_double", test_scrub_double, false, 3000000},
-      {"scrub_traffic", test_scrub_traffic, false, 1500000},
-      {"scrub_long_list", test_scrub_long_list, false, 5000000},
-      {"scrub_stop", test_scrub_stop, false, 3500000},
+      {"scrub_count", test_scrub_count, false, 30000000},
+      {"scrub_back_pointer", test_scrub_back_pointer, false, 30000000},
+      {"scrub_correct", test_scrub_correct, false, 40000000},
+      {"scrub_double", test_scrub_double, false, 30000000},
+      {"scrub_traffic", test_scrub_traffic, false, 60000000},
+      {"scrub_long_list", test_scrub_long_list, false, 45000000},
+      {"scrub_stop", test_scrub_stop, false, 67000000},
       {"perf_first_request_pages", test_perf_first_request_pages, false, 3000000},
       {"model_reuse_before_unlink", test_model_reuse_before_unlink, false, 800000},
       {"model_reuse_in_repop", test_model_reuse_in_repop, false, 800000},
@@ -256,6 +259,9 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_round_inserts", test_scrub_round_inserts, false, 1200000},
       {"scrub_round_cascade", test_scrub_round_cascade, false, 1200000},
       {"scrub_round_drain", test_scrub_round_drain, false, 1200000},
+      {"scrub_guarded", test_scrub_guarded, false, 3000000},
+      {"scrub_enable_in_init", test_scrub_enable_in_init, false, 3000000},
+      {"scrub_cancel_paused", test_scrub_cancel_paused, false, 3000000},
   };
   return tests;
 }

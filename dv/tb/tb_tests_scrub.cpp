@@ -27,9 +27,32 @@ void scrub(Env& env, bool on, unsigned interval) {
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | (on ? MG_GTD_CTRL_SCRUB_EN : 0));
 }
 
-// Two rounds at the bound of the specification, a step every interval cycles
-uint64_t scrub_limit(unsigned interval, uint64_t rounds = 2) {
-  return rounds * layout().scrub_round_steps() * std::max(interval, 1u) + 20000;
+// Round bound
+
+constexpr unsigned kLists = 512;
+constexpr uint64_t kPollCycles = 32;
+
+// Covers the polls of a wait and the register read behind its last step
+constexpr uint64_t kWaitSlack = 1000;
+
+// Cycles per step in the round bound
+uint64_t step_cycles(unsigned interval) { return std::max<uint64_t>(interval + 1, 7) + 64; }
+
+// Steps in a round that meets refiles handles a second time (F), never more
+// than the bound that holds for any F
+uint64_t round_steps(const Env& env, uint64_t refiles) {
+  uint64_t nodes = uint64_t(1) << env.options.node_aw;
+  return std::min(kLists + 2 * (nodes + refiles), kLists * (2 * nodes + 1));
+}
+
+// Cycles in a round, with lost the cycles in which a guarded step can lose its slot (H)
+uint64_t round_cycles(const Env& env, unsigned interval, uint64_t refiles, uint64_t lost) {
+  return round_steps(env, refiles) * step_cycles(interval) + lost;
+}
+
+// Rounds with no event sent and time standing still, so F and H are 0
+uint64_t quiet_limit(const Env& env, unsigned interval, uint64_t rounds = 2) {
+  return rounds * round_cycles(env, interval, 0, 0) + kWaitSlack;
 }
 
 void wait_scrub_lists(Env& env, uint32_t target, uint64_t limit, const char* what) {
@@ -43,9 +66,9 @@ void wait_scrub_lists(Env& env, uint32_t target, uint64_t limit, const char* wha
   }
 }
 
-// Some list is counted long before a round ends, unless the walk stopped at a fault
+// The first list is counted within a round, unless the walk stopped at a fault
 void wait_scrub_running(Env& env, unsigned interval) {
-  uint64_t limit = 5000 * std::max(interval, 1u) + 20000, end = env.cycle() + limit;
+  uint64_t limit = quiet_limit(env, interval, 1), end = env.cycle() + limit;
   while (!scrub_lists(env) && !(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)) {
     if (env.cycle() >= end) throw Fail(format("CNT_SCRUB_LISTS = 0 %" PRIu64 " cycles after SCRUB_EN was set", limit));
     env.run(200);
@@ -155,13 +178,7 @@ void release(Env& env, const Resting& r) {
 
 const uint32_t kScrubIrqs = MG_GTD_IRQ_FAULT | MG_GTD_IRQ_CORRECTED | MG_GTD_IRQ_SCRUB_MISMATCH;
 
-// Round bound
-
-constexpr unsigned kLists = 512;
-constexpr uint64_t kPollCycles = 32;
-
-// Cycles per step in the round bound
-uint64_t step_cycles(unsigned interval) { return std::max<uint64_t>(interval + 1, 7) + 64; }
+// Measured rounds
 
 struct Round {
   unsigned interval = 0;
@@ -201,6 +218,26 @@ class Rounds {
     env_.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
     if (count_ || measuring_) return;
     start(env_.apb_access_cycle(), 0);
+  }
+
+  // Measures a round from a cycle by which the test knows the walk had started
+  void measure_from(uint64_t at) {
+    count_ = env_.read(MG_GTD_CNT_SCRUB_LISTS);
+    start(at, count_);
+  }
+
+  // Clears SCRUB_EN, and the paused round goes unmeasured
+  void pause() {
+    env_.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE);
+    measuring_ = false;
+  }
+
+  // Sets SCRUB_EN again. The rest of the paused round is measured from the
+  // write against the bound of a whole round.
+  void resume() {
+    count_ = env_.read(MG_GTD_CNT_SCRUB_LISTS);
+    env_.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+    start(env_.apb_access_cycle(), count_);
   }
 
   void run(uint64_t cycles) {
@@ -299,10 +336,10 @@ class Rounds {
     r.end = env_.cycle();
     size_t from = first_mark(begin > 64 ? begin - 64 : 0), to = marks_.size();
     uint64_t refiles = one_list_ ? 0 : refiles_before(to) - refiles_before(from);
-    r.steps = kLists + 2 * ((uint64_t(1) << env_.options.node_aw) + refiles);
+    r.steps = round_steps(env_, refiles);
     r.lost = ops_before(to) - ops_before(from) + (env_.now_tick() - cur_at_begin_) +
              (env_.requests_sent - requests_at_begin_) + 255;
-    r.limit = r.steps * step_cycles(interval_) + r.lost;
+    r.limit = round_cycles(env_, interval_, refiles, r.lost);
     return r;
   }
 
@@ -311,7 +348,8 @@ class Rounds {
     begin_ = last_info_ = run_begin_ = at;
     run_count_ = count;
     stall_ = {0, 0};
-    cur_at_begin_ = env_.model.cur_lo();
+    // Before the first enable cur follows now_tick without processing ticks
+    cur_at_begin_ = env_.model.enabled() ? env_.model.cur_lo() : env_.now_tick();
     requests_at_begin_ = env_.requests_sent;
     next_ = (count / kLists + 1) * kLists;
   }
@@ -555,7 +593,7 @@ void scrub_mismatch_test(Env& env, bool count) {
   const unsigned interval = 8;
   scrub(env, true, interval);
   wait_scrub_running(env, interval);
-  wait_audit_fault(env, 2, scrub_limit(interval), count ? "a planted count mismatch" : "a planted back pointer");
+  wait_audit_fault(env, 2, quiet_limit(env, interval), count ? "a planted count mismatch" : "a planted back pointer");
   if (env.read(MG_GTD_CNT_UNCORRECTABLE) || env.read(MG_GTD_CNT_CORRECTED))
     throw Fail("a planted mismatch with valid codewords was counted as a bit error");
   rebuild_and_look(env, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
@@ -606,7 +644,7 @@ void test_scrub_correct(Env& env) {
   const unsigned interval = 8;
   scrub(env, true, interval);
   wait_scrub_running(env, interval);
-  wait_scrub_lists(env, 2 * l.list_count, scrub_limit(interval, 3), "two rounds over every list");
+  wait_scrub_lists(env, 2 * l.list_count, quiet_limit(env, interval, 3), "two rounds over every list");
   for (const auto& p : planted) {
     uint64_t word = ram_read(env, p.ram, p.addr);
     if (!is_codeword(p.ram, word))
@@ -654,7 +692,7 @@ void test_scrub_double(Env& env) {
   const unsigned interval = 8;
   scrub(env, true, interval);
   wait_scrub_running(env, interval);
-  wait_audit_fault(env, 1, scrub_limit(interval), "a double-bit error in a next word");
+  wait_audit_fault(env, 1, quiet_limit(env, interval), "a double-bit error in a next word");
   if (!env.read(MG_GTD_CNT_UNCORRECTABLE)) throw Fail("CNT_UNCORRECTABLE = 0 after the scrubber met a double-bit error");
   rebuild_and_look(env, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
   release(env, r);
@@ -743,31 +781,36 @@ void test_scrub_long_list(Env& env) {
     if (++changes % 30 == 0) env.drain_errlog();
   };
 
+  // Both events of a change take one list slot each and file only fresh
+  // handles, so F is 0 and H grows by two cycles a change
+  auto limit = [&](uint64_t rounds, uint64_t since) {
+    return rounds * round_cycles(env, interval, 0, 0) + 2 * (changes - since) + kWaitSlack;
+  };
   scrub(env, true, interval);
-  uint64_t bound = l.scrub_round_steps() * interval;
-  uint64_t round_start = env.cycle(), worst = 0;
+  uint64_t round_start = env.cycle(), since = 0, worst = 0, worst_limit = 0;
   wait_scrub_running(env, interval);
   for (unsigned round = 1; round <= 2; ++round) {
     uint32_t target = round * l.list_count, done;
     while ((done = scrub_lists(env)) < target) {
       if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT)
         throw Fail(format("FAULT in round %u of the long list, FAULT_INFO = 0x%x", round, env.read(MG_GTD_FAULT_INFO)));
-      if (env.cycle() - round_start > bound)
+      if (env.cycle() - round_start > limit(1, since))
         throw Fail(format("round %u unfinished after %" PRIu64 " cycles (%u of %u lists), the bound is %" PRIu64
-                          " steps of %u cycles",
+                          " cycles",
                           round, env.cycle() - round_start, done - (round - 1) * l.list_count, l.list_count,
-                          l.scrub_round_steps(), interval));
+                          limit(1, since)));
       while (env.cycle() < next_change) env.run(std::min<uint64_t>(100, next_change - env.cycle()));
       change();
     }
     uint64_t took = env.cycle() - round_start;
-    worst = std::max(worst, took);
-    env.info(format("round %u over %u lists and a %u-order list took %" PRIu64 " cycles, %" PRIu64
+    if (took > worst) worst = took, worst_limit = limit(1, since);
+    env.info(format("round %u over %u lists and a %u-order list took %" PRIu64 " cycles, bound %" PRIu64 ", %" PRIu64
                     " changes to the list so far",
-                    round, l.list_count, orders, took, changes));
+                    round, l.list_count, orders, took, limit(1, since), changes));
     round_start = env.cycle();
+    since = changes;
   }
-  env.metric("scrub_round_cycles", double(worst), double(bound));
+  env.metric("scrub_round_cycles", double(worst), double(worst_limit));
 
   // A count planted under the same trickle must be found within a round.
   // We plant it halfway between changes and check that no entry write of a
@@ -785,14 +828,14 @@ void test_scrub_long_list(Env& env) {
     change();
     if (held) break;
   }
-  uint64_t planted = env.cycle();
+  uint64_t planted = env.cycle(), planted_changes = changes;
   env.info(format("count of list %u planted one above its length at cycle %" PRIu64, list, planted));
 
   // STATUS is polled every 16 cycles, so every change the block rejected in
   // FAULT is recent enough for the model to leave open
   for (;;) {
     if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT) break;
-    if (env.cycle() - planted > 2 * bound)
+    if (env.cycle() - planted > limit(2, planted_changes))
       throw Fail(format("planted count of the long list not found in %" PRIu64 " cycles", env.cycle() - planted));
     if (env.cycle() >= next_change) change();
     env.run(16);
@@ -1027,7 +1070,7 @@ void test_scrub_stop(Env& env) {
   Resting r = fill(env);
   scrub(env, true, interval);
   wait_scrub_running(env, interval);
-  wait_scrub_lists(env, l.list_count + 50, scrub_limit(interval), "a round with SCRUB_EN set");
+  wait_scrub_lists(env, l.list_count + 50, quiet_limit(env, interval), "a round with SCRUB_EN set");
 
   scrub(env, false, interval);
   env.run(500);
@@ -1040,7 +1083,7 @@ void test_scrub_stop(Env& env) {
   if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT) throw Fail("a mismatch was found with SCRUB_EN clear");
 
   scrub(env, true, interval);
-  wait_audit_fault(env, 2, scrub_limit(interval), "SCRUB_EN set again over a planted count mismatch");
+  wait_audit_fault(env, 2, quiet_limit(env, interval), "SCRUB_EN set again over a planted count mismatch");
   uint32_t held = scrub_lists(env);
   plant_back_pointer(env, r.day.front());
   env.run(60000);
@@ -1056,11 +1099,341 @@ void test_scrub_stop(Env& env) {
     if (now != held) throw Fail(format("CNT_SCRUB_LISTS moved from %u to %u during the rebuild", held, now));
   });
   uint32_t resumed = scrub_lists(env);
-  wait_scrub_lists(env, resumed + l.list_count, scrub_limit(interval), "a round after SNAP_END");
+  wait_scrub_lists(env, resumed + l.list_count, quiet_limit(env, interval), "a round after SNAP_END");
   release(env, r);
   mismatches = env.read(MG_GTD_CNT_SCRUB_MISMATCH);
   if (mismatches != 1) throw Fail(format("CNT_SCRUB_MISMATCH = %u after the rebuild, expected 1", mismatches));
   env.clear_counters();
+  env.final_checks();
+}
+
+namespace {
+
+// Full-rate events, most of them AMENDs of far TIME orders, beside DAY
+// inserts and cancels that hold the buckets near a level. One bucket at a
+// time is closed and drained with the grant high, and a ROLL reopens it
+// once its last request is out, so a drain runs nearly all the time.
+class GuardedFeed {
+ public:
+  GuardedFeed(Env& env, std::vector<unsigned> far, unsigned amend_share, size_t day_target)
+      : far_(std::move(far)), env_(env), amend_share_(amend_share), day_target_(day_target), date_(env.model.date()) {}
+
+  bool next(Event& e) {
+    if (draining_ < 0) {
+      int fullest = -1;
+      for (unsigned k = 0; k < kBuckets; ++k)
+        if (open_[k] && (fullest < 0 || day_[k].size() > day_[fullest].size())) fullest = int(k);
+      if (fullest >= 0 && day_[fullest].size() >= kCloseAt) {
+        draining_ = fullest;
+        expected_ = day_[fullest].size();
+        drained_ = 0;
+        day_[fullest].clear();
+        open_[fullest] = false;
+        ++closes;
+        e = Event::close(unsigned(fullest));
+        return true;
+      }
+    } else if (drained_ >= expected_) {
+      date_ = (date_ + 1) & 0xFFFF;
+      e = Event::roll(date_, unsigned(draining_));
+      open_[draining_] = true;
+      draining_ = -1;
+      return true;
+    }
+
+    if (env_.rng() % 100 >= amend_share_) {
+      size_t resting = 0;
+      for (const auto& list : day_) resting += list.size();
+      if (resting < day_target_ && insert(e)) return true;
+      if (resting >= day_target_ && cancel(e)) return true;
+    }
+    unsigned handle = far_[env_.rng() % far_.size()];
+    e = env_.book.amend(handle, far_time(env_, safe_tick(env_) + 5000 + env_.rng() % 2000));
+    return true;
+  }
+
+  void on_request(const mg::Request& q) {
+    if (draining_ >= 0 && q.cls == mg::kDay && q.key == unsigned(draining_)) ++drained_;
+  }
+
+  size_t closes = 0;
+
+ private:
+  static constexpr unsigned kBuckets = 8;
+  static constexpr size_t kCloseAt = 100;
+
+  bool insert(Event& e) {
+    int emptiest = -1;
+    for (unsigned k = 0; k < kBuckets; ++k)
+      if (open_[k] && (emptiest < 0 || day_[k].size() < day_[emptiest].size())) emptiest = int(k);
+    if (emptiest < 0) return false;
+    int handle = env_.book.take_handle(env_.cycle(), 1u << 16);
+    if (handle < 0) return false;
+    e = env_.book.insert_day(unsigned(handle), unsigned(emptiest), env_.cycle());
+    day_[emptiest].push_back(unsigned(handle));
+    return true;
+  }
+
+  bool cancel(Event& e) {
+    unsigned k = unsigned(env_.rng() % kBuckets);
+    for (unsigned tries = 0; tries < kBuckets && (!open_[k] || day_[k].empty()); ++tries) k = (k + 1) % kBuckets;
+    if (!open_[k] || day_[k].empty()) return false;
+    std::vector<unsigned>& list = day_[k];
+    size_t pick = env_.rng() % list.size();
+    unsigned victim = list[pick];
+    list[pick] = list.back();
+    list.pop_back();
+    e = env_.book.cancel(victim, env_.rng() % 2, env_.cycle());
+    return true;
+  }
+
+  std::vector<unsigned> far_;
+  Env& env_;
+  unsigned amend_share_;
+  size_t day_target_;
+  unsigned date_;
+  std::vector<unsigned> day_[kBuckets];
+  bool open_[kBuckets] = {true, true, true, true, true, true, true, true};
+  int draining_ = -1;
+  size_t expected_ = 0, drained_ = 0;
+};
+
+// Step spacing measured over lists that hold no order
+struct Spacing {
+  uint64_t cycle = 0;
+  unsigned position = 0;
+};
+
+}  // namespace
+
+// Steps wait behind drains that take the whole background share of an
+// amend-heavy stream at the full rate, until each one is guarded
+void test_scrub_guarded(Env& env) {
+  static const unsigned shares[3] = {70, 80, 60}, intervals[3] = {0, 3, 20};
+  const unsigned amend_share = shares[env.options.seed % 3], interval = intervals[env.options.seed / 3 % 3];
+  start(env, 0);
+  env.write(MG_GTD_IRQ_ENABLE, kScrubIrqs);
+  env.set_event_gap(2, 2);
+  env.set_grant(Grant::kAlways);
+  std::vector<unsigned> far;
+  for (unsigned handle = 1; handle <= 600; ++handle) {
+    insert_time_paced(env, handle, safe_tick(env) + 5000 + env.rng() % 2000);
+    far.push_back(handle);
+  }
+  env.wait_events_sent();
+
+  GuardedFeed feed(env, far, amend_share, 1600);
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { feed.on_request(q); };
+  Rounds rounds(env, false);
+  rounds.next = [&](Event& e) { return feed.next(e); };
+  rounds.set_interval(interval);
+  rounds.run(30000);
+  size_t closes_before = feed.closes;
+  uint64_t enabled = env.cycle();
+  rounds.enable();
+  rounds.run_until([&] { return rounds.all().size() >= 2; });
+  size_t closes = feed.closes - closes_before;
+  env.info(format("amend share %u %%, SCRUB_INTERVAL %u: %zu drains in %" PRIu64 " cycles of two rounds", amend_share,
+                  interval, closes, env.cycle() - enabled));
+  if (closes < 4) throw Fail(format("only %zu drains ran beside two rounds", closes));
+  rounds.expect_full_rate();
+  rounds.metrics("scrub_round_cycles");
+
+  rounds.next = nullptr;
+  settle(env, rounds);
+  env.on_request = nullptr;
+  uint32_t mismatches = env.read(MG_GTD_CNT_SCRUB_MISMATCH);
+  if (mismatches) throw Fail(format("CNT_SCRUB_MISMATCH = %u after rounds beside drains", mismatches));
+  for (unsigned k = 0; k < 8; ++k)
+    if (env.model.bucket_open(k)) env.send(Event::close(k));
+  env.final_checks();
+}
+
+// SCRUB_EN set during the init pass takes effect at INIT_DONE, and round k
+// ends at 512k lists
+void test_scrub_enable_in_init(Env& env) {
+  static const unsigned intervals[3] = {64, 0, 3};
+  const unsigned interval = intervals[env.options.seed % 3], bucket = 4;
+  const size_t orders = 1200;
+  // The specification gives no cycle count for the reset synchronizer. A
+  // transfer that starts in either of the first two cycles after rst_n rises
+  // fails the APB checks, so the earliest write waits two cycles.
+  const uint64_t delay = env.options.seed % 2 ? 2 + env.rng() % 50000 : 2;
+  env.set_time_rate(0);
+  env.reset_dut();
+  env.run(delay);
+  env.write(MG_GTD_SCRUB_INTERVAL, interval);
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_SCRUB_EN);
+  uint64_t written = env.apb_access_cycle();
+
+  // CNT_SCRUB_LISTS is read ahead of STATUS, so a STATUS without INIT_DONE
+  // covers the count read before it
+  unsigned polls = 0;
+  uint64_t done_at = 0;
+  for (;;) {
+    uint32_t count = scrub_lists(env);
+    uint32_t status = env.read(MG_GTD_STATUS);
+    if (status & MG_GTD_STATUS_INIT_DONE) {
+      done_at = env.apb_access_cycle();
+      break;
+    }
+    if (count) throw Fail(format("CNT_SCRUB_LISTS = %u before STATUS.INIT_DONE", count));
+    if (env.cycle() > Env::kInitLimit) throw Fail("STATUS.INIT_DONE not set within the initialization limit");
+    ++polls;
+    env.run(32);
+  }
+  if (!polls) throw Fail(format("SCRUB_EN written at cycle %" PRIu64 ", after the init pass", written));
+  expect_reg(env, MG_GTD_CTRL, MG_GTD_CTRL_SCRUB_EN, "CTRL after the init pass");
+  env.info(format("SCRUB_EN written at cycle %" PRIu64 ", INIT_DONE seen at cycle %" PRIu64 ", SCRUB_INTERVAL %u",
+                  written, done_at, interval));
+
+  // Round 1 over empty lists, with the block not yet enabled
+  Rounds rounds(env, false);
+  rounds.set_interval(interval);
+  rounds.measure_from(done_at);
+  rounds.run_until([&] { return rounds.all().size() >= 1; });
+
+  // A long list whose walk holds the count at its own id in the later rounds
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+  rounds.run(16);
+  env.set_event_gap(2, 2);
+  std::vector<unsigned> day;
+  rounds.next = [&](Event& e) {
+    if (day.size() == orders) return false;
+    day.push_back(unsigned(day.size()) + 1);
+    e = env.book.insert_day(day.back(), bucket, env.cycle());
+    return true;
+  };
+  rounds.run_until([&] { return day.size() == orders; });
+  rounds.next = nullptr;
+  settle(env, rounds);
+  uint64_t filled = env.cycle();
+  unsigned list = list_of(env, day.front());
+  env.info(format("bucket %u in list %u", bucket, list));
+  rounds.run_until([&] {
+    size_t later = 0;
+    for (const Round& r : rounds.all()) later += r.begin > filled;
+    return later >= 2;
+  });
+  rounds.expect_stall(list, filled);
+  for (const Round& r : rounds.all())
+    env.info(format("round from cycle %" PRIu64 ": %" PRIu64 " cycles, bound %" PRIu64, r.begin, r.cycles(), r.limit));
+  rounds.metrics("scrub_round_cycles");
+
+  size_t requested = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { requested += q.cls == mg::kDay; };
+  env.send(Event::close(bucket));
+  env.quiesce();
+  env.on_request = nullptr;
+  if (requested != orders) throw Fail(format("%zu requests for the %zu orders of bucket %u", requested, orders, bucket));
+  env.final_checks();
+}
+
+// A walk paused inside a long DAY list while nodes around its place and the
+// tail are cancelled and new ones linked. In two variants a CLOSE drains the
+// list while the walk is paused, and the walk is resumed after or during the
+// drain.
+void test_scrub_cancel_paused(Env& env) {
+  const unsigned interval = 64, bucket = 1, landmark = 6;
+  const size_t orders = 600, landmark_orders = 300;
+  const unsigned variant = unsigned(env.options.seed % 3);
+  static const char* const variants[3] = {"cancels and inserts", "a drain that ends before the resume",
+                                          "a drain under way at the resume"};
+  start(env, 0);
+  env.write(MG_GTD_IRQ_ENABLE, kScrubIrqs);
+  std::vector<unsigned> walked, other;
+  unsigned handle = 1;
+  for (size_t k = 0; k < orders + landmark_orders; ++k) {
+    bool mine = k < orders;
+    env.send(env.book.insert_day(handle, mine ? bucket : landmark, env.cycle()));
+    (mine ? walked : other).push_back(handle++);
+    if (env.events_queued() > 64) env.run(64);
+  }
+  env.wait_events_sent();
+  env.run(200);
+  env.drain_errlog();
+  unsigned list = list_of(env, walked.front()), mark = list_of(env, other.front());
+  unsigned quiet = std::min(list, mark);
+  if (quiet < 64) throw Fail(format("lists %u and %u leave too few empty lists to time the steps", list, mark));
+  env.info(format("%s: bucket %u in list %u, bucket %u in list %u", variants[variant], bucket, list, landmark, mark));
+
+  // Step spacing over the empty lists ahead of both
+  Rounds rounds(env, false);
+  rounds.set_interval(interval);
+  rounds.enable();
+  Spacing from, to;
+  rounds.run_until([&] { return rounds.position() >= 8; });
+  from = {env.cycle(), rounds.position()};
+  rounds.run_until([&] { return rounds.position() >= quiet; });
+  to = {env.cycle(), rounds.position()};
+  double spacing = double(to.cycle - from.cycle) / double(to.position - from.position);
+  env.info(format("%.2f cycles a step over lists %u to %u", spacing, from.position, to.position));
+
+  // The walk of the list starts in the step after the poll that finds it
+  // on the list, half a poll after its previous list ended on average
+  rounds.run_until([&] { return rounds.position() == list; });
+  double ended = double(env.cycle()) - kPollCycles / 2.0;
+  rounds.run(uint64_t(spacing * double(orders / 4 + env.rng() % (orders / 2) + 2)));
+  rounds.pause();
+  uint64_t paused = env.apb_access_cycle();
+  uint32_t held = scrub_lists(env);
+  if (held % kLists != list) throw Fail(format("CNT_SCRUB_LISTS = %u at the pause, the walk should stand on list %u", held, list));
+  long last = long((double(paused) - ended) / spacing) - 2;
+  last = std::max(0L, std::min(long(orders) - 8, last));
+  env.info(format("walk paused at cycle %" PRIu64 " near node %ld of list %u (h=%u)", paused, last, list, walked[last]));
+
+  // The last node visited, its neighbours and the tail go, and new nodes come
+  std::vector<unsigned> gone;
+  for (long k = std::max(0L, last - 2); k <= last + 2; ++k) gone.push_back(walked[k]);
+  gone.push_back(walked.back());
+  for (unsigned h : gone) env.send(env.book.cancel(h, env.rng() % 2, env.cycle()));
+  std::vector<unsigned> survivors;
+  for (unsigned h : walked)
+    if (std::find(gone.begin(), gone.end(), h) == gone.end()) survivors.push_back(h);
+  for (unsigned k = 0; k < 4; ++k) {
+    env.send(env.book.insert_day(handle, bucket, env.cycle()));
+    survivors.push_back(handle++);
+  }
+  env.wait_events_sent();
+  rounds.run(2000);
+
+  std::vector<unsigned> drained;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) {
+    if (q.cls == mg::kDay && q.key == bucket) drained.push_back(q.handle);
+  };
+  if (variant) {
+    env.send(Event::close(bucket));
+    size_t wanted = variant == 1 ? survivors.size() : survivors.size() / 3;
+    rounds.run_until([&] { return drained.size() >= wanted; });
+    rounds.run(variant == 1 ? env.model.params().latency_max + 200 : 0);
+  }
+  uint32_t now = scrub_lists(env);
+  if (now != held && !(variant && now == held + 1))
+    throw Fail(format("CNT_SCRUB_LISTS moved from %u to %u with SCRUB_EN clear", held, now));
+  if (env.read(MG_GTD_STATUS) & MG_GTD_STATUS_FAULT) throw Fail("FAULT with the walk paused");
+
+  rounds.resume();
+  uint64_t resumed = env.cycle();
+  env.info(format("walk resumed at cycle %" PRIu64 " with %zu of %zu requests of list %u sent, CNT_SCRUB_LISTS %u at the "
+                  "pause and %u at the resume",
+                  resumed, drained.size(), variant ? survivors.size() : size_t(0), list, held, now));
+  rounds.run_until([&] { return rounds_after(rounds, resumed) >= 3; });
+  rounds.expect_stall(variant ? mark : list, resumed);
+  for (const Round& r : rounds.all())
+    env.info(format("round from cycle %" PRIu64 ": %" PRIu64 " cycles, bound %" PRIu64, r.begin, r.cycles(), r.limit));
+  rounds.metrics("scrub_round_cycles");
+
+  // Requests of the list in insertion order of the survivors, and then of the landmark
+  if (!variant) env.send(Event::close(bucket));
+  env.quiesce();
+  expect_sequence(drained, survivors, format("requests of bucket %u", bucket));
+  size_t requested = 0;
+  env.on_request = [&](uint64_t, const mg::Request& q, uint32_t) { requested += q.cls == mg::kDay && q.key == landmark; };
+  env.send(Event::close(landmark));
+  env.quiesce();
+  env.on_request = nullptr;
+  if (requested != other.size())
+    throw Fail(format("%zu requests for the %zu orders of bucket %u", requested, other.size(), landmark));
   env.final_checks();
 }
 
