@@ -1316,8 +1316,6 @@ void test_scrub_enable_in_init(Env& env) {
     return later >= 2;
   });
   rounds.expect_stall(list, filled);
-  for (const Round& r : rounds.all())
-    env.info(format("round from cycle %" PRIu64 ": %" PRIu64 " cycles, bound %" PRIu64, r.begin, r.cycles(), r.limit));
   rounds.metrics("scrub_round_cycles");
 
   size_t requested = 0;
@@ -1369,8 +1367,9 @@ void test_scrub_cancel_paused(Env& env) {
   double spacing = double(to.cycle - from.cycle) / double(to.position - from.position);
   env.info(format("%.2f cycles a step over lists %u to %u", spacing, from.position, to.position));
 
-  // The walk of the list starts in the step after the poll that finds it
-  // on the list, half a poll after its previous list ended on average
+  // The list ahead ended half a poll before the read that finds the walk on
+  // this list, on average. The entry step follows one spacing later and
+  // node k one spacing after node k - 1.
   rounds.run_until([&] { return rounds.position() == list; });
   double ended = double(env.cycle()) - kPollCycles / 2.0;
   rounds.run(uint64_t(spacing * double(orders / 4 + env.rng() % (orders / 2) + 2)));
@@ -1419,8 +1418,6 @@ void test_scrub_cancel_paused(Env& env) {
                   resumed, drained.size(), variant ? survivors.size() : size_t(0), list, held, now));
   rounds.run_until([&] { return rounds_after(rounds, resumed) >= 3; });
   rounds.expect_stall(variant ? mark : list, resumed);
-  for (const Round& r : rounds.all())
-    env.info(format("round from cycle %" PRIu64 ": %" PRIu64 " cycles, bound %" PRIu64, r.begin, r.cycles(), r.limit));
   rounds.metrics("scrub_round_cycles");
 
   // Requests of the list in insertion order of the survivors, and then of the landmark
