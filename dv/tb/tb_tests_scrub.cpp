@@ -1255,10 +1255,11 @@ void test_scrub_enable_in_init(Env& env) {
   static const unsigned intervals[3] = {64, 0, 3};
   const unsigned interval = intervals[env.options.seed % 3], bucket = 4;
   const size_t orders = 1200;
-  // The specification gives no cycle count for the reset synchronizer. A
-  // transfer that starts in either of the first two cycles after rst_n rises
-  // fails the APB checks, so the earliest write waits two cycles.
-  const uint64_t delay = env.options.seed % 2 ? 2 + env.rng() % 50000 : 2;
+  // Odd seeds write at a random cycle of the init pass. Seeds 0 mod 4 start
+  // the first transfer in the first cycle after rst_n rises, and seeds 2 mod
+  // 4 two cycles later. The block holds apb_pready low past the second
+  // access cycle of a transfer that starts in either of the first two.
+  const uint64_t delay = env.options.seed % 2 ? 2 + env.rng() % 50000 : env.options.seed % 4 ? 2 : 0;
   env.set_time_rate(0);
   env.reset_dut();
   env.run(delay);
