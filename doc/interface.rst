@@ -491,7 +491,10 @@ read-only register is ignored.
 Every APB transfer takes exactly three cycles: the setup cycle and two access
 cycles. apb_pready is low in the first access cycle and high in the second,
 and the next setup can follow in the cycle after that. A write takes effect at
-the end of the first access cycle. A read samples the register in the first
+the end of the first access cycle. The one exception is a setup in the two
+cycles after rst_n rises, before the block leaves reset. It is held over, and
+its transfer ends together with one set up in the cycle after them, so it
+takes five or four cycles. A read samples the register in the first
 access cycle, and apb_prdata and apb_pslverr carry the result in the second.
 apb_prdata is 0 in every other cycle. A setup must always be followed by its
 access phase, and the access phase must be held until apb_pready is high, as

@@ -79,7 +79,9 @@ module mg_regs (
 
   // APB
   input apb_psel;
+  /* verilator lint_off UNUSEDSIGNAL */
   input apb_penable;
+  /* verilator lint_on UNUSEDSIGNAL */
   input apb_pwrite;
   input [APB_AW-1:0] apb_paddr;
   input [APB_DW-1:0] apb_pwdata;
@@ -181,7 +183,7 @@ module mg_regs (
   // phase, so the first access cycle decodes the flopped setup, and a write
   // takes effect at its end.
   reg rg_psel_q;
-  reg rg_penable_q;
+  reg [1:0] rg_transfer_left;
   reg rg_pwrite_q;
   reg [APB_AW-1:0] rg_paddr_q;
   reg [APB_DW-1:0] rg_pwdata_q;
@@ -189,10 +191,8 @@ module mg_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_psel_q <= 1'b0;
-      rg_penable_q <= 1'b0;
     end else begin
       rg_psel_q <= apb_psel;
-      rg_penable_q <= apb_penable;
     end
   end
 
@@ -203,9 +203,21 @@ module mg_regs (
   end
 
   // APB phases
-  // rg_access is the first access cycle. The second one has rg_penable_q set
-  // and decodes nothing.
-  wire rg_access = rg_psel_q & ~rg_penable_q;
+  // rg_access is the first access cycle, and the two samples after it belong
+  // to the same transfer. We find it from psel alone, because a setup that
+  // comes while the internal reset is still asserted leaves the master waiting
+  // in its access phase, and that transfer must still end.
+  wire rg_access = rg_psel_q & (rg_transfer_left == 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_transfer_left <= 2'd0;
+    end else if (rg_access) begin
+      rg_transfer_left <= 2'd2;
+    end else if (rg_transfer_left != 2'd0) begin
+      rg_transfer_left <= rg_transfer_left - 2'd1;
+    end
+  end
   wire rg_write = rg_access & rg_pwrite_q;
   wire rg_write_ctrl = rg_write & rg_paddr_q == REG_CTRL;
   wire rg_write_irq_status = rg_write & rg_paddr_q == REG_IRQ_STATUS;
