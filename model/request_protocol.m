@@ -7,14 +7,13 @@ const
   PREFETCH: 1;
   EVENTS: 2;
 
-  -- 0 lets the book reuse a handle while a popped refiled order still
-  -- waits, whose gone marks the model leaves out
-  REUSE_WAITS: 1;
-
 type
   handle_t: scalarset(HANDLES);
   gen_t: 0..GENS-1;
-  tag_t: 0..TAGS-1;
+  -- With two tags the next tag is always the other one, so swapping the
+  -- tags is a symmetry and they can form a scalarset. More tags would need
+  -- an ordered type again.
+  tag_t: scalarset(TAGS);
   pf_count_t: 0..PREFETCH;
   pf_index_t: 0..PREFETCH-1;
   ev_count_t: 0..EVENTS;
@@ -28,7 +27,7 @@ type
   mode_t: enum { RUN, FAULT, SNAP };
   evt_t: enum { EV_INSERT, EV_CANCEL, EV_AMEND, EV_CLOSE, EV_ROLL,
                 EV_SNAP_BEGIN, EV_SNAP_ORDER, EV_SNAP_END };
-  mark_t: enum { MARK_NONE, MARK_KILLED, MARK_AMENDED };
+  mark_t: enum { MARK_NONE, MARK_KILLED, MARK_AMENDED, MARK_GONE };
 
   order_t: record
     handle: handle_t;
@@ -50,9 +49,11 @@ type
   end;
 
   -- amended: the book executed an AMEND of the order after its filing,
-  -- so it may answer stale-reject
+  -- so it may answer stale-reject. It is cleared once nothing reads it,
+  -- at the reply or a kill, so that such states merge.
   -- unlink: accepted after an amend, tag busy until the UNLINK issues
   -- reused: an INSERT of the handle has issued that UNLINK itself
+  -- doomed: second request of a refiled order whose first was accepted
   -- held: stale-reject waiting for the events ahead of it to settle
   entry_t: record
     valid: boolean;
@@ -197,35 +198,6 @@ begin
           end);
 end;
 
--- The refiled order is LINKED and its window entry waits for the UNLINK,
--- which an INSERT of the handle then issues itself.
-function RefiledAwaitsUnlink(h: handle_t): boolean;
-begin
-  return node[h].state = NODE_LINKED &
-         exists t: tag_t do
-           window[t].valid & window[t].unlink & !window[t].reused &
-           window[t].order.handle = h & window[t].order.gen = node[h].gen
-         end;
-end;
-
--- After an accept of an amended request the block can still hold the old
--- order, LINKED until the emitter's UNLINK issues or POPPED for a second
--- request that will be stale-rejected. The model leaves out the gone marks
--- that let an INSERT pass a POPPED copy, so the book waits for the block
--- unless the INSERT will find the LINKED order and its UNLINK.
-function OldOrderLingers(h: handle_t): boolean;
-begin
-  return ((node[h].state != NODE_FREE & node[h].doomed) |
-          (exists i: pf_index_t do
-             i < pf_len & prefetch[i].order.handle = h & prefetch[i].doomed
-           end) |
-          (exists t: tag_t do
-             window[t].valid & window[t].order.handle = h &
-             (window[t].unlink | window[t].doomed)
-           end)) &
-         !RefiledAwaitsUnlink(h);
-end;
-
 -- Claims on the handle's current order: a linked node, a prefetch entry or
 -- a live window entry.
 function Claims(h: handle_t): 0..PREFETCH+TAGS+1;
@@ -292,6 +264,31 @@ begin
   for t: tag_t do
     if LiveEntry(t, h, g) then
       window[t].mark := m;
+      if m = MARK_KILLED then
+        window[t].amended := false;
+      end;
+    end;
+  end;
+end;
+
+-- An INSERT that reuses the handle drops a second request still in the
+-- prefetch queue and marks one in the window gone, so that its
+-- stale-reject only closes the request.
+procedure MarkGone(h: handle_t);
+begin
+  for g: gen_t do
+    if exists i: pf_index_t do
+         i < pf_len & prefetch[i].doomed &
+         prefetch[i].order.handle = h & prefetch[i].order.gen = g
+       end then
+      DropPrefetch(h, g);
+    end;
+  end;
+  for t: tag_t do
+    if window[t].valid & window[t].doomed & window[t].mark = MARK_NONE &
+       window[t].order.handle = h then
+      window[t].mark := MARK_GONE;
+      window[t].amended := false;
     end;
   end;
 end;
@@ -340,7 +337,9 @@ var h: handle_t;
 begin
   h := window[t].order.handle;
   assert window[t].mark != MARK_KILLED "accept after the book cancelled";
+  assert window[t].mark != MARK_GONE "accept after the book reused the handle";
   window[t].on_wire := false;
+  window[t].amended := false;
   if window[t].mark = MARK_AMENDED & mode = RUN then
     window[t].unlink := true;
     if node[h].gen = window[t].order.gen & node[h].state != NODE_FREE then
@@ -359,6 +358,7 @@ end;
 procedure StaleReject(t: tag_t);
 begin
   window[t].on_wire := false;
+  window[t].amended := false;
   if ev_len = 0 & !(exists u: tag_t do window[u].valid & window[u].held end) then
     Close(t);
   else
@@ -383,7 +383,6 @@ var ev: event_t;
     o: order_t;
     h: handle_t;
     g: gen_t;
-    doomed: boolean;
 begin
   ev := events[0];
   for i: ev_index_t do
@@ -411,12 +410,12 @@ begin
           window[t].reused := true;
         end;
       end;
+      MarkGone(h);
+
       assert !(node[h].state = NODE_LINKED & exists t: tag_t do
                  window[t].valid & window[t].unlink & window[t].order.handle = h
                end)
         "INSERT meets a refiled order before its UNLINK";
-      assert !(node[h].state = NODE_POPPED & OldOrderLingers(h))
-        "INSERT meets the second request of a refiled order";
       assert !LiveAnyGen(h) "INSERT rejected with HANDLE_LIVE";
       Link(h, o, ev.day, false);
     end;
@@ -438,17 +437,15 @@ begin
 
   case EV_AMEND:
     if mode = RUN then
-      if Live(h, g) then
-        doomed := node[h].doomed | (exists i: pf_index_t do
-                    i < pf_len & Same(prefetch[i].order, o) & prefetch[i].doomed end);
+      -- The accept of an amended request takes the order first, so an
+      -- AMEND behind it is stale even when it finds the refiled order.
+      if Live(h, g) & !node[h].doomed then
         if node[h].state = NODE_POPPED then
           DropPrefetch(h, g);
           Kill(h, g, MARK_AMENDED);
         end;
         Link(h, o, ev.day, false);
-        node[h].doomed := doomed;
       else
-        -- an accept that the book sent after the AMEND overtook it
         assert !(rests[h] & book_gen[h] = g) "amend of a resting order found stale";
       end;
     end;
@@ -501,7 +498,10 @@ begin
   pf_len := 0;
   clear prefetch;
   clear window;
-  next_tag := 0;
+  assert TAGS = 2 "tags form a scalarset only at two";
+  for t: tag_t do
+    next_tag := t;
+  end;
   bucket_open := true;
   book_open := true;
   snapping := false;
@@ -518,7 +518,7 @@ ruleset h: handle_t; day: boolean do
   var g: gen_t;
   begin
     g := (book_gen[h] + 1) % GENS;
-    if !GenInUse(h, g) & (REUSE_WAITS = 0 | !OldOrderLingers(h)) then
+    if !GenInUse(h, g) then
       rests[h] := true;
       book_gen[h] := g;
       book_day[h] := day;
@@ -547,7 +547,8 @@ ruleset h: handle_t do
   ==>
   begin
     for t: tag_t do
-      if window[t].valid & window[t].order.handle = h & window[t].order.gen = book_gen[h] then
+      if window[t].valid & window[t].on_wire &
+         window[t].order.handle = h & window[t].order.gen = book_gen[h] then
         window[t].amended := true;
       end;
     end;
@@ -629,12 +630,9 @@ end;
 
 -- A TIME order's list falls due at any time, a DAY order's once its CLOSE
 -- has taken effect.
--- A refiled order whose handle an INSERT in flight reuses is not popped,
--- because that is the popped case that the model leaves out.
 ruleset h: handle_t do
   rule "pop"
-    mode = RUN & node[h].state = NODE_LINKED & node[h].place != IN_BUCKET & pf_len < PREFETCH &
-    !(node[h].doomed & exists g: gen_t do EventOn(EV_INSERT, h, g) end)
+    mode = RUN & node[h].state = NODE_LINKED & node[h].place != IN_BUCKET & pf_len < PREFETCH
   ==>
   begin
     assert !node[h].day | book_closed[h] | !(rests[h] & book_gen[h] = node[h].gen)
@@ -659,7 +657,9 @@ rule "send"
 ==>
 var p: pf_entry_t;
     h: handle_t;
+    tag: tag_t;
 begin
+  tag := next_tag;
   p := prefetch[0];
   h := p.order.handle;
   -- A request for an order that the book no longer rests leaves only in
@@ -668,13 +668,20 @@ begin
          EventOn(EV_CANCEL, h, p.order.gen) | EventOn(EV_AMEND, h, p.order.gen) |
          p.doomed
     "stale request outside the race window";
-  window[next_tag].valid := true;
-  window[next_tag].order := p.order;
-  window[next_tag].doomed := p.doomed;
-  window[next_tag].amended := EventOn(EV_AMEND, h, p.order.gen);
-  window[next_tag].mark := MARK_NONE;
-  window[next_tag].on_wire := true;
-  next_tag := (next_tag + 1) % TAGS;
+  assert node[h].state = NODE_POPPED & node[h].gen = p.order.gen
+    "request for an order that the emitter does not hold";
+
+  window[tag].valid := true;
+  window[tag].order := p.order;
+  window[tag].doomed := p.doomed;
+  window[tag].amended := EventOn(EV_AMEND, h, p.order.gen);
+  window[tag].mark := MARK_NONE;
+  window[tag].on_wire := true;
+  for t: tag_t do
+    if t != tag then
+      next_tag := t;
+    end;
+  end;
   DropPrefetch(h, p.order.gen);
 end;
 
@@ -718,8 +725,13 @@ begin
   for h: handle_t do
     Free(h);
   end;
+  -- Only a step in RUN reads the doomed marks.
+  for i: pf_index_t do
+    prefetch[i].doomed := false;
+  end;
   for t: tag_t do
     window[t].unlink := false;
+    window[t].doomed := false;
     if !window[t].on_wire & !window[t].held then
       clear window[t];
     end;
