@@ -189,9 +189,6 @@ of a release.
   task per property, every pipeline property and most list properties closed
   at k=1, but the head half of `a_rank`, `a_next_link` and `a_prev_link` were
   undecided after 400 to 900 s each (on the tree before the signal renames).
-- The emitter's kill proof is the only check of a kill that meets an
-  uncommitted request waiting in the request register: a fault planted there
-  was caught by the proof and by none of six top-level tests.
 - CNT_ERRLOG_LOST is exact only when no ERRLOG_POP frees a slot inside the
   window of an entry that can meet a full log (t+15 to t+72 after the event's
   last beat, t+20 to t+77 for HANDLE_LIVE), because an entry waits at the
@@ -207,12 +204,9 @@ of a release.
   The round bound has two traffic terms, F for refiles ahead of the walk and
   H for the cycles taken by work that outranks a waiting step, and H has no
   bound under a sustained all-amend stream or a skid queue held above its
-  threshold. No test is shown to reach a guarded step (one that waited 64
-  cycles), no test sets SCRUB_EN during the init pass, and none cancels a
-  node while a walk is paused. The older scrubber tests still wait with the
-  old round figure of 2^NODE_AW + 512 steps at SCRUB_INTERVAL cycles each,
-  which their small lists meet, but which is below what the specification
-  now allows for a full round.
+  threshold. The tests cannot see F and H at the ports, so they hold each
+  round to the bound with both at their largest, which is loose (about
+  18.7 million cycles against a measured 165,656 in scrub_guarded).
 - `make netlist-test` builds the testbench on the netlist with behavioural
   models of its two flop cells (DFFHQx4 and DFFASRHQNx1, in
   `dv/netlist/flops.v`), because Verilator 5.052 gets the platform's
@@ -220,14 +214,18 @@ of a release.
   takes its new value one edge early after reset release, where Icarus does
   not. The logic cells are the platform's and the macro models the
   project's, and `make netlist-reset` in Icarus uses every platform model.
-- The worst path of the tenth full-size synthesis (+36.6 ps) runs from the
-  list pipeline's le_node_s5 register, which fans out to about 150
-  comparator inputs per bit in the emitter, to the prefetch queue's late-gone
-  flag. A duplicated le_node_s5 register for the emitter would shorten its
-  buffer tree and has not been built, so placement may take that margin.
-- Reset release is not timed. rst_n is a false path into the reset
-  synchronizer, and recovery and removal checks are off in `make synth` and
-  in the unit layouts, whose resets enter as ports.
+- The full-size synthesis meets 600 MHz before placement by only +8.5 ps.
+  Its worst path ends at the prefetch queue's late-gone flag in the emitter,
+  which waits on the POP result's status at S5. The tenth run's worst path
+  started at le_node_s5 and its fan-out into the emitter's comparators, which
+  now have a register of their own (le_em_node_s5), and the eleventh run's
+  starts at the S6 write record instead (le_info_addr_s6), through the
+  forwarding compare of S5. Placement may take that margin.
+- Reset release is timed only before placement. `make synth` checks
+  recovery and removal from the reset synchronizer to all 6,692 reset pins
+  after pre-placement buffering with ideal clocks (+1,425.5 and +154.6 ps),
+  and a unit layout has its reset as a port with a false path, so no run
+  times the reset tree of the whole block after clock tree synthesis.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
   page (about 8.2 cycles per page, 2.1 million cycles in all), so catch-up
   grows with the elapsed pages rather than with the occupied slots only.
@@ -237,8 +235,8 @@ of a release.
 - The protocol models leave out ticks and request order, and the list
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (model/README.rst says what each leaves out). The
-  request-protocol model does not let the book reuse a handle whose refiled
-  order has already been popped again.
+  request-protocol model takes its two tags as a symmetric set, which is
+  exact only with two tags.
 - The reference model cannot tell from the ports whether a refiled order was
   taken off its list before the accept's removal reached it. It demands the
   second request only when the order's tick was reached, nothing was due
