@@ -43,6 +43,7 @@ void test_accept_refiled_second(Env& env);
 void test_pair_fault_hold(Env& env);
 void test_pair_fault_hold_insert(Env& env);
 void test_kill_waiting_request(Env& env);
+void test_amend_accept_amend_reuse(Env& env);
 
 // tb_tests_reuse.cpp
 void test_reuse_after_accept(Env& env);
@@ -264,6 +265,7 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_guarded", test_scrub_guarded, false, 3000000},
       {"scrub_enable_in_init", test_scrub_enable_in_init, false, 3000000},
       {"scrub_cancel_paused", test_scrub_cancel_paused, false, 3000000},
+      {"amend_accept_amend_reuse", test_amend_accept_amend_reuse, false, 1500000},
   };
   return tests;
 }

@@ -218,6 +218,174 @@ void follow_case(Env& env, Watch& watch, unsigned h, const FollowCase& c, const 
                       watch.requests[1].second.gen, watch.requests[1].second.key, first.gen, follow_tick));
 }
 
+struct AmendAcceptTally {
+  unsigned rounds = 0, inserted_first = 0, late = 0, elapsed = 0;
+  unsigned stale[3] = {};
+  unsigned met = 0, met_requested = 0, requested_again = 0, surely_stale = 0;
+};
+
+// The book inserts h, amends it twice (A1, then A2 g cycles later), accepts
+// the first request of h o2 cycles after A2 and inserts h again o3 cycles
+// after the accept. Time stands still but for planned steps. The step to the
+// tick of h comes o1 cycles before A1, so the first request can be of the
+// inserted entry or of A1's. A1 moves h one tick on, and a second step x
+// cycles after A1 makes that tick due, so the refiled order can be taken off
+// its list again before the accept. A2 moves h out of reach. The second
+// step is kept 65 cycles or more behind A1, because the model takes no AMEND
+// whose tick cur may reach before the AMEND issues.
+void amend_accept_round(Env& env, Traffic& traffic, unsigned h, AmendAcceptTally& tally) {
+  const uint64_t t0 = safe_tick(env), t1 = t0 + 1;
+  const bool step_t1 = env.rng() % 5 != 0;
+  const uint64_t t2 = t0 + 12 + env.rng() % 8, t3 = t0 + 3 + env.rng() % 6;
+  const int o1 = -20 + int(env.rng() % 91);
+  const uint64_t x = 65 + env.rng() % 200;
+  const uint64_t g = step_t1 ? uint64_t(std::max<int64_t>(2, int64_t(x) - 40 + int64_t(env.rng() % 110)))
+                             : 2 + env.rng() % 120;
+  const uint64_t o2 = env.rng() % 3 ? env.rng() % 9 : env.rng() % 71;
+  const uint64_t o3 = env.rng() % 2 ? env.rng() % 12 : env.rng() % 120;
+
+  env.book.hold(h);
+  insert_time(env, h, t0);
+  env.wait_events_sent();
+  env.run(80);
+  Counts before = Counts::read(env);
+  mg::CounterView view_before = env.model.counters();
+  size_t requests_before = traffic.count(h);
+  uint64_t first_index = env.model.events_seen();
+
+  // Plan from the step to t0
+  const uint64_t e0 = env.jump_time(t0 * kNsPerTick + 1);
+  const uint64_t l1 = uint64_t(int64_t(e0) + o1), e1 = l1 + x, l2 = l1 + g, accept_at = l2 + o2;
+  const uint64_t insert_at = std::max(accept_at + o3, l2 + 2);
+  std::string name = format("h=%u, A1 %+d from the step to tick %" PRIu64 ", %s, A2 %" PRIu64
+                            " behind A1, accept %" PRIu64 " behind A2, INSERT %" PRIu64 " behind the accept",
+                            h, o1, t0,
+                            step_t1 ? format("step to its tick %" PRIu64 " cycles behind A1", x).c_str()
+                                    : "no step to its tick",
+                            g, o2, insert_at - accept_at);
+  Event a1 = env.book.amend(h, far_time(env, t1));
+  Event a2, reuse;
+  mg::Request first{};
+  bool accepted = false, reused = false;
+  for (uint64_t end = std::max(insert_at, step_t1 ? e1 : 0) + 1; env.cycle() < end; env.step()) {
+    uint64_t now = env.cycle();
+    if (step_t1 && now + Env::kLookahead == e1 && env.jump_time(t1 * kNsPerTick + 1) != e1)
+      throw Fail(name + ": the step to A1's tick cannot be placed");
+    if (now + 2 == l1) env.send(a1);
+    if (now + 2 == l2) {
+      a2 = env.book.amend(h, far_time(env, t2));
+      env.send(a2);
+    }
+    if (now + 2 == accept_at && traffic.count(h) > requests_before) {
+      first = traffic.requests[h][requests_before].second;
+      env.book.remove(h, now);
+      env.inject_reply(reply_word(first, true), 2);
+      accepted = true;
+    }
+    if (now + 2 == insert_at && accepted) {
+      reuse = env.book.insert_time(h, expiry_in(env, t3), now);
+      env.send(reuse);
+      reused = true;
+    }
+  }
+
+  // No request by the accept's cycle: A1 took effect first and its tick
+  // is not due yet, so time moves on to the next request of h
+  if (!accepted) {
+    ++tally.late;
+    env.wait_events_sent();
+    uint64_t at = env.jump_time(t2 * kNsPerTick + 1);
+    env.run(at - env.cycle());
+    env.wait_until([&] { return traffic.count(h) > requests_before; }, 20000, name + ": the first request of h");
+    first = traffic.requests[h][requests_before].second;
+    env.book.remove(h, env.cycle());
+    env.inject_reply(reply_word(first, true), 2);
+    auto answered = [&] {
+      return !traffic.replies[h].empty() && traffic.replies[h].back().second == reply_word(first, true);
+    };
+    env.wait_until(answered, 200, name + ": the accept");
+    reuse = env.book.insert_time(h, expiry_in(env, t2 + 3), env.cycle());
+    env.send(reuse);
+    env.wait_events_sent();
+  }
+
+  // Both AMENDs and the INSERT where the test put them
+  if (env.model.events_seen() - first_index != 3) throw Fail(name + ": the events of the round were not all taken");
+  const uint64_t reuse_index = first_index + 2;
+  const Event* sent[3] = {&a1, &a2, &reuse};
+  const uint64_t placed[3] = {l1, l2, insert_at};
+  for (unsigned k = 0; k < 3; ++k) {
+    const mg::EventRecord& r = env.model.record(first_index + k);
+    if (r.event.beat0 != sent[k]->beat0 || r.event.beat1 != sent[k]->beat1 || (reused && r.cycle != placed[k]))
+      throw Fail(format("%s: %s taken at cycle %" PRIu64 ", the test placed %s at %" PRIu64, name.c_str(),
+                        r.event.text().c_str(), r.cycle, sent[k]->text().c_str(), placed[k]));
+  }
+  const uint8_t reuse_possible = env.model.record(reuse_index).possible;
+  const auto& replies = traffic.replies[h];
+  auto accept_reply = std::find_if(replies.begin(), replies.end(),
+                                   [&](const auto& r) { return r.second == reply_word(first, true); });
+  if (accepted && (accept_reply == replies.end() || accept_reply->first != accept_at))
+    throw Fail(format("%s: the accept was not taken at cycle %" PRIu64, name.c_str(), accept_at));
+
+  // Every request of h comes out, the new order's at its own tick
+  env.run(200);
+  env.drain_errlog();
+  uint64_t last_tick = std::max({t1, t2, mg::tick_of_expiry(reuse.expiry())});
+  uint64_t at = env.jump_time((last_tick + 1) * kNsPerTick + 1);
+  env.run(at - env.cycle());
+  env.quiesce();
+  const mg::EventRecord& insert = env.model.record(reuse_index);
+  if (insert.logged && reuse_possible != mg::kRejected)
+    throw Fail(format("%s: the INSERT g=%u (ev#%" PRIu64 ") was logged with %s, which the model does not demand",
+                      name.c_str(), reuse.gen(), reuse_index, mg::error_name(insert.code)));
+
+  size_t old_requests = 0, new_requests = 0;
+  bool again = false;
+  for (size_t k = requests_before; k < traffic.count(h); ++k) {
+    const mg::Request& q = traffic.requests[h][k].second;
+    if (q.gen == reuse.gen()) {
+      ++new_requests;
+      if (q.key != uint32_t(mg::tick_of_expiry(reuse.expiry())))
+        throw Fail(format("%s: request for the new order with key %u, expected %" PRIu64, name.c_str(), q.key,
+                          mg::tick_of_expiry(reuse.expiry())));
+    } else if (q.gen == first.gen) {
+      again = ++old_requests > 1;
+    }
+  }
+  if (new_requests != 1 || old_requests < 1 || old_requests > 2)
+    throw Fail(format("%s: %zu requests of g=%u and %zu of the new g=%u, expected 1 or 2 and 1", name.c_str(),
+                      old_requests, first.gen, new_requests, reuse.gen()));
+
+  // The round's counters against the model's ranges
+  Counts after = Counts::read(env);
+  mg::CounterView view = env.model.counters();
+  auto within = [](uint64_t delta, const mg::Counter& now, const mg::Counter& earlier) {
+    return delta >= now.lo - earlier.lo && delta <= now.hi - earlier.hi;
+  };
+  uint32_t events = after.events - before.events, rejected = after.rejected - before.rejected,
+           stale = after.stale - before.stale;
+  if (!within(events, view.events, view_before.events) || !within(rejected, view.rejected, view_before.rejected) ||
+      !within(stale, view.stale, view_before.stale) || events + rejected + stale != 3)
+    throw Fail(format("%s: CNT_EVENTS +%u CNT_REJECTED +%u CNT_STALE +%u, the model expects +%" PRIu64 "..%" PRIu64
+                      ", +%" PRIu64 "..%" PRIu64 " and +%" PRIu64 "..%" PRIu64,
+                      name.c_str(), events, rejected, stale, view.events.lo - view_before.events.lo,
+                      view.events.hi - view_before.events.hi, view.rejected.lo - view_before.rejected.lo,
+                      view.rejected.hi - view_before.rejected.hi, view.stale.lo - view_before.stale.lo,
+                      view.stale.hi - view_before.stale.hi));
+  env.check_counters();
+
+  ++tally.rounds;
+  tally.inserted_first += first.key == uint32_t(t0);
+  tally.elapsed += rejected;
+  tally.stale[std::min(stale, 2u)] += 1;
+  tally.requested_again += again;
+  tally.surely_stale += env.model.record(first_index + 1).possible == mg::kStale;
+  if (stale == 1 && rejected == 0 && first.key == uint32_t(t0)) {
+    ++tally.met;
+    tally.met_requested += again;
+  }
+}
+
 }  // namespace
 
 void test_race_cancel(Env& env) {
@@ -1124,6 +1292,32 @@ void test_kill_waiting_request(Env& env) {
   env.info(format("control rounds: %u with a stale generation and %u killing the order behind, the waiting order "
                   "requested in each",
                   controls[kStaleGen], controls[kNeighbour]));
+}
+
+void test_amend_accept_amend_reuse(Env& env) {
+  start(env, 0);
+  env.set_event_gap(2, 2);
+  env.book.timing = {2, 2, false};
+  sync_cur(env, 32);
+  Traffic traffic;
+  traffic.attach(env);
+  AmendAcceptTally tally;
+  const unsigned rounds = 120;
+  for (unsigned k = 0; k < rounds; ++k) amend_accept_round(env, traffic, 2000 + k, tally);
+  detach(env);
+  env.final_checks();
+  env.info(format("%u rounds, %u with the first request of the inserted entry, %u accepted late, %u with an AMEND "
+                  "rejected",
+                  tally.rounds, tally.inserted_first, tally.late, tally.elapsed));
+  env.info(format("CNT_STALE +0 in %u rounds, +1 in %u and +2 in %u, the old order requested again in %u, the "
+                  "model demanding A2 stale in %u",
+                  tally.stale[0], tally.stale[1], tally.stale[2], tally.requested_again, tally.surely_stale));
+  env.info(format("A2 stale behind the accept of the inserted entry with A1 in effect in %u rounds, the refiled order "
+                  "requested again in %u of them",
+                  tally.met, tally.met_requested));
+  env.metric("amend_accept_second_stale", double(tally.met), double(tally.rounds));
+  if (!tally.met_requested)
+    throw Fail("no round had A2 stale behind the accept while the refiled order was requested again");
 }
 
 }  // namespace tb
