@@ -16,6 +16,7 @@ void test_levels_drain(Env& env);
 void test_levels_during_drain(Env& env);
 void test_cover_window_full(Env& env);
 void test_errlog_timing(Env& env);
+void test_apb_setup_after_reset(Env& env);
 
 // tb_tests_traffic.cpp
 void test_mix_basic(Env& env);
@@ -266,6 +267,7 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_enable_in_init", test_scrub_enable_in_init, false, 3000000},
       {"scrub_cancel_paused", test_scrub_cancel_paused, false, 3000000},
       {"amend_accept_amend_reuse", test_amend_accept_amend_reuse, false, 1500000},
+      {"apb_setup_after_reset", test_apb_setup_after_reset, false, 1500000},
   };
   return tests;
 }

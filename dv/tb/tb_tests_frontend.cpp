@@ -587,4 +587,91 @@ void test_errlog_timing(Env& env) {
   env.final_checks();
 }
 
+// APB transfers set up in the first four cycles after rst_n rises. A setup
+// in either of the first two is held over and ends with one set up in the
+// third, so each of them completes in the fifth cycle, and later setups keep
+// their three cycles. Resets come during the init pass, right behind the
+// last transfer and on an initialized block.
+void test_apb_setup_after_reset(Env& env) {
+  struct Case {
+    unsigned delay;
+    bool write;
+    unsigned when;
+  };
+  enum When : unsigned { kInInit, kBehind, kReady };
+  const char* when_names[] = {"during the init pass", "right behind the last transfer", "on an initialized block"};
+  std::vector<Case> cases;
+  for (unsigned delay = 0; delay < 4; ++delay)
+    for (bool write : {false, true})
+      for (unsigned when : {kInInit, kBehind, kReady}) cases.push_back({delay, write, when});
+  std::shuffle(cases.begin(), cases.end(), env.rng);
+
+  struct Readable {
+    const char* name;
+    uint32_t addr, value;
+  };
+  const Readable reads[] = {{"SCRUB_INTERVAL", MG_GTD_SCRUB_INTERVAL, 64},
+                            {"ID", MG_GTD_ID, MG_GTD_ID_VALUE},
+                            {"VERSION", MG_GTD_VERSION, MG_GTD_VERSION_VALUE}};
+  env.set_time_rate(5000);
+  env.reset_dut();
+  unsigned held = 0, rounds = 0;
+  for (const Case& c : cases) {
+    if (c.when == kInInit) env.run(env.rng() % 3000);
+    if (c.when == kReady) {
+      env.reset_dut();
+      env.wait_ready();
+      if (env.rng() % 2) env.enable();
+    }
+    unsigned low = 1 + unsigned(env.rng() % 8);
+    env.reset_dut(low);
+    uint64_t rise = env.cycle();
+    env.run(c.delay);
+
+    // Transfer under test
+    uint64_t setup = env.cycle();
+    uint64_t end = c.delay < 2 ? rise + 4 : setup + 2;
+    std::string name = format("round %u, %s set up in cycle %u after rst_n rose %s, after %u cycles in reset", rounds,
+                              c.write ? "write" : "read", c.delay + 1, when_names[c.when], low);
+    const Readable& r = reads[rounds % 3];
+    uint32_t value = uint32_t(env.rng());
+    uint32_t got = 0;
+    if (c.write) {
+      while ((value & 0xFFFF) == 64) value = uint32_t(env.rng());
+      env.write(MG_GTD_SCRUB_INTERVAL, value);
+    } else {
+      got = env.read(r.addr);
+    }
+    uint64_t ready = env.cycle() - 1;
+    if (ready != end)
+      throw Fail(format("%s: apb_pready high in cycle %" PRIu64 " (%" PRIu64 " cycles), expected %" PRIu64
+                        " (%" PRIu64 " cycles)",
+                        name.c_str(), ready, ready - setup + 1, end, end - setup + 1));
+    if (!c.write && got != r.value)
+      throw Fail(format("%s: %s reads 0x%x, expected 0x%x", name.c_str(), r.name, got, r.value));
+    if (env.last_slverr()) throw Fail(name + ": apb_pslverr with apb_pready");
+
+    // Next transfer right behind, three cycles long
+    setup = env.cycle();
+    uint32_t back = env.read(MG_GTD_SCRUB_INTERVAL);
+    uint32_t expect = c.write ? value & 0xFFFF : 64;
+    if (env.cycle() - setup != 3)
+      throw Fail(format("%s: the read behind it took %" PRIu64 " cycles", name.c_str(), env.cycle() - setup));
+    if (back != expect)
+      throw Fail(format("%s: SCRUB_INTERVAL reads 0x%x behind it, expected 0x%x", name.c_str(), back, expect));
+    held += c.delay < 2;
+    ++rounds;
+  }
+
+  // The last reset ends in a full initialization with every reset value
+  env.reset_dut(1 + unsigned(env.rng() % 8));
+  env.wait_ready();
+  env.enable();
+  uint64_t tick = safe_tick(env) + 2;
+  for (unsigned h = 0; h < 4; ++h) insert_time(env, 200 + h, tick + h);
+  run_to_tick(env, tick + 6);
+  env.final_checks();
+  env.info(format("%u rounds, %u of them set up while the block was still in reset", rounds, held));
+}
+
 }  // namespace tb
