@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Writes sweeper_start.yw, the input trace that takes mg_sweeper from reset
-to the start state of sweeper.sby, as a Yosys witness file for sim -r."""
+"""Writes the input traces that take mg_sweeper from reset to the start states
+of sweeper.sby, as Yosys witness files for sim -r."""
 
 PORTS = [
     ("rst_n", 1),
@@ -22,14 +22,25 @@ PORTS = [
 INIT_STEP = 34
 REG_CTRL = 0x008
 OPC_INSERT = 1
+OPC_CANCEL = 2
+OPC_CLOSE = 5
 CLASS_TIME = 0
 CLASS_DAY = 1
+MS = 1000000
+
+# Steps of the traces below, taken from a simulation of them. The solver sees
+# the state before the last step, with that step's inputs free, so a request
+# that rises in step N + 1 of the simulation rises in step 1 of the proof.
+TICKS_CANCEL = 158
+TICKS_LENGTH = 175
+CLOSE_LENGTH = 165
 
 
-def idle():
-    values = {name: 0 for name, _ in PORTS}
-    values["rst_n"] = 1
-    return values
+def idle(**values):
+    step = {name: 0 for name, _ in PORTS}
+    step["rst_n"] = 1
+    step.update(values)
+    return step
 
 
 def bits(values):
@@ -60,29 +71,53 @@ def write(path, steps):
         out.write("\n".join(lines) + "\n")
 
 
-def event(beat0, beat1):
-    return [dict(idle(), s_evt_tvalid=1, s_evt_tdata=beat0),
-            dict(idle(), s_evt_tvalid=1, s_evt_tdata=beat1, s_evt_tlast=1)]
+def event(beat0, beat1, **values):
+    return [idle(s_evt_tvalid=1, s_evt_tdata=beat0, **values),
+            idle(s_evt_tvalid=1, s_evt_tdata=beat1, s_evt_tlast=1, **values)]
 
 
 def insert(handle, order_class, expiry=0):
     return event(OPC_INSERT | order_class << 4 | handle << 8, expiry)
 
 
-# Reset and the init pass, then CTRL.ENABLE and five orders with time_ns at 0:
-# handles 0 and 1 for tick 1, handle 2 for tick 2 and handles 3 and 4 as DAY
-# orders of bucket 0. The 80 idle cycles behind them file every order and
-# leave more than 64 cycles since the last event, so the first tick edge of
-# the proof can start a latency measurement.
-steps = [idle() for _ in range(INIT_STEP)]
-steps[0]["rst_n"] = 0
-for phase in range(3):
-    steps.append(dict(idle(), apb_psel=1, apb_penable=int(phase > 0), apb_pwrite=1,
-                      apb_paddr=REG_CTRL, apb_pwdata=1))
-steps += insert(0, CLASS_TIME, 1000000)
-steps += insert(1, CLASS_TIME, 1000000)
-steps += insert(2, CLASS_TIME, 2000000)
-steps += insert(3, CLASS_DAY)
-steps += insert(4, CLASS_DAY)
-steps += [idle() for _ in range(80)]
-write("sweeper_start.yw", steps)
+def filing(orders):
+    """Reset and the init pass, CTRL.ENABLE in the cycle INIT_DONE rises, the
+    INSERTs back to back with time_ns at 0, and 80 idle cycles that file
+    every order and leave more than 64 cycles since the last event."""
+    steps = [idle() for _ in range(INIT_STEP)]
+    steps[0]["rst_n"] = 0
+    for phase in range(3):
+        steps.append(idle(apb_psel=1, apb_penable=int(phase > 0), apb_pwrite=1,
+                          apb_paddr=REG_CTRL, apb_pwdata=1))
+    for handle, order_class, expiry in orders:
+        steps += insert(handle, order_class, expiry)
+    steps += [idle() for _ in range(80)]
+    return steps
+
+
+# Idle: handles 0 and 1 for tick 1, handle 2 for tick 2 and handles 3 and 4
+# as DAY orders of bucket 0, with cur and now_tick at 0, so the first tick
+# edge of the proof can start a latency measurement
+five = [(0, CLASS_TIME, 1 * MS), (1, CLASS_TIME, 1 * MS), (2, CLASS_TIME, 2 * MS),
+        (3, CLASS_DAY, 0), (4, CLASS_DAY, 0)]
+write("sweeper_start.yw", filing(five))
+
+# Ticks: handle 5 joins handle 2 in tick 2. time_ns goes to 2 ms with TREADY
+# high, the two requests of tick 1 are sent and left unanswered, and the trace
+# stops just before the request of handle 2 rises. The CANCEL of handle 2 is
+# timed so that its kill comes in the cycle after that request is committed.
+ticks = filing(five[:3] + [(5, CLASS_TIME, 2 * MS)] + five[3:])
+while len(ticks) < TICKS_LENGTH:
+    ticks.append(idle(time_ns=2 * MS, m_exp_tready=1))
+ticks[TICKS_CANCEL:TICKS_CANCEL + 2] = event(OPC_CANCEL | 2 << 8, 0, time_ns=2 * MS,
+                                             m_exp_tready=1)
+write("sweeper_ticks.yw", ticks)
+
+# Close: a CLOSE of bucket 0 with close time 0 is late, so its list of
+# handles 3 and 4 is due at once, and the trace stops just before the request
+# of handle 3 rises
+close = filing(five)
+close += event(OPC_CLOSE, 0, m_exp_tready=1)
+while len(close) < CLOSE_LENGTH:
+    close.append(idle(m_exp_tready=1))
+write("sweeper_close.yw", close)
