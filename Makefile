@@ -110,8 +110,8 @@ elab:
 FORMAL_JOBS ?= 2
 # The whole-block latency task and the deep covers run outside CI, see
 # dv/formal/README.rst
-FORMAL_PROOFS := list:integrity list:pipeline list:cover sweeper:bmc sweeper:cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
-FORMAL_DEEP_PROOFS := sweeper:latency sweeper:cover_deep
+FORMAL_PROOFS := list:integrity list:pipeline list:cover sweeper:latency sweeper:latency_cover sweeper:ticks sweeper:ticks_cover sweeper:close sweeper:close_cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
+FORMAL_DEEP_PROOFS :=
 
 .PHONY: formal formal-deep
 formal:

@@ -137,6 +137,12 @@ module mg_sweeper_formal (
   end
 `endif
 
+`ifdef MG_NO_EVENTS
+  // An event ends a latency measurement, and one that comes earlier leaves
+  // too few quiet cycles for a measurement to start within the depth
+  always_comb assume (!s_evt_tvalid);
+`endif
+
   // Request fields and new requests, as in the bound checker
   wire [CLASS_W-1:0] req_class = m_exp_tdata[REQ_CLASS_LSB+:CLASS_W];
   wire req_overdue = m_exp_tdata[REQ_OVERDUE_BIT];

@@ -1,45 +1,60 @@
 [tasks]
-bmc
-latency
-cover
-cover_deep
+latency from_idle
+latency_cover from_idle
+ticks from_ticks gates
+ticks_cover from_ticks
+close from_close gates
+close_cover from_close
 
 [options]
-timeout 600
-latency: timeout 2400
-bmc: mode bmc
-bmc: depth 32
+timeout 900
+latency: timeout 1800
+ticks: timeout 1800
+close: timeout 1800
 latency: mode bmc
 latency: depth 45
-cover: mode cover
-cover: depth 32
-cover_deep: mode cover
-cover_deep: depth 50
+latency_cover: mode cover
+latency_cover: depth 8
+ticks: mode bmc
+ticks: depth 32
+ticks_cover: mode cover
+ticks_cover: depth 8
+close: mode bmc
+close: depth 32
+close_cover: mode cover
+close_cover: depth 8
 
 [engines]
-bmc: abc bmc3
 latency: smtbmc yices
-cover: smtbmc yices
-cover_deep: smtbmc yices
+ticks: abc bmc3
+close: abc bmc3
+latency_cover: smtbmc yices
+ticks_cover: smtbmc yices
+close_cover: smtbmc yices
 
 [script]
-bmc: read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
-latency: read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
-cover: read_slang -D MG_COVER_STIMULUS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
-cover_deep: read_slang -D MG_COVER_STIMULUS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+latency: read_slang -D MG_NO_EVENTS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+latency_cover: read_slang -D MG_COVER_STIMULUS -D MG_NO_EVENTS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+ticks: read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+ticks_cover: read_slang -D MG_COVER_STIMULUS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+close: read_slang -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
+close_cover: read_slang -D MG_COVER_STIMULUS -I . mg_sweeper.v mg_reset_sync.v mg_frontend.v mg_tick_convert.v mg_skid_queue.v mg_fe_place.v mg_fe_ingress.v mg_fe_results.v mg_regs.v mg_errlog.v mg_list_engine.v mg_list_arbiter.v mg_list_scoreboard.v mg_list_pipe.v mg_list_stage_regs.v mg_list_issue.v mg_list_node_correct.v mg_list_entry_correct.v mg_list_write_record.v mg_list_execute.v mg_list_forward_node.v mg_list_forward_entry.v mg_node_store.v mg_slot_table.v mg_fns.v mg_tick_engine.v mg_time_track.v mg_increment.v mg_registered_increment.v mg_cascade.v mg_close_queue.v mg_session.v mg_emitter.v mg_drain.v mg_due_queue.v mg_prefetch.v mg_window.v mg_audit.v mg_ram_1r1w.v mg_secded_pass.sv mg_sweeper_formal.sv --top mg_sweeper -G NODE_AW=4 -G L0_BITS=2 -G L1_BITS=2 -G L2_BITS=2 -G L3_BITS=2 -G POOL_BITS=3 -G SESS_BITS=1 -G DATE_BITS=2 -G WIN_BITS=2
 prep -top mg_sweeper
 memory_map
 opt -fast
 async2sync
 chformal -lower
-sim -r sweeper_start.yw -w -q
-bmc: techmap
-bmc: opt -fast
-bmc: setundef -anyseq
-bmc: chformal -assert -remove c:*a_first_request
+from_idle: sim -r sweeper_start.yw -w -q
+from_ticks: sim -r sweeper_ticks.yw -w -q
+from_close: sim -r sweeper_close.yw -w -q
+gates: techmap
+gates: opt -fast
+gates: setundef -anyseq
 latency: chformal -assert -remove c:*a_time_order c:*a_session_order c:*a_no_stale_generation
-cover: chformal -cover -remove c:*c_time_two_ticks c:*c_session*
-cover_deep: chformal -cover -remove c:*c_first_request_start c:*c_cancel_committed c:*c_time_one_slot
+gates: chformal -assert -remove c:*a_first_request
+latency_cover: chformal -cover -remove c:*c_time_* c:*c_session* c:*c_cancel_committed
+ticks_cover: chformal -cover -remove c:*c_session* c:*c_first_request_start
+close_cover: chformal -cover -remove c:*c_time_* c:*c_cancel_committed c:*c_first_request_start
 
 [files]
 ../../rtl/mg_sweeper.v
@@ -87,3 +102,5 @@ cover_deep: chformal -cover -remove c:*c_first_request_start c:*c_cancel_committ
 mg_secded_pass.sv
 mg_sweeper_formal.sv
 sweeper_start.yw
+sweeper_ticks.yw
+sweeper_close.yw
