@@ -33,7 +33,7 @@ MS = 1000000
 # that rises in step N + 1 of the simulation rises in step 1 of the proof.
 TICKS_CANCEL = 158
 TICKS_LENGTH = 175
-CLOSE_LENGTH = 165
+CLOSE_LENGTH = 159
 
 
 def idle(**values):
@@ -113,10 +113,10 @@ ticks[TICKS_CANCEL:TICKS_CANCEL + 2] = event(OPC_CANCEL | 2 << 8, 0, time_ns=2 *
                                              m_exp_tready=1)
 write("sweeper_ticks.yw", ticks)
 
-# Close: a CLOSE of bucket 0 with close time 0 is late, so its list of
-# handles 3 and 4 is due at once, and the trace stops just before the request
-# of handle 3 rises
-close = filing(five)
+# Close: the two DAY orders alone, so that no TIME list can become due in the
+# proof. A CLOSE of bucket 0 with close time 0 is late, so its list is due at
+# once, and the trace stops just before the request of handle 3 rises.
+close = filing(five[3:])
 close += event(OPC_CLOSE, 0, m_exp_tready=1)
 while len(close) < CLOSE_LENGTH:
     close.append(idle(m_exp_tready=1))
