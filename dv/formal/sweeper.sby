@@ -16,7 +16,7 @@ latency: depth 45
 latency_cover: mode cover
 latency_cover: depth 8
 ticks: mode bmc
-ticks: depth 32
+ticks: depth 40
 ticks_cover: mode cover
 ticks_cover: depth 8
 close: mode bmc
