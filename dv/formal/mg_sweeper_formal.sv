@@ -139,7 +139,7 @@ module mg_sweeper_formal (
 
 `ifdef MG_NO_EVENTS
   // An event ends a latency measurement, and one that comes earlier leaves
-  // too few quiet cycles for a measurement to start within the depth
+  // too few quiet cycles for a measurement to start within the depth.
   always_comb assume (!s_evt_tvalid);
 `endif
 

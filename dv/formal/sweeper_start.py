@@ -29,8 +29,8 @@ CLASS_DAY = 1
 MS = 1000000
 
 # Steps of the traces below, taken from a simulation of them. The solver sees
-# the state before the last step, with that step's inputs free, so a request
-# that rises in step N + 1 of the simulation rises in step 1 of the proof.
+# the state before the last step, with that step's inputs free, so the step
+# after a trace is step 1 of the proof.
 TICKS_CANCEL = 158
 TICKS_LENGTH = 175
 CLOSE_LENGTH = 159
