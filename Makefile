@@ -106,21 +106,15 @@ elab:
 	ELAB_CONFIG=small ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
 	ELAB_CONFIG=layout ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
 
-# Formal proofs at the small configuration, two at a time
-FORMAL_JOBS ?= 2
-# The whole-block latency task and the deep covers run outside CI, see
+# Formal proofs at the small configuration, two at a time, see
 # dv/formal/README.rst
+FORMAL_JOBS ?= 2
 FORMAL_PROOFS := list:integrity list:pipeline list:cover sweeper:latency sweeper:latency_cover sweeper:ticks sweeper:ticks_cover sweeper:close sweeper:close_cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
-FORMAL_DEEP_PROOFS :=
 
-.PHONY: formal formal-deep
+.PHONY: formal
 formal:
 	@mkdir -p $(BUILD)/formal
 	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_PROOFS)
-
-formal-deep:
-	@mkdir -p $(BUILD)/formal
-	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_DEEP_PROOFS)
 
 # Coverage of the RTL over the unit benches and the top-level tests of its own
 # list, with the cover points of doc/verification_plan.rst

@@ -85,7 +85,6 @@ packages it needs and runs `make lint`, `make test` and `make elab`, then
 | `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on |
 | `make elab` | Yosys reads the whole design at full, small and layout size and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs and covers at the small size, see `dv/formal/README.rst` |
-| `make formal-deep` | the whole-block latency task and the deeper covers, which take too long for CI (outside CI) |
 | `make coverage` | line, branch and cover-point coverage over the unit benches and the tests of `dv/coverage/tests.txt` |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs of the rows that change nothing |
 | `make model` | the Murphi models with rumur (outside CI) |
