@@ -718,8 +718,11 @@ module mg_list_formal (
     u_list_engine.u_pipe.le_word_sbe_s5 == '0 && u_list_engine.u_pipe.le_word_dbe_s5 == '0 &&
     !u_list_engine.u_pipe.le_entry_sbe_s5 && !u_list_engine.u_pipe.le_entry_dbe_s5;
 
-  // Relink of one node on one list, the UNLINK and the second LINK each
-  // executed on words that the write of the result ahead of it forwarded at S5
+  // Relink of one node on one list, every step executed on words that the
+  // write of the result ahead of it forwarded at S5. The first LINK is only
+  // asked for a forwarded entry, which a LINK of another node on the same list
+  // gives, because a forwarded info word would need an UNLINK of the node
+  // just ahead of it and so a fifth operation.
   wire res_ok = le_res_valid && le_res_status == RES_OK;
   wire info_forwarded = le_ns_info_we && le_ns_info_addr == le_res_node;
   wire entry_forwarded = le_st_wr_en && le_st_wr_list == le_res_list;
@@ -737,7 +740,7 @@ module mg_list_formal (
       relink_unlinked <= 1'b0;
       relink_done <= 1'b0;
     end else begin
-      relink_linked <= res_ok && le_res_code == LOP_LINK;
+      relink_linked <= res_ok && le_res_code == LOP_LINK && entry_forwarded;
       relink_unlinked <= relink_linked && res_ok && le_res_code == LOP_UNLINK && same_target &&
         info_forwarded && entry_forwarded;
       relink_done <= relink_unlinked && res_ok && le_res_code == LOP_LINK && same_target &&
