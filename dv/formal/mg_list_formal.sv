@@ -29,9 +29,10 @@ module mg_list_formal (
 
   `include "mg_defs.vh"
 
-  localparam GROUP_BOTH = 0;
-  localparam GROUP_LIST = 1;
-  localparam GROUP_PIPE = 2;
+  localparam GROUP_ALL = 0;
+  localparam GROUP_MEMBERS = 1;
+  localparam GROUP_CHAIN = 2;
+  localparam GROUP_PIPE = 3;
 
   localparam LIST_SLOTS = 1 << LIST_W;
 
@@ -755,82 +756,87 @@ module mg_list_formal (
 
   wire quiet = past_valid && rst_n;
 
-  wire list_ok = &node_ok && &rank_ok && &next_ok && &prev_ok && &unique_ok && &count_ok &&
-    &length_ok && &empty_ok;
-  wire pipe_ok = !le_uncorrectable && co_idle && ops_ok && pairs_ok && ram_out_ok && read_ok &&
-    record_ok && lists_ok && done_ok && &words_ok && entry_ok && flags_ok;
+  // One bit per property, in the order of the assertions below
+  localparam PROP_COUNT = 22;
+  localparam [PROP_COUNT-1:0] CHAIN_PROPS = 22'h00000e;
+  localparam [PROP_COUNT-1:0] MEMBER_PROPS = 22'h0000f1;
+  localparam [PROP_COUNT-1:0] PIPE_PROPS = 22'h3fff00;
+  localparam [PROP_COUNT-1:0] ASSERTED =
+    GROUP == GROUP_MEMBERS ? MEMBER_PROPS :
+    GROUP == GROUP_CHAIN ? CHAIN_PROPS :
+    GROUP == GROUP_PIPE ? PIPE_PROPS : {PROP_COUNT{1'b1}};
 
-  // A task that asserts one group assumes the other group in the state before
+  wire [PROP_COUNT-1:0] prop_ok = {
+    flags_ok, entry_ok, words_ok[5], words_ok[4], words_ok[3], done_ok, lists_ok, record_ok,
+    read_ok, ram_out_ok, pairs_ok, ops_ok, co_idle, !le_uncorrectable, &empty_ok, &length_ok,
+    &count_ok, &unique_ok, &prev_ok, &next_ok, &rank_ok, &node_ok
+  };
+
+  // A task assumes every property that it does not assert in the state before
   // the one its clocked assertions sample, two edges back. The first property
-  // to fail on any trace is then caught by the task of its own group, and the
-  // two tasks together check every property as far as the shorter depth.
-  logic list_held;
-  logic list_before;
-  logic pipe_held;
-  logic pipe_before;
+  // to fail on any trace is then caught by the task that asserts it, and the
+  // tasks together check every property as far as the shortest depth.
+  logic [PROP_COUNT-1:0] prop_held;
+  logic [PROP_COUNT-1:0] prop_before;
 
   always_ff @(posedge clk) begin
-    list_held   <= !quiet || list_ok;
-    list_before <= list_held;
-    pipe_held   <= !quiet || pipe_ok;
-    pipe_before <= pipe_held;
+    prop_held   <= ~{PROP_COUNT{quiet}} | prop_ok;
+    prop_before <= prop_held;
   end
 
   always_comb begin
-    if (GROUP == GROUP_LIST) assume (pipe_before);
-    if (GROUP == GROUP_PIPE) assume (list_before);
+    if (GROUP != GROUP_ALL) assume (&(prop_before | ASSERTED));
   end
 
-  wire list_on = quiet && GROUP != GROUP_PIPE;
-  wire pipe_on = quiet && GROUP != GROUP_LIST;
+  wire [PROP_COUNT-1:0] prop_on = {PROP_COUNT{quiet}} & ASSERTED;
 
   // List integrity
   a_node_state :
-  assert property (@(posedge clk) !list_on || &node_ok);
+  assert property (@(posedge clk) !prop_on[0] || prop_ok[0]);
   a_rank :
-  assert property (@(posedge clk) !list_on || &rank_ok);
+  assert property (@(posedge clk) !prop_on[1] || prop_ok[1]);
   a_next_link :
-  assert property (@(posedge clk) !list_on || &next_ok);
+  assert property (@(posedge clk) !prop_on[2] || prop_ok[2]);
   a_prev_link :
-  assert property (@(posedge clk) !list_on || &prev_ok);
+  assert property (@(posedge clk) !prop_on[3] || prop_ok[3]);
   a_unique :
-  assert property (@(posedge clk) !list_on || &unique_ok);
+  assert property (@(posedge clk) !prop_on[4] || prop_ok[4]);
   a_count :
-  assert property (@(posedge clk) !list_on || &count_ok);
+  assert property (@(posedge clk) !prop_on[5] || prop_ok[5]);
   a_length :
-  assert property (@(posedge clk) !list_on || &length_ok);
+  assert property (@(posedge clk) !prop_on[6] || prop_ok[6]);
   a_empty :
-  assert property (@(posedge clk) !list_on || &empty_ok);
+  assert property (@(posedge clk) !prop_on[7] || prop_ok[7]);
 
   // Pipeline state
   a_no_fault :
-  assert property (@(posedge clk) !pipe_on || !le_uncorrectable);
+  assert property (@(posedge clk) !prop_on[8] || prop_ok[8]);
   a_registers_idle :
-  assert property (@(posedge clk) !pipe_on || co_idle);
+  assert property (@(posedge clk) !prop_on[9] || prop_ok[9]);
   a_stage_ops :
-  assert property (@(posedge clk) !pipe_on || ops_ok);
+  assert property (@(posedge clk) !prop_on[10] || prop_ok[10]);
   a_stage_pairs :
-  assert property (@(posedge clk) !pipe_on || pairs_ok);
+  assert property (@(posedge clk) !prop_on[11] || prop_ok[11]);
   a_ram_outputs :
-  assert property (@(posedge clk) !pipe_on || ram_out_ok);
+  assert property (@(posedge clk) !prop_on[12] || prop_ok[12]);
   a_stage_reads :
-  assert property (@(posedge clk) !pipe_on || read_ok);
+  assert property (@(posedge clk) !prop_on[13] || prop_ok[13]);
   a_write_record :
-  assert property (@(posedge clk) !pipe_on || record_ok);
+  assert property (@(posedge clk) !prop_on[14] || prop_ok[14]);
   a_stage_lists :
-  assert property (@(posedge clk) !pipe_on || lists_ok);
+  assert property (@(posedge clk) !prop_on[15] || prop_ok[15]);
   a_pending_result :
-  assert property (@(posedge clk) !pipe_on || done_ok);
+  assert property (@(posedge clk) !prop_on[16] || prop_ok[16]);
   a_stage_words_p3 :
-  assert property (@(posedge clk) !pipe_on || words_ok[3]);
+  assert property (@(posedge clk) !prop_on[17] || prop_ok[17]);
   a_stage_words_p4 :
-  assert property (@(posedge clk) !pipe_on || words_ok[4]);
+  assert property (@(posedge clk) !prop_on[18] || prop_ok[18]);
   a_stage_words_p5 :
-  assert property (@(posedge clk) !pipe_on || words_ok[5]);
+  assert property (@(posedge clk) !prop_on[19] || prop_ok[19]);
   a_stage_entry_p5 :
-  assert property (@(posedge clk) !pipe_on || entry_ok);
+  assert property (@(posedge clk) !prop_on[20] || prop_ok[20]);
   a_stage_flags :
-  assert property (@(posedge clk) !pipe_on || flags_ok);
+  assert property (@(posedge clk) !prop_on[21] || prop_ok[21]);
 
   c_relink :
   cover property (@(posedge clk) quiet && relink_done);
