@@ -109,7 +109,7 @@ elab:
 # Formal proofs at the small configuration, two at a time, see
 # dv/formal/README.rst
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := list:integrity list:pipeline list:cover sweeper:latency sweeper:latency_cover sweeper:ticks sweeper:ticks_cover sweeper:close sweeper:close_cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
+FORMAL_PROOFS := list:chain list:members list:pipeline list:cover sweeper:latency sweeper:latency_cover sweeper:ticks sweeper:ticks_cover sweeper:close sweeper:close_cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
 
 .PHONY: formal
 formal:
