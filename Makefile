@@ -106,10 +106,10 @@ elab:
 	ELAB_CONFIG=small ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
 	ELAB_CONFIG=layout ELAB_FILES=$(SIM_F) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
 
-# Formal proofs at the small configuration, two at a time, see
-# dv/formal/README.rst
+# Formal proofs at the small configuration, two at a time unless set, the
+# longest first (dv/formal/README.rst)
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := list:chain list:members list:pipeline list:cover sweeper:latency sweeper:latency_cover sweeper:ticks sweeper:ticks_cover sweeper:close sweeper:close_cover skid_queue due_queue prefetch fns:small fns:full window secded:pointer secded:info secded:entry emitter:prove emitter:cover
+FORMAL_PROOFS := list:chain sweeper:ticks list:members sweeper:latency window sweeper:close list:pipeline due_queue skid_queue emitter:prove fns:full emitter:cover list:cover sweeper:ticks_cover prefetch sweeper:latency_cover sweeper:close_cover secded:pointer secded:info secded:entry fns:small
 
 .PHONY: formal
 formal:
