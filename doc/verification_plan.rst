@@ -145,6 +145,14 @@ scrub_round_drain        CLOSE of a bucket of 1,500 DAY orders during its walk o
 scrub_traffic            the random mix of four phases at SCRUB_INTERVAL 0, 3, 0
                          and 20, each of which must also see a whole round
                          within the bound
+scrub_guarded            full-rate events with 60 to 80 % amends and a bucket
+                         closed and drained at a time, so that steps wait 64
+                         cycles and go ahead as guarded steps (c_scrub_guarded)
+scrub_enable_in_init     SCRUB_EN set during the init pass, round 1 held to the
+                         bound from INIT_DONE
+scrub_cancel_paused      nodes around the walk's position and the tail
+                         cancelled while SCRUB_EN is clear, with or without a
+                         drain of the paused list, then the round resumed
 =======================  ======================================================
 
 The seed of scrub_round_cascade and scrub_round_drain picks SCRUB_INTERVAL
