@@ -123,8 +123,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | one of nine units passes: mg_audit (2,135 cells, 2,238 of 2,238 nets routed, no DRC, setup +128.4 / +591.4 ps and hold +82.9 / +38.0 ps at WC / BC); six more were placed and passed clock tree synthesis and were stopped in routing, and the front end and emitter were not run (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
-| Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached | list integrity by BMC at depth 11 in two groups (integrity 503 s, pipeline 296 s) with a relink cover at step 10; the whole-block order and generation properties by BMC at depth 32 from a simulated start state, with three of its six covers reached (steps 4, 29 and 31); the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst) | `make formal` |
-| Whole-block latency and deep covers | every proof passes, every cover reached | first request within 40 cycles passes by BMC at depth 45 from the simulated start state (628 s); `sweeper:cover_deep` not run to its end, its three covers unreached | `make formal-deep` |
+| Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, each BMC at least its deepest cover plus 40 cycles | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol 3,950,476 states in 217 s, list pipeline with three operations in flight 2,733,864 states in 185 s, with two on two lists 595,252 states in 57 s (not rerun since the signal renames, which the models do not name) | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,526 of 2,528), 99.7 % of branches (766 of 768), 115 of 115 cover points hit and 3 excluded | `make coverage` |
 | Mutants | 28 of 30 killed, the rest equivalent or waived | 26 killed, 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), 1 waived with its reason (the le_next_s4 reset value, see Known issues), 249 s on this tree | `make mutants` |
@@ -168,26 +167,25 @@ of a release.
   The front end is laid out at SESS_BITS=2 and DATE_BITS=4, the least
   reduction that takes it under 40,000 cells (42,531 at full size), only 119
   cells under that limit.
-- The whole-block formal proofs start from one simulated state, with five
-  orders filed, and check every continuation of that trace, not every run.
-  `sweeper:bmc` runs to depth 32, short of the 71 its deepest reached cover
-  asks for (cover at step 31 plus the 40-cycle bound), because each step after
-  the first request costs three to four times the one before. Within it the
-  TIME order is checked on one pair and the generation on two requests, and
-  the session-list order property is not reached. Three covers (a TIME
-  request after one of an earlier tick, a session-list request and a second
-  one) were not reached in 25 minutes up to step 35, so they sit in
-  `sweeper:cover_deep` under `make formal-deep`, outside CI, with the
-  latency task. The latency task passes at depth 45 there in 628 s, which
-  is too long to run beside coverage and mutants in CI.
-- List integrity is a BMC of depth 11, split into an integrity and a pipeline
-  group that each assume the other one step back, with a cover that reaches
-  a node linked, unlinked and linked again with the UNLINK and the relink
-  each on forwarded words (step 10). The first LINK of that cover is not
-  itself forwarded, which needs depth 12. Induction did not close: split one
-  task per property, every pipeline property and most list properties closed
-  at k=1, but the head half of `a_rank`, `a_next_link` and `a_prev_link` were
-  undecided after 400 to 900 s each (on the tree before the signal renames).
+- The whole-block formal proofs start from three simulated states (orders
+  filed just before the first requests, just before a second tick's requests
+  and just before a session list's requests) and check every continuation
+  of those traces, not every run. All six covers are reached by step 4, and
+  the latency BMC runs to depth 45, past the 44 that its cover asks for. The
+  order and generation BMCs fall short of that rule: `sweeper:ticks` runs to
+  depth 40 and `sweeper:close` to depth 32 against 44 (deepest cover at step
+  4 plus the 40-cycle bound), because past step 30 to 39 each step costs two
+  to three times the one before with every engine and input restriction
+  tried (dv/formal/README.rst gives the figures).
+- List integrity is a BMC of depth 12 in three groups (members, chain and
+  pipeline) that each assume the others one step back, with a cover that
+  reaches a node linked, unlinked and linked again on one list with every
+  step on forwarded words (step 11). Induction did not close in two
+  attempts: split one task per property, every pipeline property and most
+  list properties closed at k=1, but the head half of `a_rank`,
+  `a_next_link` and `a_prev_link` were undecided after 400 to 900 s each,
+  and a 30-minute `abc pdr` run on the list group proved only the node state
+  property.
 - CNT_ERRLOG_LOST is exact only when no ERRLOG_POP frees a slot inside the
   window of an entry that can meet a full log (t+15 to t+72 after the event's
   last beat, t+20 to t+77 for HANDLE_LIVE), because an entry waits at the
