@@ -112,19 +112,21 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | First request at the start of a level 0 page, a level 1 period and a level 2 period, time at the real rate, idle and under full-rate traffic | at most 40 cycles | 28 to 29 cycles | `make test` (perf_first_request_pages) |
 | Drain of 65,536 orders of one CLOSE, grant one cycle in two, replies within 56 cycles | at most 140,000 cycles | 131,107 cycles | `make test` (perf_drain) |
 | Rebuild from a 65,536-order snapshot, REBUILD_REQ to leaving FAULT at SNAP_END | at most 300,000 cycles | 196,642 cycles with a whole bucket deferred, then 131,113 cycles for its 65,536 deferred requests at grant one in two; 220,946 cycles to the last of 4,096 deferred TIME requests | `make test` (perf_rebuild_close, rebuild) |
-| Scrubber round, 30,000-order list under steady cancels, SCRUB_INTERVAL 16 | (2^16 + 512) x 16 cycles | 508,800 cycles | `make test` (scrub_long_list) |
+| Scrubber round, 30,000-order list under steady cancels, SCRUB_INTERVAL 16 | the round bound of `doc/interface.rst` (10,661,848 cycles for this traffic) | 508,800 cycles | `make test` (scrub_long_list) |
+| Scrubber round at one event every two cycles with 60 to 80 % amends and drains, so that steps are guarded, SCRUB_INTERVAL 0 / 3 / 20 | the same bound (15.5 to 22.5 million cycles with the traffic terms at their largest) | longest round 165,656 / 158,260 / 188,442 cycles | `make test` (scrub_guarded) |
 | Scrubber round at one event every two cycles, every INSERT into the walked list, SCRUB_INTERVAL 0 / 3 / 64 | the round bound of `doc/interface.rst` (about 9.35 and 17 million cycles with the traffic terms at their largest) | longest round 5,923 / 5,901 / 38,443 cycles | `make test` (scrub_round_inserts) |
 | Scrubber round with a cascade checking out the walked list, SCRUB_INTERVAL 3 / 64 | the same bound | 49,373 / 191,054 cycles | `make test` (scrub_round_cascade) |
 | Scrubber round with a CLOSE draining the walked list, SCRUB_INTERVAL 0 / 3 | the same bound | 13,634 / 13,599 cycles | `make test` (scrub_round_drain) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,572 and 2,165,708 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack +36.6 ps, no failing endpoint of 131,980 (tenth run, this RTL, ideal clocks before placement) | `make synth` |
-| Cells, flops and macros, full size, after buffering | none | 323,074 cells, 19,382 flops, 1,028 fakeregfile_128x64, 320,976 um2 (tenth run) | `make synth` |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack +8.5 ps, no failing endpoint of 132,012 (eleventh run, this RTL, ideal clocks before placement) | `make synth` |
+| Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,692 of 6,692 reset pins (eleventh run) | `make synth` |
+| Cells, flops and macros, full size, after buffering | none | 322,902 cells, 19,398 flops, 1,028 fakeregfile_128x64, 321,004 um2 (eleventh run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | one of nine units passes: mg_audit (2,135 cells, 2,238 of 2,238 nets routed, no DRC, setup +128.4 / +591.4 ps and hold +82.9 / +38.0 ps at WC / BC); six more were placed and passed clock tree synthesis and were stopped in routing, and the front end and emitter were not run (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, each BMC at least its deepest cover plus 40 cycles | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
-| Protocol models | no error | request protocol 3,950,476 states in 217 s, list pipeline with three operations in flight 2,733,864 states in 185 s, with two on two lists 595,252 states in 57 s (not rerun since the signal renames, which the models do not name) | `make model` |
+| Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,526 of 2,528), 99.7 % of branches (766 of 768), 115 of 115 cover points hit and 3 excluded | `make coverage` |
 | Mutants | 28 of 30 killed, the rest equivalent or waived | 26 killed, 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), 1 waived with its reason (the le_next_s4 reset value, see Known issues), 249 s on this tree | `make mutants` |
 | CI, all six targets | about half an hour | 1,080 s for all six on a clean clone with an empty HOME on this 8-core machine, 214 top-level runs passed and none listed as known issues; an earlier run of the same targets used 8,238 s of processor time, so about 70 minutes on a 2-core machine | `bash .ci/run` |
