@@ -198,7 +198,11 @@ if {[catch {
   foreach row $rows {
     set texts {}
     foreach {key title} $columns {
-      set text [expr {[dict exists $row $key] ? [dict get $row $key] : ""}]
+      # Not through expr, which would read a tree such as 128e693 as a number
+      set text ""
+      if {[dict exists $row $key]} {
+        set text [dict get $row $key]
+      }
       if {[string match "* setup" $key] || [string match "* hold" $key]} {
         set text [slack $text]
       } elseif {$key in {cells macros drc}} {
