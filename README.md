@@ -122,7 +122,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack +8.5 ps, no failing endpoint of 132,012 (eleventh run, this RTL, ideal clocks before placement) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,692 of 6,692 reset pins (eleventh run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 322,902 cells, 19,398 flops, 1,028 fakeregfile_128x64, 321,004 um2 (eleventh run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | one of nine units passes: mg_audit (2,135 cells, 2,238 of 2,238 nets routed, no DRC, setup +128.4 / +591.4 ps and hold +82.9 / +38.0 ps at WC / BC); six more were placed and passed clock tree synthesis and were stopped in routing, and the front end and emitter were not run (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | two of nine units pass (mg_audit, mg_slot_table); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; the other six were not finished (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, each BMC at least its deepest cover plus 40 cycles | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
@@ -136,22 +136,23 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 Each unit is laid out alone by `make pnr PNR_UNIT=<unit>` from `syn/config.mk`
 and `syn/constraints.sdc`, at full size except where the Size column says
 otherwise. Paths between units are timed only by the whole-block `make synth`.
-Each row names the commit its run recorded. Every one of these trees holds
-the released RTL of its unit, and the runs on fffe83e differ only in the
-shared include file mg_defs.vh, whose three scrubber constants none of those
-units uses.
+Each row names the commit its run recorded, and every one of those trees
+holds the released RTL of its unit. The runs of the stopped units shared the
+machine with up to four other layouts, and three of them were stopped when
+the machine ran out of memory. Slack is in ps. Cells are the count of `make pnr-report` for a routed unit,
+and otherwise the flow's count of standard cells, tap cells included.
 
-| Unit | Size | Tree | Cells after CTS | Setup WNS after CTS (WC) | Where it stopped |
-|---|---|---|---|---|---|
-| mg_audit | full | 379598d | 2,135 | +128.4 ps | passed: routed, no DRC, hold and BC met |
-| mg_node_store | NODE_AW=10 | 63004d6 | 4,029 | -124.6 ps (macro read through the SECDED decode to the ns_dbe port) | second attempt: detailed routing, 90 % of its first pass, 624 violations (the first failed placement of two clock buffers between the macros at 40 % utilization) |
-| mg_slot_table | full | fffe83e | 9,229 | +0.7 ps | detailed routing after its first pass, 3,206 violations |
-| mg_regs | full | fffe83e | 10,801 | +445.7 ps | detailed routing, 90 % of its first pass, 1,558 violations |
-| mg_tick_engine | full | fffe83e | 17,338 | +385.7 ps | detailed routing, 60 % of its first pass, 1,294 violations |
-| mg_session | full | 8fe2233 | 14,074 | +246.8 ps | detailed routing, 40 % of its first pass, 928 violations (a trial on an older tree took 93 minutes to end its first pass with 4,873) |
-| mg_list_engine | full | 379598d | 10,866 | -244.3 ps (le_node_s5 to the le_res_head port) | global routing |
-| mg_frontend | SESS_BITS=2, DATE_BITS=4 | - | 39,881 after synthesis | - | not run |
-| mg_emitter | full | - | 35,824 after synthesis | - | not run |
+| Unit | Size | Tree | Cells | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result |
+|---|---|---|---|---|---|---|---|---|
+| mg_audit | full | 379598d | 2,135 | 2,238 of 2,238 | 0 | +128.4 / +591.4 | +82.9 / +38.0 | pass |
+| mg_slot_table | full | 128e693 | 9,229 | 9,554 of 9,554 | 0 | +24.0 / +465.1 | +73.9 / +1.7 | pass |
+| mg_list_engine | full | 54d9f65 | 11,250 | 11,699 of 11,699 | 0 | -215.9 / +248.0 | +57.8 / +25.1 | fail on WC setup: 2,114 endpoints, all on paths from an input port to an output port through the issue mux (te_op_chk_hi to le_iss_code), while the worst path between registers has +302.9 |
+| mg_regs | full | f0db430 | 11,497 after CTS | - | - | +495.1 after CTS | - | routing |
+| mg_emitter | full | 54d9f65 | 36,961 after CTS | - | - | +0.1 after CTS | - | routing |
+| mg_node_store | NODE_AW=10 | 128e693 | 9,088 after CTS | - | - | -124.6 after CTS (macro read through the SECDED decode to the ns_dbe port) | - | stopped in routing after its first pass (1,072 violations) for memory; an earlier attempt failed placement of two clock buffers at 40 % utilization |
+| mg_tick_engine | full | 128e693 | 18,310 after CTS | - | - | +385.7 after CTS | - | stopped in routing after its first pass (3,355 violations) for memory |
+| mg_session | full | 128e693 | 14,775 after CTS | - | - | +246.8 after CTS | - | stopped in routing after its first pass (4,873 violations) for memory |
+| mg_frontend | SESS_BITS=2, DATE_BITS=4 | 54d9f65 | 39,881 after synthesis | - | - | -67.9 after detailed placement | - | stopped before clock tree synthesis for memory |
 
 ## Known issues
 
@@ -159,16 +160,21 @@ Each item is a line and its reason. Release 1.0 is not claimed, because the
 first two items miss the layout and a formal depth that the requirements ask
 of a release.
 
-- The unit-by-unit layout (`make pnr`) passes for mg_audit only. The other
-  units of the first attempt were stopped before they finished,
-  on a machine whose load average stayed between 25 and 40, and the front end
-  and emitter were not started (table under Measured results). The two
-  negative setup figures there are paths from a register through logic to a
-  unit's output port, which the one SDC gives 30 % of the period as external
-  delay on every port, so they may or may not be real paths of the block.
-  The front end is laid out at SESS_BITS=2 and DATE_BITS=4, the least
-  reduction that takes it under 40,000 cells (42,531 at full size), only 119
-  cells under that limit.
+- The unit-by-unit layout (`make pnr`) passes for mg_audit and mg_slot_table
+  only (table under Measured results). mg_list_engine is routed without DRC
+  but fails setup by 215.9 ps at WC on paths that run from an input port
+  through the issue mux to an output port. The one SDC puts 30 % of the
+  period of external delay on each end, which leaves such a path 40 % of
+  the period, while in the block these are paths between units, which the
+  whole-block `make synth` meets. That is its second attempt, and the node
+  store's third, whose -124.6 ps after clock tree synthesis is a macro read
+  through the SECDED decode to an output port. mg_regs and mg_emitter were
+  still routing when this tree was written, mg_tick_engine and mg_session
+  were stopped in routing for memory for the second time, and the front end
+  got as far as detailed placement (-67.9 ps) in its first attempt. The
+  front end is laid out at SESS_BITS=2 and DATE_BITS=4, the least reduction
+  that takes it under 40,000 cells (42,531 at full size), only 119 cells
+  under that limit.
 - The whole-block formal proofs start from three simulated states (orders
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
