@@ -122,7 +122,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | worst slack +8.5 ps, no failing endpoint of 132,012 (eleventh run, this RTL, ideal clocks before placement) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,692 of 6,692 reset pins (eleventh run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 322,902 cells, 19,398 flops, 1,028 fakeregfile_128x64, 321,004 um2 (eleventh run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | two of nine units pass (mg_audit, mg_slot_table); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; the other six were not finished (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | three of nine units pass (mg_audit, mg_slot_table, mg_regs); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; the other six were not finished (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, each BMC at least its deepest cover plus 40 cycles | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
@@ -146,8 +146,8 @@ and otherwise the flow's count of standard cells, tap cells included.
 |---|---|---|---|---|---|---|---|---|
 | mg_audit | full | 379598d | 2,135 | 2,238 of 2,238 | 0 | +128.4 / +591.4 | +82.9 / +38.0 | pass |
 | mg_slot_table | full | 128e693 | 9,229 | 9,554 of 9,554 | 0 | +24.0 / +465.1 | +73.9 / +1.7 | pass |
+| mg_regs | full | f0db430 | 10,826 | 11,042 of 11,042 | 0 | +515.6 / +829.8 | +79.6 / +33.0 | pass |
 | mg_list_engine | full | 54d9f65 | 11,250 | 11,699 of 11,699 | 0 | -215.9 / +248.0 | +57.8 / +25.1 | fail on WC setup: 2,114 endpoints, all on paths from an input port to an output port through the issue mux (te_op_chk_hi to le_iss_code), while the worst path between registers has +302.9 |
-| mg_regs | full | f0db430 | 11,497 after CTS | - | - | +495.1 after CTS | - | routing |
 | mg_emitter | full | 54d9f65 | 36,961 after CTS | - | - | +0.1 after CTS | - | routing |
 | mg_node_store | NODE_AW=10 | 128e693 | 9,088 after CTS | - | - | -124.6 after CTS (macro read through the SECDED decode to the ns_dbe port) | - | stopped in routing after its first pass (1,072 violations) for memory; an earlier attempt failed placement of two clock buffers at 40 % utilization |
 | mg_tick_engine | full | 128e693 | 18,310 after CTS | - | - | +385.7 after CTS | - | stopped in routing after its first pass (3,355 violations) for memory |
@@ -160,15 +160,15 @@ Each item is a line and its reason. Release 1.0 is not claimed, because the
 first two items miss the layout and a formal depth that the requirements ask
 of a release.
 
-- The unit-by-unit layout (`make pnr`) passes for mg_audit and mg_slot_table
-  only (table under Measured results). mg_list_engine is routed without DRC
+- The unit-by-unit layout (`make pnr`) passes for mg_audit, mg_slot_table
+  and mg_regs only (table under Measured results). mg_list_engine is routed without DRC
   but fails setup by 215.9 ps at WC on paths that run from an input port
   through the issue mux to an output port. The one SDC puts 30 % of the
   period of external delay on each end, which leaves such a path 40 % of
   the period, while in the block these are paths between units, which the
   whole-block `make synth` meets. That is its second attempt, and the node
   store's third, whose -124.6 ps after clock tree synthesis is a macro read
-  through the SECDED decode to an output port. mg_regs and mg_emitter were
+  through the SECDED decode to an output port. mg_emitter was
   still routing when this tree was written, mg_tick_engine and mg_session
   were stopped in routing for memory for the second time, and the front end
   got as far as detailed placement (-67.9 ps) in its first attempt. The
