@@ -225,9 +225,9 @@ of a release.
   window's gone check. The same endpoint was the worst in the last three
   runs, at +36.6, +8.5 and -5.8 ps, while the RTL changed only elsewhere, so
   synthesis moves it by tens of ps between runs. The emitter's comparators
-  now have their own copy of the S5 node register (le_em_node_s5), which
-  took le_node_s5's fan-out off the path, and the path still starts at S5 through
-  its compare logic. Registering the two terms of the flag apart and
+  now have their own copy of the S5 node register (le_em_node_s5), so the
+  fan-out into them is off the path, which still starts at S5 and runs
+  through its compare logic. Registering the two terms of the flag apart and
   combining them behind the flops would take one gate off it, and is not
   built.
 - Reset release is timed only before placement. `make synth` checks
