@@ -212,6 +212,12 @@ of a release.
   threshold. The tests cannot see F and H at the ports, so they hold each
   round to the bound with both at their largest, which is loose (about
   18.7 million cycles against a measured 165,656 in scrub_guarded).
+- CI is near its time limits. The last local run of all six targets took
+  44 minutes on eight cores that two layouts and a synthesis shared, above
+  the half-hour aim, and its 11,120 s of processor time would take about 93
+  minutes on a 2-core machine, inside its 120 minutes with little to spare.
+  The whole-block and list BMCs (sweeper:ticks 1,311 s and list:chain
+  1,154 s in that run) are the longest single steps.
 - `make netlist-test` builds the testbench on the netlist with behavioural
   models of its two flop cells (DFFHQx4 and DFFASRHQNx1, in
   `dv/netlist/flops.v`), because Verilator 5.052 gets the platform's
