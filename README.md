@@ -138,7 +138,7 @@ and `syn/constraints.sdc`, at full size except where the Size column says
 otherwise. Paths between units are timed only by the whole-block `make synth`.
 Each row names the commit its run recorded, and every one of those trees
 holds the released RTL of its unit. The runs of the stopped units shared the
-machine with up to four other layouts, and three of them were stopped when
+machine with up to four other layouts, and four of them were stopped when
 the machine ran out of memory. Slack is in ps. Cells are the count of `make pnr-report` for a routed unit,
 and otherwise the flow's count of standard cells, tap cells included.
 
