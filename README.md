@@ -137,10 +137,11 @@ Each unit is laid out alone by `make pnr PNR_UNIT=<unit>` from `syn/config.mk`
 and `syn/constraints.sdc`, at full size except where the Size column says
 otherwise. Paths between units are timed only by the whole-block `make synth`.
 Each row names the commit its run recorded, and every one of those trees
-holds the released RTL of its unit. The runs of the stopped units shared the
-machine with up to four other layouts, and four of them were stopped when
-the machine ran out of memory. Slack is in ps. Cells are the count of `make pnr-report` for a routed unit,
-and otherwise the flow's count of standard cells, tap cells included.
+holds the released RTL of its unit. The runs shared the machine with up to
+five other layouts, and four of them were stopped to keep it from running
+out of memory. Slack is in ps. Cells are the count of `make pnr-report` for
+a routed unit, and otherwise the flow's count of standard cells, tap cells
+included.
 
 | Unit | Size | Tree | Cells | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|
