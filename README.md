@@ -158,12 +158,12 @@ included.
 ## Known issues
 
 Each item is a line and its reason. Release 1.0 is not claimed, because the
-first two items miss the layout and a formal depth that the requirements ask
-of a release.
+layout, two formal depths and the clock of `make synth` miss what the
+requirements ask of a release (the first two items and the synthesis item).
 
 - The unit-by-unit layout (`make pnr`) passes for mg_audit, mg_slot_table
-  and mg_regs only (table under Measured results). mg_list_engine is routed without DRC
-  but fails setup by 215.9 ps at WC on paths that run from an input port
+  and mg_regs only (table under Measured results). mg_list_engine is routed
+  without DRC but fails setup by 215.9 ps at WC on paths that run from an input port
   through the issue mux to an output port. The one SDC puts 30 % of the
   period of external delay on each end, which leaves such a path 40 % of
   the period, while in the block these are paths between units, which the
