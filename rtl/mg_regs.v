@@ -218,6 +218,7 @@ module mg_regs (
       rg_transfer_left <= rg_transfer_left - 2'd1;
     end
   end
+
   wire rg_write = rg_access & rg_pwrite_q;
   wire rg_write_ctrl = rg_write & rg_paddr_q == REG_CTRL;
   wire rg_write_irq_status = rg_write & rg_paddr_q == REG_IRQ_STATUS;
