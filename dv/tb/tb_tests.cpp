@@ -144,6 +144,9 @@ void test_rebuild(Env& env);
 void test_perf_first_request_pages(Env& env);
 void test_perf_rebuild_close(Env& env);
 
+// tb_tests_rules.cpp
+void test_refused_insert_second_request(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -268,6 +271,7 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_cancel_paused", test_scrub_cancel_paused, false, 3000000},
       {"amend_accept_amend_reuse", test_amend_accept_amend_reuse, false, 1500000},
       {"apb_setup_after_reset", test_apb_setup_after_reset, false, 1500000},
+      {"refused_insert_second_request", test_refused_insert_second_request, false, 400000},
   };
   return tests;
 }
