@@ -146,6 +146,7 @@ void test_perf_rebuild_close(Env& env);
 
 // tb_tests_rules.cpp
 void test_refused_insert_second_request(Env& env);
+void test_rejected_amend_keeps_order(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -272,6 +273,7 @@ const std::vector<TestEntry>& test_registry() {
       {"amend_accept_amend_reuse", test_amend_accept_amend_reuse, false, 1500000},
       {"apb_setup_after_reset", test_apb_setup_after_reset, false, 1500000},
       {"refused_insert_second_request", test_refused_insert_second_request, false, 400000},
+      {"rejected_amend_keeps_order", test_rejected_amend_keeps_order, false, 400000},
   };
   return tests;
 }

@@ -33,6 +33,30 @@ Event live_insert(Env& env, unsigned kind, unsigned h, unsigned gen) {
 
 const char* kind_name(unsigned kind) { return kind == 1 ? "DAY" : kind == 2 ? "GTD" : "TIME"; }
 
+// Requests in the order they were seen, by handle
+std::vector<unsigned> handles_of(const RequestLog& log, size_t from) {
+  std::vector<unsigned> handles;
+  for (size_t k = from; k < log.seen.size(); ++k) handles.push_back(log.seen[k].second.handle);
+  return handles;
+}
+
+// Events that the block must reject and that leave the order h as it was:
+// an AMEND to an elapsed tick, past the horizon, to class 3, into a closed
+// bucket or to a date outside the ring, and an INSERT on the live handle
+std::vector<Event> refused_on(Env& env, unsigned h, unsigned gen, unsigned which, unsigned closed) {
+  uint64_t elapsed = std::max<uint64_t>(env.model.cur_lo(), 2) - 1;
+  uint64_t beyond = env.model.cur_hi(env.committed_cycle()) + kHorizon + 100;
+  unsigned far_date = (env.model.date() + 33 + env.rng() % 1000) & 0xFFFF;
+  switch (which % 6) {
+    case 0: return {Event::time_order(mg::kAmend, h, gen, expiry_in(env, elapsed))};
+    case 1: return {Event::time_order(mg::kAmend, h, gen, expiry_in(env, beyond))};
+    case 2: return {Event::order(mg::kAmend, h, gen, 3, expiry_in(env, safe_tick(env) + 500), 2, 0)};
+    case 3: return {Event::day_order(mg::kAmend, h, gen, closed)};
+    case 4: return {Event::gtd_order(mg::kAmend, h, gen, far_date)};
+    default: return {Event::day_order(mg::kInsert, h, (gen + 1) & 0xFF, 2)};
+  }
+}
+
 }  // namespace
 
 // An AMEND moves h to a tick that comes due while its first request is out,
@@ -124,6 +148,120 @@ void test_refused_insert_second_request(Env& env) {
   }
   detach(env);
   env.final_checks();
+}
+
+// Rejected AMENDs and INSERTs among orders of one tick, one bucket and one
+// trading date. Each rejected event must leave its order where it was, so
+// the order keeps its expiry and its place in insertion order. One order of
+// each list is amended in effect to the same tick, bucket or date and must
+// go behind the rest, and a stale AMEND must change nothing.
+void test_rejected_amend_keeps_order(Env& env) {
+  start(env, 20000, 300);
+  RequestLog log;
+  log.attach(env);
+  const unsigned closed = 6;
+  env.send(Event::close(closed));
+  unsigned base = 100 + unsigned(env.rng() % 400) * 16;
+
+  // Orders of one tick, one bucket and one date
+  uint64_t tick = safe_tick(env) + 120;
+  unsigned date = env.model.date() + 1;
+  std::vector<unsigned> timed, day, gtd;
+  for (unsigned k = 0; k < 8; ++k) {
+    timed.push_back(base + k);
+    insert_time(env, base + k, tick);
+  }
+  for (unsigned k = 0; k < 7; ++k) {
+    day.push_back(base + 8 + k);
+    env.send(env.book.insert_day(base + 8 + k, 2, env.cycle()));
+  }
+  for (unsigned k = 0; k < 7; ++k) {
+    gtd.push_back(base + 16 + k);
+    env.send(env.book.insert_gtd(base + 16 + k, date, env.cycle()));
+  }
+  env.wait_events_sent();
+  sync_cur(env, 32);
+
+  // The events under test, in an order the seed picks
+  std::vector<Event> events;
+  auto refuse = [&](const std::vector<unsigned>& list) {
+    for (size_t k = 1; k + 1 < list.size(); ++k) {
+      unsigned h = list[k];
+      for (const Event& e : refused_on(env, h, env.book.find(h)->gen, unsigned(k - 1), closed)) events.push_back(e);
+    }
+    unsigned last = list.back();
+    unsigned gen = env.book.find(last)->gen;
+    events.push_back(Event::time_order(mg::kAmend, last, (gen + 1) & 0xFF, expiry_in(env, tick - 5)));
+    events.push_back(Event::time_order(mg::kInsert, last, (gen + 2) & 0xFF, expiry_in(env, tick - 5)));
+  };
+  refuse(timed);
+  refuse(day);
+  refuse(gtd);
+  std::shuffle(events.begin(), events.end(), env.rng);
+  size_t index = env.model.events_seen();
+  for (const Event& e : events) env.send(e);
+  env.wait_events_sent();
+
+  // One order of each list amended in effect to where it already is
+  BookOrder same_tick = far_time(env, tick);
+  BookOrder same_bucket;
+  same_bucket.cls = mg::kDay;
+  same_bucket.session = 2;
+  BookOrder same_date;
+  same_date.cls = mg::kGtd;
+  same_date.date = date;
+  env.send(env.book.amend(timed[0], same_tick));
+  env.send(env.book.amend(day[0], same_bucket));
+  env.send(env.book.amend(gtd[0], same_date));
+  env.wait_events_sent();
+  env.run(200);
+  env.drain_errlog();
+
+  unsigned rejected = 0, stale = 0;
+  for (size_t k = index; k < index + events.size(); ++k) {
+    const mg::EventRecord& r = env.model.record(k);
+    if (r.possible == mg::kRejected) ++rejected;
+    else if (r.possible == mg::kStale) ++stale;
+    else throw Fail(format("the model does not refuse ev#%zu %s", k, r.event.text().c_str()));
+  }
+  if (stale != 3) throw Fail(format("the model takes %u of the events as stale, the test sends 3", stale));
+  env.check_counters();
+
+  auto moved_last = [](std::vector<unsigned> list) {
+    std::rotate(list.begin(), list.begin() + 1, list.end());
+    return list;
+  };
+
+  // The tick
+  size_t from = log.seen.size();
+  run_to_tick(env, tick + 2);
+  env.run(400);
+  expect_sequence(handles_of(log, from), moved_last(timed), format("requests of tick %" PRIu64, tick));
+  for (size_t k = from; k < log.seen.size(); ++k)
+    if (log.seen[k].second.key != uint32_t(tick) || log.seen[k].second.cls != mg::kTime)
+      throw Fail(format("request for h=%u with class %u key %u, its order rests at tick %" PRIu64,
+                        log.seen[k].second.handle, log.seen[k].second.cls, log.seen[k].second.key, tick));
+
+  // The bucket
+  from = log.seen.size();
+  env.send(Event::close(2));
+  env.wait_events_sent();
+  env.run(400);
+  expect_sequence(handles_of(log, from), moved_last(day), "requests of the CLOSE of bucket 2");
+
+  // The date, which the ROLL puts at the front of bucket 4
+  from = log.seen.size();
+  env.send(Event::close(4));
+  env.send(Event::roll(date, 4));
+  env.send(Event::close(4));
+  env.wait_events_sent();
+  env.run(400);
+  expect_sequence(handles_of(log, from), moved_last(gtd), format("requests of date %u at the CLOSE of bucket 4", date));
+
+  env.drain_errlog();
+  detach(env);
+  env.final_checks();
+  env.info(format("%u refused and %u stale events", rejected, stale));
 }
 
 }  // namespace tb
