@@ -147,6 +147,7 @@ void test_perf_rebuild_close(Env& env);
 // tb_tests_rules.cpp
 void test_refused_insert_second_request(Env& env);
 void test_rejected_amend_keeps_order(Env& env);
+void test_error_precedence(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -274,6 +275,7 @@ const std::vector<TestEntry>& test_registry() {
       {"apb_setup_after_reset", test_apb_setup_after_reset, false, 1500000},
       {"refused_insert_second_request", test_refused_insert_second_request, false, 400000},
       {"rejected_amend_keeps_order", test_rejected_amend_keeps_order, false, 400000},
+      {"error_precedence", test_error_precedence, false, 600000},
   };
   return tests;
 }

@@ -33,6 +33,38 @@ Event live_insert(Env& env, unsigned kind, unsigned h, unsigned gen) {
 
 const char* kind_name(unsigned kind) { return kind == 1 ? "DAY" : kind == 2 ? "GTD" : "TIME"; }
 
+// An event and the code the table of Errors gives it
+struct Expected {
+  Event event;
+  unsigned code;
+  const char* why;
+};
+
+// Sends the events from an idle queue, drains the log and checks that the
+// model rejected each with the expected code. The log entries themselves are
+// checked by the model as they are read.
+void expect_codes(Env& env, const std::vector<Expected>& cases, const char* phase) {
+  env.wait_events_sent();
+  size_t index = env.model.events_seen();
+  for (const Expected& c : cases) {
+    if (c.event.framing) env.send_beat(c.event.beat0, true);
+    else env.send(c.event);
+  }
+  env.wait_events_sent();
+  env.run(120);
+  env.drain_errlog();
+  for (size_t k = 0; k < cases.size(); ++k) {
+    const mg::EventRecord& r = env.model.record(index + k);
+    if (r.possible != mg::kRejected || r.code != cases[k].code)
+      throw Fail(format("%s, %s: the model gives ev#%zu %s %s, the table gives %s", phase, cases[k].why, index + k,
+                        r.event.text().c_str(),
+                        r.possible == mg::kRejected ? mg::error_name(r.code)
+                        : r.possible == mg::kStale  ? "stale"
+                                                    : "no rejection",
+                        mg::error_name(cases[k].code)));
+  }
+}
+
 // Requests in the order they were seen, by handle
 std::vector<unsigned> handles_of(const RequestLog& log, size_t from) {
   std::vector<unsigned> handles;
@@ -262,6 +294,164 @@ void test_rejected_amend_keeps_order(Env& env) {
   detach(env);
   env.final_checks();
   env.info(format("%u refused and %u stale events", rejected, stale));
+}
+
+// Events that break two or more rules of the Errors table, in normal
+// operation, with ENABLE clear, in FAULT, while REBUILD_READY waits for the
+// snapshot and among the snapshot records. Each must get the code of the
+// first rule that matches, so the rules decided at the head of the skid
+// queue win over HANDLE_LIVE, which is found in the list pipeline.
+void test_error_precedence(Env& env) {
+  const unsigned today = 500;
+  start(env, 0, today);
+  const unsigned closed = 5;
+  env.send(Event::close(closed));
+  unsigned base = 200 + unsigned(env.rng() % 100) * 64;
+  unsigned timed = base, day = base + 1, victim = base + 2, spare = base + 40;
+  uint64_t far = safe_tick(env) + 3000;
+  insert_time(env, timed, far + env.rng() % 100);
+  env.send(env.book.insert_day(day, 1, env.cycle()));
+  for (unsigned h = victim; h < victim + 8; ++h) insert_time(env, h, far + 200 + env.rng() % 100);
+  env.wait_events_sent();
+  sync_cur(env, 32);
+
+  unsigned gen = env.book.find(timed)->gen, other = (gen + 1 + env.rng() % 250) & 0xFF;
+  uint64_t cur = env.model.cur_lo();
+  uint64_t ahead = expiry_in(env, far + 50);
+  uint64_t elapsed = expiry_in(env, cur - 1);
+  uint64_t beyond = expiry_in(env, env.model.cur_hi(env.committed_cycle()) + kHorizon + 100);
+  unsigned outside = (today + 33 + env.rng() % 100) & 0xFFFF;
+  auto framed = [](const Event& e) {
+    Event f = e;
+    f.framing = true;
+    return f;
+  };
+
+  // Enabled
+  expect_codes(env,
+               {{framed(Event::time_order(mg::kInsert, timed, other, ahead)), mg::kErrFraming, "INSERT beat with TLAST"},
+                {Event::raw(0x00ull | uint64_t(timed) << 8), mg::kErrOpcode, "opcode 0 on a live handle"},
+                {Event::raw(0x0Cull | uint64_t(timed) << 8 | 3ull << 4), mg::kErrOpcode, "opcode 12 with class 3"},
+                {Event::order(mg::kSnapOrder, timed, other, 3, ahead, 0, 0), mg::kErrSnapMisplaced,
+                 "SNAP_ORDER outside a snapshot, class 3, live handle"},
+                {Event::time_order(mg::kSnapOrder, timed, gen, elapsed), mg::kErrSnapMisplaced,
+                 "SNAP_ORDER outside a snapshot, elapsed"},
+                {Event::order(mg::kInsert, timed, other, 3, ahead, 0, 0), mg::kErrClass, "INSERT class 3, live handle"},
+                {Event::time_order(mg::kInsert, timed, other, elapsed), mg::kErrElapsed, "INSERT elapsed, live handle"},
+                {Event::time_order(mg::kInsert, timed, gen, beyond), mg::kErrPastHorizon,
+                 "INSERT past the horizon, live handle"},
+                {Event::day_order(mg::kInsert, timed, other, closed), mg::kErrSessionClosed,
+                 "INSERT into a closed bucket, live handle"},
+                {Event::gtd_order(mg::kInsert, timed, other, outside), mg::kErrDateRange,
+                 "INSERT for a date past the ring, live handle"},
+                {Event::gtd_order(mg::kInsert, day, other, today), mg::kErrDateRange,
+                 "INSERT for today, live handle"},
+                {Event::order(mg::kAmend, timed, other, 3, ahead, 0, 0), mg::kErrClass, "stale AMEND to class 3"},
+                {Event::time_order(mg::kAmend, spare, 1, elapsed), mg::kErrElapsed, "AMEND of no order, elapsed"},
+                {Event::day_order(mg::kAmend, day, other, closed), mg::kErrSessionClosed,
+                 "stale AMEND into a closed bucket"},
+                {Event::gtd_order(mg::kAmend, timed, other, outside), mg::kErrDateRange,
+                 "stale AMEND for a date past the ring"},
+                {Event::close(closed, beyond), mg::kErrPastHorizon, "CLOSE of a closed bucket past the horizon"},
+                {Event::roll((today + 2) & 0xFFFF, 1), mg::kErrRollDate, "ROLL of a wrong date naming an open bucket"},
+                {Event::raw(mg::kSnapBegin), mg::kErrSnapMisplaced, "SNAP_BEGIN without REBUILD_READY"},
+                {Event::time_order(mg::kInsert, timed, other, ahead), mg::kErrHandleLive, "INSERT on a live handle"}},
+               "enabled");
+  env.check_counters();
+
+  // ENABLE clear
+  env.enable(false);
+  expect_codes(env,
+               {{framed(Event::raw(mg::kInsert)), mg::kErrFraming, "beat with TLAST"},
+                {Event::raw(0), mg::kErrNotEnabled, "opcode 0"},
+                {Event::order(mg::kInsert, timed, other, 3, ahead, 0, 0), mg::kErrNotEnabled,
+                 "INSERT class 3, live handle"},
+                {Event::close(closed), mg::kErrNotEnabled, "CLOSE of a closed bucket"},
+                {Event::raw(mg::kSnapEnd), mg::kErrNotEnabled, "SNAP_END outside a snapshot"},
+                {Event::remove(mg::kCancel, timed, other), mg::kErrNotEnabled, "stale CANCEL"}},
+               "disabled");
+  env.enable(true);
+
+  // FAULT
+  strike_known(env, victim, env.book.cancel(victim, false, env.cycle()), kFrontEnd);
+  expect_codes(env,
+               {{Event::raw(0x0Full), mg::kErrOpcode, "opcode 15"},
+                {Event::time_order(mg::kInsert, timed, other, ahead), mg::kErrRecovering, "INSERT on a live handle"},
+                {Event::order(mg::kInsert, timed, other, 3, ahead, 0, 0), mg::kErrRecovering,
+                 "INSERT class 3, live handle"},
+                {Event::time_order(mg::kInsert, spare, 1, elapsed), mg::kErrRecovering, "INSERT elapsed"},
+                {Event::day_order(mg::kInsert, spare, 1, closed), mg::kErrRecovering, "INSERT into a closed bucket"},
+                {Event::remove(mg::kCancel, timed, other), mg::kErrRecovering, "stale CANCEL"},
+                {Event::remove(mg::kFill, spare, 1), mg::kErrRecovering, "FILL of no order"},
+                {Event::time_order(mg::kAmend, timed, other, beyond), mg::kErrRecovering,
+                 "stale AMEND past the horizon"},
+                {Event::raw(mg::kSnapBegin), mg::kErrSnapMisplaced, "SNAP_BEGIN before REBUILD_READY"},
+                {Event::order(mg::kSnapOrder, timed, gen, 3, ahead, 0, 0), mg::kErrSnapMisplaced,
+                 "SNAP_ORDER class 3 outside a snapshot"},
+                {Event::close(closed), mg::kErrCloseClosed, "CLOSE of a closed bucket"}},
+               "FAULT");
+  env.enable(false);
+  expect_codes(env,
+               {{Event::time_order(mg::kInsert, spare, 1, ahead), mg::kErrNotEnabled, "INSERT"},
+                {Event::raw(0), mg::kErrNotEnabled, "opcode 0"}},
+               "FAULT with ENABLE clear");
+  env.enable(true);
+
+  // REBUILD_READY, before SNAP_BEGIN
+  env.drain_errlog();
+  request_rebuild(env, Clearing::kUnchecked);
+  wait_rebuild_ready(env, 120000, Clearing::kUnchecked, 8);
+  expect_codes(env,
+               {{Event::time_order(mg::kSnapOrder, timed, gen, ahead), mg::kErrSnapMisplaced,
+                 "SNAP_ORDER before SNAP_BEGIN"},
+                {Event::raw(mg::kSnapEnd), mg::kErrSnapMisplaced, "SNAP_END before SNAP_BEGIN"},
+                {Event::order(mg::kInsert, timed, other, 3, ahead, 0, 0), mg::kErrRecovering,
+                 "INSERT class 3, live handle"}},
+               "REBUILD_READY");
+
+  // Snapshot, with the extra records behind the record of the TIME order
+  wait_answered(env, Port::kEmpty, 20000);
+  auto orders = env.book.snapshot();
+  size_t index = 0;
+  env.send(Event::raw(mg::kSnapBegin));
+  for (size_t k = 0; k < orders.size(); ++k) {
+    env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
+    if (orders[k].first != timed) continue;
+    Event record = env.book.snapshot_record(timed, orders[k].second);
+    env.wait_events_sent();
+    index = env.model.events_seen();
+    expect_codes(env,
+                 {{Event::order(mg::kSnapOrder, timed, other, 3, ahead, 0, 0), mg::kErrClass,
+                   "record class 3 on a live handle"},
+                  {Event::time_order(mg::kSnapOrder, timed, other, beyond), mg::kErrPastHorizon,
+                   "record past the horizon on a live handle"},
+                  {Event::order(mg::kSnapOrder, timed, other, mg::kDay, 0, 2, (today + 1) & 0xFFFF),
+                   mg::kErrDateRange, "DAY record dated after today on a live handle"},
+                  {Event::gtd_order(mg::kSnapOrder, timed, other, outside), mg::kErrDateRange,
+                   "GTD record past the ring on a live handle"},
+                  {Event::gtd_order(mg::kSnapOrder, timed, other, today), mg::kErrDateRange,
+                   "GTD record for today with no ROLL since reset, live handle"},
+                  {record, mg::kErrHandleLive, "the same record again"},
+                  {Event::time_order(mg::kInsert, spare, 1, ahead), mg::kErrRecovering, "INSERT during the snapshot"},
+                  {Event::raw(0x0Aull), mg::kErrOpcode, "opcode 10 during the snapshot"},
+                  {Event::raw(mg::kSnapBegin), mg::kErrSnapMisplaced, "SNAP_BEGIN during the snapshot"}},
+                 "snapshot");
+  }
+  if (!index) throw Fail(format("the book's snapshot holds no record of h=%u", timed));
+  env.send(Event::raw(mg::kSnapEnd));
+  wait_recovered(env, 400000, 8);
+  env.drain_errlog();
+
+  // The live orders expire after the rebuild as before
+  Watch watch;
+  watch.attach(env);
+  watch.follow(timed);
+  step_to(env, far + 400);
+  if (watch.requests.size() != 1 || watch.requests[0].second.gen != gen)
+    throw Fail(format("h=%u: %zu requests after the rebuild, expected one for g=%u", timed, watch.requests.size(), gen));
+  detach(env);
+  env.final_checks();
+  env.info(format("%" PRIu64 " events rejected", env.model.counters().rejected.lo));
 }
 
 }  // namespace tb
