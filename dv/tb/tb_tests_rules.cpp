@@ -33,6 +33,23 @@ Event live_insert(Env& env, unsigned kind, unsigned h, unsigned gen) {
 
 const char* kind_name(unsigned kind) { return kind == 1 ? "DAY" : kind == 2 ? "GTD" : "TIME"; }
 
+// Random bits in every reserved bit of beat 0 and in every field that the
+// opcode does not use, and a random beat 1 where it is ignored
+Event noisy(Env& env, Event e) {
+  unsigned op = e.opcode(), cls = e.cls();
+  bool order = op == mg::kInsert || op == mg::kAmend;
+  bool session = (order && cls == mg::kDay) || op == mg::kClose || op == mg::kRoll;
+  bool date = (order && cls == mg::kGtd) || op == mg::kRoll;
+  uint64_t spare = 0xC0ull | 0x1Full << 35 | 0xFFull << 56;
+  if (!order) spare |= 0x30ull;
+  if (op < mg::kInsert || op > mg::kAmend) spare |= 0xFFFFFFull << 8;
+  if (!session) spare |= 7ull << 32;
+  if (!date) spare |= 0xFFFFull << 40;
+  e.beat0 |= env.rng() & spare;
+  if (!((order && cls == mg::kTime) || op == mg::kClose)) e.beat1 = env.rng();
+  return e;
+}
+
 // An event and the code the table of Errors gives it
 struct Expected {
   Event event;
@@ -452,6 +469,93 @@ void test_error_precedence(Env& env) {
   detach(env);
   env.final_checks();
   env.info(format("%" PRIu64 " events rejected", env.model.counters().rejected.lo));
+}
+
+// Every event with its reserved bits and unused fields set at random and a
+// random beat 1 where beat 1 is ignored. The orders must be filed, moved,
+// removed and requested as if those bits were 0, the rejected ones logged
+// with their own fields, and the key of a DAY or GTD request must hold only
+// the session or the date.
+void test_event_reserved_fields(Env& env) {
+  const unsigned today = 700;
+  start(env, 20000, today);
+  RequestLog log;
+  log.attach(env);
+  unsigned base = 1000 + unsigned(env.rng() % 200) * 32;
+  auto send = [&](const Event& e) { env.send(noisy(env, e)); };
+
+  // Orders of every class
+  uint64_t tick = safe_tick(env) + 100;
+  std::vector<unsigned> timed, day, gtd;
+  for (unsigned k = 0; k < 6; ++k) {
+    timed.push_back(base + k);
+    send(env.book.insert_time(base + k, expiry_in(env, tick + k % 3), env.cycle()));
+    day.push_back(base + 8 + k);
+    send(env.book.insert_day(base + 8 + k, 3, env.cycle()));
+    gtd.push_back(base + 16 + k);
+    send(env.book.insert_gtd(base + 16 + k, today + 1, env.cycle()));
+  }
+
+  // Moves, removals and stale events
+  send(env.book.amend(timed[0], far_time(env, tick + 4)));
+  BookOrder to_day;
+  to_day.cls = mg::kDay;
+  to_day.session = 3;
+  send(env.book.amend(timed[1], to_day));
+  BookOrder to_gtd;
+  to_gtd.cls = mg::kGtd;
+  to_gtd.date = today + 1;
+  send(env.book.amend(day[0], to_gtd));
+  send(env.book.amend(gtd[0], far_time(env, tick + 1)));
+  send(env.book.cancel(timed[2], false, env.cycle()));
+  send(env.book.cancel(day[1], true, env.cycle()));
+  send(env.book.cancel(gtd[1], false, env.cycle()));
+  unsigned stale_gen = (env.book.find(timed[3])->gen + 9) & 0xFF;
+  send(Event::remove(mg::kCancel, timed[3], stale_gen));
+  send(Event::day_order(mg::kAmend, day[2], stale_gen, 3));
+
+  // Rejections, logged with their own fields
+  send(Event::close(6));
+  send(Event::day_order(mg::kInsert, base + 30, 1, 6));
+  send(Event::gtd_order(mg::kInsert, base + 30, 1, today + 40));
+  send(Event::order(mg::kInsert, base + 30, 1, 3, expiry_in(env, tick), 0, 0));
+  send(Event::time_order(mg::kInsert, timed[3], 1, expiry_in(env, tick)));
+  send(Event::raw(0));
+  send(Event::roll(today + 2, 6));
+  send(Event::close(6));
+  env.wait_events_sent();
+  env.run(200);
+  env.drain_errlog();
+  env.check_counters();
+  size_t expected = 0;
+  for (const auto& list : {timed, day, gtd})
+    for (unsigned h : list) expected += env.book.find(h) ? 1 : 0;
+
+  // TIME orders at their ticks
+  run_to_tick(env, tick + 6);
+  env.run(400);
+
+  // DAY orders at the CLOSE, GTD orders after the ROLL and the next CLOSE
+  send(Event::close(3, 0));
+  env.wait_events_sent();
+  env.run(400);
+  send(Event::roll(today + 1, 3));
+  send(Event::close(3, 0));
+  env.wait_events_sent();
+  env.run(400);
+  env.drain_errlog();
+
+  if (log.seen.size() != expected)
+    throw Fail(format("%zu requests, the book rests %zu orders", log.seen.size(), expected));
+  for (const auto& entry : log.seen) {
+    const mg::Request& q = entry.second;
+    if ((q.cls == mg::kDay && q.key != 3) || (q.cls == mg::kGtd && q.key != ((today + 1) & 0xFFFF)))
+      throw Fail(format("request h=%u class %u key 0x%x at cycle %" PRIu64 ", the key holds bits outside its field",
+                        q.handle, q.cls, q.key, entry.first));
+  }
+  detach(env);
+  env.final_checks();
+  env.info(format("%zu requests", log.seen.size()));
 }
 
 }  // namespace tb
