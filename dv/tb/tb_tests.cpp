@@ -149,6 +149,7 @@ void test_refused_insert_second_request(Env& env);
 void test_rejected_amend_keeps_order(Env& env);
 void test_error_precedence(Env& env);
 void test_event_reserved_fields(Env& env);
+void test_errlog_entry_order(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -278,6 +279,7 @@ const std::vector<TestEntry>& test_registry() {
       {"rejected_amend_keeps_order", test_rejected_amend_keeps_order, false, 400000},
       {"error_precedence", test_error_precedence, false, 600000},
       {"event_reserved_fields", test_event_reserved_fields, false, 400000},
+      {"errlog_entry_order", test_errlog_entry_order, false, 400000},
   };
   return tests;
 }

@@ -50,6 +50,36 @@ Event noisy(Env& env, Event e) {
   return e;
 }
 
+// One entry of the error log as read from its head
+struct LogEntry {
+  uint64_t index;
+  unsigned code;
+  uint32_t info, order;
+};
+
+// Reads and pops every entry, and lets the model check each one
+std::vector<LogEntry> read_log(Env& env) {
+  std::vector<LogEntry> entries;
+  while (env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F) {
+    if (entries.size() > 16) throw Fail("the error log does not empty");
+    LogEntry entry;
+    entry.info = env.read(MG_GTD_ERRLOG_INFO);
+    entry.order = env.read(MG_GTD_ERRLOG_ORDER);
+    entry.index = env.read(MG_GTD_ERRLOG_INDEX);
+    entry.code = MG_GTD_ERRLOG_CODE(entry.info);
+    env.model.on_log_entry(entry.index, entry.code, entry.info, entry.order);
+    env.write(MG_GTD_ERRLOG_POP, 1);
+    entries.push_back(entry);
+  }
+  return entries;
+}
+
+std::string log_text(const std::vector<LogEntry>& entries) {
+  std::string text;
+  for (const LogEntry& e : entries) text += format(" ev#%" PRIu64 " %s", e.index, mg::error_name(e.code));
+  return text;
+}
+
 // An event and the code the table of Errors gives it
 struct Expected {
   Event event;
@@ -556,6 +586,122 @@ void test_event_reserved_fields(Env& env) {
   detach(env);
   env.final_checks();
   env.info(format("%zu requests", log.seen.size()));
+}
+
+// The order in which the error log takes its entries. The codes decided at
+// the head of the skid queue keep event order among themselves, and so do
+// the HANDLE_LIVE entries from the list pipeline. On an idle block an entry
+// is written at t + 15, or t + 20 for HANDLE_LIVE, so an OPCODE event two
+// cycles behind a refused INSERT is logged ahead of it and one eight cycles
+// behind is logged after it. A FRAMING entry holds the fields of the first
+// beat it drops.
+void test_errlog_entry_order(Env& env) {
+  start(env, 0, 900);
+  env.set_event_gap(2, 2);
+  unsigned base = 400 + unsigned(env.rng() % 100) * 8;
+  std::vector<unsigned> live;
+  for (unsigned k = 0; k < 4; ++k) {
+    live.push_back(base + k);
+    insert_time(env, base + k, safe_tick(env) + 4000 + env.rng() % 100);
+  }
+  env.send(Event::close(6));
+  env.wait_events_sent();
+  env.run(100);
+  env.drain_errlog();
+  auto refused = [&](unsigned k) {
+    unsigned h = live[k % live.size()];
+    unsigned gen = (env.book.find(h)->gen + 1 + env.rng() % 250) & 0xFF;
+    return Event::time_order(mg::kInsert, h, gen, expiry_in(env, safe_tick(env) + 5000));
+  };
+  auto opcode = [&](unsigned k) { return Event::raw((10 + k % 6) | uint64_t(env.rng() & 0xFFFF) << 8); };
+
+  // A refused INSERT and an OPCODE event lag cycles behind its last beat
+  for (unsigned lag : {2u, 8u, 10u, 2u, 12u, 8u}) {
+    env.wait_events_sent();
+    env.run(100);
+    uint64_t queued = env.cycle();
+    size_t index = env.model.events_seen();
+    env.send(refused(lag));
+    env.run(lag);
+    env.send(opcode(lag));
+    env.wait_events_sent();
+    env.run(120);
+    const mg::EventRecord& first = env.model.record(index);
+    const mg::EventRecord& second = env.model.record(index + 1);
+    if (first.cycle != queued + 2 || second.cycle != queued + 2 + lag)
+      throw Fail(format("lag %u: last beats at cycles %" PRIu64 " and %" PRIu64 ", the test placed them at %" PRIu64
+                        " and %" PRIu64,
+                        lag, first.cycle, second.cycle, queued + 2, queued + 2 + lag));
+    std::vector<LogEntry> entries = read_log(env);
+    bool younger_first = lag + 15 < 20;
+    uint64_t want_first = younger_first ? index + 1 : index;
+    if (entries.size() != 2 || entries[0].index != want_first)
+      throw Fail(format("lag %u: log holds%s, the idle block writes ev#%zu at t+20 and ev#%zu at t+%u", lag,
+                        log_text(entries).c_str(), index, index + 1, lag + 15));
+  }
+
+  // Mixed bursts keep the order of each place an entry is found in
+  for (unsigned round = 0; round < 6; ++round) {
+    env.wait_events_sent();
+    env.run(100);
+    size_t index = env.model.events_seen();
+    std::vector<Event> events;
+    for (unsigned k = 0; k < 12; ++k) {
+      switch (env.rng() % 5) {
+        case 0: events.push_back(refused(k)); break;
+        case 1: events.push_back(opcode(k)); break;
+        case 2: events.push_back(Event::day_order(mg::kInsert, base + 100 + k, 1, 6)); break;
+        case 3: events.push_back(Event::order(mg::kInsert, base + 100 + k, 1, 3, 0, 0, 0)); break;
+        default: events.push_back(Event::gtd_order(mg::kInsert, base + 100 + k, 1, 900 + 40 + k)); break;
+      }
+    }
+    for (const Event& e : events) env.send(e);
+    env.wait_events_sent();
+    env.run(150);
+    std::vector<LogEntry> entries = read_log(env);
+    if (entries.size() != events.size())
+      throw Fail(format("round %u: %zu entries for %zu rejected events", round, entries.size(), events.size()));
+    uint64_t last_queue = 0, last_live = 0;
+    for (const LogEntry& e : entries) {
+      uint64_t& last = e.code == mg::kErrHandleLive ? last_live : last_queue;
+      if (e.index < index || e.index <= last)
+        throw Fail(format("round %u: log holds%s, out of event order within its kind", round, log_text(entries).c_str()));
+      last = e.index;
+    }
+  }
+
+  // FRAMING entries
+  for (unsigned round = 0; round < 4; ++round) {
+    env.wait_events_sent();
+    env.run(100);
+    size_t index = env.model.events_seen();
+    Event shown = Event::order(mg::kInsert, unsigned(env.rng() & 0xFFFF), unsigned(env.rng() & 0xFF),
+                               unsigned(env.rng() % 3), env.rng(), unsigned(env.rng() % 8), unsigned(env.rng() & 0xFFFF));
+    if (round % 2 == 0) {
+      env.send_beat(shown.beat0, true);
+    } else {
+      env.send_beat(shown.beat0, false);
+      env.send_beat(shown.beat1, false);
+      env.send_beat(env.rng(), false);
+      env.send_beat(env.rng(), true);
+    }
+    env.send(Event::raw(mg::kSnapEnd));
+    env.wait_events_sent();
+    env.run(120);
+    std::vector<LogEntry> entries = read_log(env);
+    if (entries.size() != 2 || entries[0].index != index || entries[0].code != mg::kErrFraming ||
+        entries[1].index != index + 1)
+      throw Fail(format("framing round %u: log holds%s, expected FRAMING ev#%zu and SNAP_MISPLACED ev#%zu", round,
+                        log_text(entries).c_str(), index, index + 1));
+    const LogEntry& e = entries[0];
+    bool fields = MG_GTD_ERRLOG_OPCODE(e.info) == shown.opcode() && MG_GTD_ERRLOG_CLASS(e.info) == shown.cls() &&
+                  MG_GTD_ERRLOG_SESSION(e.info) == shown.session() && MG_GTD_ERRLOG_GEN(e.info) == shown.gen() &&
+                  MG_GTD_ERRLOG_DATE(e.order) == shown.date() && MG_GTD_ERRLOG_HANDLE(e.order) == shown.handle();
+    if (!fields)
+      throw Fail(format("framing round %u: entry 0x%08x 0x%08x does not copy the dropped beat %016" PRIx64, round,
+                        e.info, e.order, shown.beat0));
+  }
+  env.final_checks();
 }
 
 }  // namespace tb
