@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <cinttypes>
-#include <cstdio>
 #include <string>
 #include <vector>
 
@@ -10,7 +9,6 @@
 #include "tb_tests.h"
 
 using mg::Event;
-using mg::kNsPerTick;
 
 namespace tb {
 
@@ -122,17 +120,17 @@ std::vector<unsigned> handles_of(const RequestLog& log, size_t from) {
 // Events that the block must reject and that leave the order h as it was:
 // an AMEND to an elapsed tick, past the horizon, to class 3, into a closed
 // bucket or to a date outside the ring, and an INSERT on the live handle
-std::vector<Event> refused_on(Env& env, unsigned h, unsigned gen, unsigned which, unsigned closed) {
+Event refused_on(Env& env, unsigned h, unsigned gen, unsigned which, unsigned closed) {
   uint64_t elapsed = std::max<uint64_t>(env.model.cur_lo(), 2) - 1;
   uint64_t beyond = env.model.cur_hi(env.committed_cycle()) + kHorizon + 100;
   unsigned far_date = (env.model.date() + 33 + env.rng() % 1000) & 0xFFFF;
   switch (which % 6) {
-    case 0: return {Event::time_order(mg::kAmend, h, gen, expiry_in(env, elapsed))};
-    case 1: return {Event::time_order(mg::kAmend, h, gen, expiry_in(env, beyond))};
-    case 2: return {Event::order(mg::kAmend, h, gen, 3, expiry_in(env, safe_tick(env) + 500), 2, 0)};
-    case 3: return {Event::day_order(mg::kAmend, h, gen, closed)};
-    case 4: return {Event::gtd_order(mg::kAmend, h, gen, far_date)};
-    default: return {Event::day_order(mg::kInsert, h, (gen + 1) & 0xFF, 2)};
+    case 0: return Event::time_order(mg::kAmend, h, gen, expiry_in(env, elapsed));
+    case 1: return Event::time_order(mg::kAmend, h, gen, expiry_in(env, beyond));
+    case 2: return Event::order(mg::kAmend, h, gen, 3, expiry_in(env, safe_tick(env) + 500), 2, 0);
+    case 3: return Event::day_order(mg::kAmend, h, gen, closed);
+    case 4: return Event::gtd_order(mg::kAmend, h, gen, far_date);
+    default: return Event::day_order(mg::kInsert, h, (gen + 1) & 0xFF, 2);
   }
 }
 
@@ -155,9 +153,10 @@ void test_refused_insert_second_request(Env& env) {
   struct Round {
     unsigned kind;
     bool accept;
-    unsigned same_gen;
+    bool same_gen;
   };
-  std::vector<Round> rounds = {{0, true, 0}, {1, true, 1}, {2, true, 0}, {0, false, 0}, {1, false, 1}};
+  std::vector<Round> rounds = {
+      {0, true, false}, {1, true, true}, {2, true, false}, {0, false, false}, {1, false, true}};
   std::rotate(rounds.begin(), rounds.begin() + env.options.seed % rounds.size(), rounds.end());
 
   unsigned handle = 3000 + unsigned(env.rng() % 1000);
@@ -196,13 +195,9 @@ void test_refused_insert_second_request(Env& env) {
     if (round.accept) env.book.remove(h, env.cycle());
     uint64_t reply_at = env.cycle() + 1;
     env.inject_reply(reply_word(first, round.accept), 1);
-    bool seen = false;
-    try {
-      env.wait_until([&] { return traffic.count(h) == 2 && traffic.replies[h].size() == 2; }, 4000, "");
-      seen = true;
-    } catch (const Fail&) {
-    }
-    if (!seen) {
+    uint64_t limit = env.cycle() + 4000;
+    while (!(traffic.count(h) == 2 && traffic.replies[h].size() == 2) && env.cycle() < limit) env.step();
+    if (traffic.count(h) < 2) {
       env.info(format("%s: INSERT taken at cycle %" PRIu64 ", reply at %" PRIu64 ", no second request by %" PRIu64,
                       name.c_str(), insert_at, reply_at, env.cycle()));
       // The model reports the missing request when it demands one
@@ -266,7 +261,7 @@ void test_rejected_amend_keeps_order(Env& env) {
   auto refuse = [&](const std::vector<unsigned>& list) {
     for (size_t k = 1; k + 1 < list.size(); ++k) {
       unsigned h = list[k];
-      for (const Event& e : refused_on(env, h, env.book.find(h)->gen, unsigned(k - 1), closed)) events.push_back(e);
+      events.push_back(refused_on(env, h, env.book.find(h)->gen, unsigned(k - 1), closed));
     }
     unsigned last = list.back();
     unsigned gen = env.book.find(last)->gen;
@@ -376,7 +371,8 @@ void test_error_precedence(Env& env) {
 
   // Enabled
   expect_codes(env,
-               {{framed(Event::time_order(mg::kInsert, timed, other, ahead)), mg::kErrFraming, "INSERT beat with TLAST"},
+               {{framed(Event::time_order(mg::kInsert, timed, other, ahead)), mg::kErrFraming,
+                 "INSERT beat with TLAST"},
                 {Event::raw(0x00ull | uint64_t(timed) << 8), mg::kErrOpcode, "opcode 0 on a live handle"},
                 {Event::raw(0x0Cull | uint64_t(timed) << 8 | 3ull << 4), mg::kErrOpcode, "opcode 12 with class 3"},
                 {Event::order(mg::kSnapOrder, timed, other, 3, ahead, 0, 0), mg::kErrSnapMisplaced,
@@ -459,14 +455,13 @@ void test_error_precedence(Env& env) {
   // Snapshot, with the extra records behind the record of the TIME order
   wait_answered(env, Port::kEmpty, 20000);
   auto orders = env.book.snapshot();
-  size_t index = 0;
+  bool extras = false;
   env.send(Event::raw(mg::kSnapBegin));
   for (size_t k = 0; k < orders.size(); ++k) {
     env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
     if (orders[k].first != timed) continue;
     Event record = env.book.snapshot_record(timed, orders[k].second);
-    env.wait_events_sent();
-    index = env.model.events_seen();
+    extras = true;
     expect_codes(env,
                  {{Event::order(mg::kSnapOrder, timed, other, 3, ahead, 0, 0), mg::kErrClass,
                    "record class 3 on a live handle"},
@@ -484,7 +479,7 @@ void test_error_precedence(Env& env) {
                   {Event::raw(mg::kSnapBegin), mg::kErrSnapMisplaced, "SNAP_BEGIN during the snapshot"}},
                  "snapshot");
   }
-  if (!index) throw Fail(format("the book's snapshot holds no record of h=%u", timed));
+  if (!extras) throw Fail(format("the book's snapshot holds no record of h=%u", timed));
   env.send(Event::raw(mg::kSnapEnd));
   wait_recovered(env, 400000, 8);
   env.drain_errlog();
@@ -495,7 +490,8 @@ void test_error_precedence(Env& env) {
   watch.follow(timed);
   step_to(env, far + 400);
   if (watch.requests.size() != 1 || watch.requests[0].second.gen != gen)
-    throw Fail(format("h=%u: %zu requests after the rebuild, expected one for g=%u", timed, watch.requests.size(), gen));
+    throw Fail(format("h=%u: %zu requests after the rebuild, expected one for g=%u", timed, watch.requests.size(),
+                      gen));
   detach(env);
   env.final_checks();
   env.info(format("%" PRIu64 " events rejected", env.model.counters().rejected.lo));
@@ -596,7 +592,8 @@ void test_event_reserved_fields(Env& env) {
 // behind is logged after it. A FRAMING entry holds the fields of the first
 // beat it drops.
 void test_errlog_entry_order(Env& env) {
-  start(env, 0, 900);
+  const unsigned today = 900;
+  start(env, 0, today);
   env.set_event_gap(2, 2);
   unsigned base = 400 + unsigned(env.rng() % 100) * 8;
   std::vector<unsigned> live;
@@ -652,7 +649,7 @@ void test_errlog_entry_order(Env& env) {
         case 1: events.push_back(opcode(k)); break;
         case 2: events.push_back(Event::day_order(mg::kInsert, base + 100 + k, 1, 6)); break;
         case 3: events.push_back(Event::order(mg::kInsert, base + 100 + k, 1, 3, 0, 0, 0)); break;
-        default: events.push_back(Event::gtd_order(mg::kInsert, base + 100 + k, 1, 900 + 40 + k)); break;
+        default: events.push_back(Event::gtd_order(mg::kInsert, base + 100 + k, 1, today + 40 + k)); break;
       }
     }
     for (const Event& e : events) env.send(e);
@@ -665,7 +662,8 @@ void test_errlog_entry_order(Env& env) {
     for (const LogEntry& e : entries) {
       uint64_t& last = e.code == mg::kErrHandleLive ? last_live : last_queue;
       if (e.index < index || e.index <= last)
-        throw Fail(format("round %u: log holds%s, out of event order within its kind", round, log_text(entries).c_str()));
+        throw Fail(format("round %u: log holds%s, out of event order within its kind", round,
+                          log_text(entries).c_str()));
       last = e.index;
     }
   }
@@ -675,8 +673,9 @@ void test_errlog_entry_order(Env& env) {
     env.wait_events_sent();
     env.run(100);
     size_t index = env.model.events_seen();
-    Event shown = Event::order(mg::kInsert, unsigned(env.rng() & 0xFFFF), unsigned(env.rng() & 0xFF),
-                               unsigned(env.rng() % 3), env.rng(), unsigned(env.rng() % 8), unsigned(env.rng() & 0xFFFF));
+    unsigned handle = unsigned(env.rng() & 0xFFFF), gen = unsigned(env.rng() & 0xFF);
+    unsigned cls = unsigned(env.rng() % 3), session = unsigned(env.rng() % 8), date = unsigned(env.rng() & 0xFFFF);
+    Event shown = Event::order(mg::kInsert, handle, gen, cls, env.rng(), session, date);
     if (round % 2 == 0) {
       env.send_beat(shown.beat0, true);
     } else {
