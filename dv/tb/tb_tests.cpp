@@ -144,6 +144,13 @@ void test_rebuild(Env& env);
 void test_perf_first_request_pages(Env& env);
 void test_perf_rebuild_close(Env& env);
 
+// tb_tests_rules2.cpp
+void test_close_past_horizon(Env& env);
+void test_roll_pool_closed(Env& env);
+void test_tick_high_bits(Env& env);
+void test_counter_clear(Env& env);
+void test_fault_info_second(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -268,6 +275,11 @@ const std::vector<TestEntry>& test_registry() {
       {"scrub_cancel_paused", test_scrub_cancel_paused, false, 3000000},
       {"amend_accept_amend_reuse", test_amend_accept_amend_reuse, false, 1500000},
       {"apb_setup_after_reset", test_apb_setup_after_reset, false, 1500000},
+      {"close_past_horizon", test_close_past_horizon, false, 600000},
+      {"roll_pool_closed", test_roll_pool_closed, false, 600000},
+      {"tick_high_bits", test_tick_high_bits, false, 400000},
+      {"counter_clear", test_counter_clear, false, 1000000},
+      {"fault_info_second", test_fault_info_second, false, 1500000},
   };
   return tests;
 }
