@@ -18,7 +18,7 @@ namespace {
 
 uint64_t close_time(Env& env, uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
 
-// The test's own stimulus must land where it meant, or the check below proves nothing
+// The model must take the test's own event as meant, or the checks after it prove nothing
 void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const char* what) {
   const mg::EventRecord& r = env.model.record(index);
   if (r.possible != possible || (possible == mg::kRejected && r.code != code))
@@ -32,17 +32,19 @@ uint64_t newest(Env& env) {
   return env.model.events_seen() - 1;
 }
 
-std::vector<unsigned> handles_of(const RequestLog& log, unsigned cls, size_t from = 0) {
+std::vector<unsigned> handles_of(const RequestLog& log, unsigned cls) {
   std::vector<unsigned> handles;
-  for (size_t i = from; i < log.seen.size(); ++i)
-    if (log.seen[i].second.cls == cls) handles.push_back(log.seen[i].second.handle);
+  for (const auto& entry : log.seen)
+    if (entry.second.cls == cls) handles.push_back(entry.second.handle);
   return handles;
 }
 
-void expect_pool(Env& env, const char* what) {
+void expect_pool(Env& env, unsigned value, const char* what) {
   uint32_t pool = env.read(MG_GTD_POOL);
   mg::Counter expect = env.model.pool(env.apb_access_cycle());
-  if (!expect.contains(pool)) throw Fail(format("POOL = %u %s, model expects %s", pool, what, expect.text().c_str()));
+  if (expect.lo != value || expect.hi != value)
+    throw Fail(format("POOL %s: the model expects %s, the test meant %u", what, expect.text().c_str(), value));
+  if (pool != value) throw Fail(format("POOL = %u %s, expected %u", pool, what, value));
 }
 
 }  // namespace
@@ -161,7 +163,7 @@ void test_roll_pool_closed(Env& env) {
     expect_outcome(env, newest(env), mg::kEffect, 0, "ROLL with one closed bucket");
   }
   env.run(200);
-  expect_reg(env, MG_GTD_POOL, closed - 1, "POOL with the bucket 0 lists waiting");
+  expect_pool(env, closed - 1, "with the bucket 0 lists waiting");
 
   // Close the buckets of the test
   const unsigned date_now = env.model.date();
@@ -178,7 +180,7 @@ void test_roll_pool_closed(Env& env) {
   env.run(200);
   const uint32_t closed_mask = (1u << closed) - 1;
   expect_reg(env, MG_GTD_BUCKETS, 0xFF & ~closed_mask, "BUCKETS before the ROLL");
-  expect_reg(env, MG_GTD_POOL, closed - 1, "POOL one short of the closed buckets");
+  expect_pool(env, closed - 1, "one short of the closed buckets");
 
   // One list short
   const unsigned named = unsigned(env.rng() % closed);
@@ -193,7 +195,7 @@ void test_roll_pool_closed(Env& env) {
   env.run(200);
   expect_reg(env, MG_GTD_DATE, date_now, "DATE after the rejected ROLL");
   expect_reg(env, MG_GTD_BUCKETS, 0xFF & ~closed_mask, "BUCKETS after the rejected ROLL");
-  expect_reg(env, MG_GTD_POOL, closed - 1, "POOL after the rejected ROLL");
+  expect_pool(env, closed - 1, "after the rejected ROLL");
   env.drain_errlog();
 
   // Let the oldest list drain, and no other
@@ -205,8 +207,7 @@ void test_roll_pool_closed(Env& env) {
   env.wait_until([&] { return granted >= held; }, 40000, "the oldest CLOSE list to drain");
   env.run(300);
   env.on_request = nullptr;
-  expect_pool(env, "with the oldest list drained");
-  expect_reg(env, MG_GTD_POOL, closed, "POOL with the oldest list drained");
+  expect_pool(env, closed, "with the oldest list drained");
 
   // Exactly enough
   env.send(Event::roll(date_now + 1, named));
@@ -214,7 +215,7 @@ void test_roll_pool_closed(Env& env) {
   env.run(200);
   expect_reg(env, MG_GTD_DATE, (date_now + 1) & 0xFFFF, "DATE after the ROLL");
   expect_reg(env, MG_GTD_BUCKETS, 0xFF, "BUCKETS after the ROLL");
-  expect_reg(env, MG_GTD_POOL, 0, "POOL after the ROLL");
+  expect_pool(env, 0, "after the ROLL");
   env.send(env.book.insert_gtd(handle++, date_now + 33, env.cycle()));
   expect_outcome(env, newest(env), mg::kEffect, 0, "GTD insert for the new ring date");
   env.send(env.book.insert_day(handle++, named, env.cycle()));
@@ -223,7 +224,7 @@ void test_roll_pool_closed(Env& env) {
   // Drain it all, then close the bucket that took the GTD orders
   env.set_grant(Grant::kAlways);
   env.quiesce();
-  expect_reg(env, MG_GTD_POOL, free_lists, "POOL with every list drained");
+  expect_pool(env, free_lists, "with every list drained");
   RequestLog log;
   log.attach(env);
   env.send(Event::close(named));
@@ -311,7 +312,7 @@ void test_tick_high_bits(Env& env) {
     if (it != timed.end() && q.key != uint32_t(it->first))
       throw Fail(format("h=%u for tick %" PRIx64 " has key 0x%08x", q.handle, it->first, q.key));
   }
-  expect_sequence(seen, expected, "requests across the 2^32 tick boundary");
+  expect_sequence(seen, expected, "requests across the edge");
   env.final_checks();
 }
 
