@@ -150,6 +150,12 @@ void test_rejected_amend_keeps_order(Env& env);
 void test_error_precedence(Env& env);
 void test_event_reserved_fields(Env& env);
 void test_errlog_entry_order(Env& env);
+// tb_tests_rules2.cpp
+void test_close_past_horizon(Env& env);
+void test_roll_pool_closed(Env& env);
+void test_tick_high_bits(Env& env);
+void test_counter_clear(Env& env);
+void test_fault_info_second(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -280,6 +286,11 @@ const std::vector<TestEntry>& test_registry() {
       {"error_precedence", test_error_precedence, false, 600000},
       {"event_reserved_fields", test_event_reserved_fields, false, 400000},
       {"errlog_entry_order", test_errlog_entry_order, false, 400000},
+      {"close_past_horizon", test_close_past_horizon, false, 600000},
+      {"roll_pool_closed", test_roll_pool_closed, false, 600000},
+      {"tick_high_bits", test_tick_high_bits, false, 400000},
+      {"counter_clear", test_counter_clear, false, 1000000},
+      {"fault_info_second", test_fault_info_second, false, 1500000},
   };
   return tests;
 }
