@@ -44,7 +44,10 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
        against the forwarded head. On a mismatch it writes nothing and its
        sequencer continues from the real head.
      - dv/unit/list (pairs and random interleavings), top-level
-       ``race_cancel`` and ``amend_cascade``
+       ``race_cancel``, ``kill_waiting_request`` and ``amend_cascade``.
+       At the top level the neighbour rounds of ``kill_waiting_request`` aim
+       a CANCEL, FILL or AMEND at the order behind a head around its POP, and
+       no test aims one at the next head of a cascade.
    * - 3
      - Tick Q*256-1 pushes level 0 slot 255 and the drain runs slowly. The
        cascade of page Q starts and moves an order for Q*256+255 into the list
@@ -100,7 +103,9 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
      - None is possible with 1R1W pointer arrays on one clock. The slot budget
        is stated: events take (1+a)/2 of the slots and background work waits
        under a sustained all-amend stream.
-     - top-level ``perf_event_rate`` (0, 25, 50 and 100 % amends)
+     - top-level ``perf_event_rate`` (0, 25, 50 and 100 % amends, with the
+       scrubber off), ``scrub_traffic`` and ``scrub_guarded`` (full-rate
+       events with the scrubber on, up to 80 % amends)
    * - 10
      - With the front end at its threshold, a serializing CHECKOUT stalls the
        pipeline and the first POP of a tick waits about 63 cycles.
@@ -108,7 +113,9 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
      - CHECKOUT and CHECKIN are ordinary pipelined operations, and the
        first-expiry operations outrank the front end unless its queue is
        nearly full.
-     - top-level ``perf_first_request``
+     - top-level ``perf_first_request`` and ``perf_first_request_pages``,
+       idle and under full-rate traffic without amends. No test measures
+       the latency under 25 or 100 % amends.
    * - 11
      - Window entries held while requests wait for a grant stretch the tag
        period, and a 65,536-order drain at one grant in two takes 147,456
@@ -129,7 +136,9 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
        slots, about 4.7 million cycles over the whole horizon.
      - medium
      - now_tick is stepped by constant multiples of 10^6 ns, and an empty slot
-       costs one ADVANCE and no checkout.
+       costs one ADVANCE and no checkout. Catch-up still takes a TICK and an
+       ADVANCE for every empty page, so it grows with the elapsed pages,
+       which is listed as a known issue.
      - top-level ``horizon_empty``, ``horizon_sparse``, ``step_l1`` and
        ``step_l2``
 
@@ -276,8 +285,8 @@ through the design. Each is listed with the change that answers it.
      - The target is stated as the requirement words it, from REBUILD_REQ to
        leaving FAULT at SNAP_END. The deferred requests follow in order at
        the drain rate.
-     - top-level ``perf_rebuild_close`` (196,639 cycles to leaving FAULT,
-       131,112 for the drain, 327,737 to the last request)
+     - top-level ``perf_rebuild_close`` (``METRIC rebuild_close_snap_end``
+       against 300,000 and ``rebuild_close_drain_65536`` against 140,000)
    * - 26
      - A fault result reaches S5 in the cycle the UNLINK half of an AMEND or
        reusing INSERT pair is granted. The hold rises behind it, the arbiter
@@ -314,8 +323,9 @@ through the design. Each is listed with the change that answers it.
      - Clearing SCRUB_EN only stops new steps. The walk keeps taking results,
        notices and handovers and resumes where it stopped, and a partly
        walked list is never restarted.
-     - top-level ``scrub_stop`` (pause and resume on an idle block; no test
-       cancels a node while the walk is paused)
+     - top-level ``scrub_stop`` (pause and resume on an idle block) and
+       ``scrub_cancel_paused`` (cancels around the walk's position and at the
+       tail while it is paused)
    * - 29
      - An UNLINK that finds its node with another generation removes nothing
        (a stale CANCEL, the UNLINK half of a reusing INSERT), yet the text
@@ -337,7 +347,8 @@ through the design. Each is listed with the change that answers it.
        taken by work that outranks a waiting step, and H is bounded only
        while the amend share stays below 1 and the skid queue falls back to
        its threshold.
-     - top-level ``scrub_round_inserts`` (round measured against the bound)
+     - top-level ``scrub_round_inserts`` and ``scrub_guarded`` (rounds
+       measured against the bound)
    * - 31
      - The live check of a step in flight could compare the whole walk state.
        Every append would then make the step STALE, and a bucket list fed at
@@ -353,16 +364,19 @@ through the design. Each is listed with the change that answers it.
      - high
      - The background order is guarded step, emitter, tick engine, and a
        guarded step counts as background work in the alternation.
-     - top-level ``scrub_round_cascade``, ``scrub_round_drain``; the guard's
-       timing is asserted by mg_audit_checker
+     - top-level ``scrub_round_cascade``, ``scrub_round_drain`` and
+       ``scrub_guarded`` (c_scrub_guarded). The guard's timing is asserted by
+       mg_audit_checker.
    * - 33
      - It was unclear whether a guarded step goes ahead of the first-expiry
        path, which would move the first-request latency.
      - medium
      - A guarded step is behind the pair lock, the first-expiry path, the
        front end above its threshold and the front end's own turn.
-     - top-level ``perf_first_request`` and ``perf_first_request_pages`` (28
-       and 29 cycles)
+     - dv/unit/list, which checks every grant against an arbiter model that
+       puts a guarded step behind the first-expiry path. The top-level
+       ``perf_first_request`` and ``perf_first_request_pages`` run with the
+       scrubber off.
    * - 34
      - H was defined by effects (a tick, a first request) rather than by what
        wins arbitration, so an empty CLOSE list's CHECKOUT and POP were not
@@ -370,7 +384,7 @@ through the design. Each is listed with the change that answers it.
      - medium
      - H is the cycles granted to the arbitration classes above a guarded
        step while it waits.
-     - doc/interface.rst, Scrubber; ``scrub_round_inserts``
+     - top-level ``scrub_round_inserts``
    * - 35
      - The design counted step spacing from the result, the specification
        from the issue, and a 16-bit counter cannot hold SCRUB_INTERVAL + 1.
@@ -391,7 +405,7 @@ through the design. Each is listed with the change that answers it.
        yet written and raises a double-bit FAULT.
      - high
      - The scrubber starts after INIT_DONE.
-     - none yet; every top-level test sets SCRUB_EN after INIT_DONE
+     - top-level ``scrub_enable_in_init``
    * - 38
      - The mismatch FAULT rose a cycle after the step's result, which left
        open which younger operations take effect and which cause wins.
@@ -411,4 +425,5 @@ through the design. Each is listed with the change that answers it.
      - low
      - The text speaks of old nodes, ends a walk at the last old node still
        in the list, and starts a walk when its first step takes effect.
-     - doc/interface.rst, Scrubber
+     - none, a change of wording in the Scrubber section of the interface
+       specification
