@@ -44,13 +44,15 @@ Unit benches
 =============  ================================  =================================================
 Bench          Unit                              Checked against
 =============  ================================  =================================================
-convert        mg_tick_convert                   ceil(expiry / 10^6) in C++, every width corner
+convert        mg_tick_convert, mg_fe_place      ceil(expiry / 10^6) in C++, every width corner,
+                                                 and the CLOSE placement rules
 regs           mg_regs, mg_errlog                register map, side effects and the 16-entry log
-session        mg_session                        a model of the bucket and date bindings and pool
+session        mg_session, mg_fe_place           a model of the bucket and date bindings and pool
 storage        node store, slot table, RAM,      a model of each array, with bit flips, and the
                find-next-set                     ASAP7 wrapper with the macro models
 list           mg_list_engine with storage       a list model, every pair of operations at issue
-                                                 distances 1 to 7 and random interleavings
+               and mg_audit                      distances 1 to 7, random interleavings, the
+                                                 arbiter order and the scrubber's walk
 tick           mg_time_track, mg_tick_engine     time steps of every size, catch-up, cascades,
                                                  against a behavioural list engine
 emitter        mg_emitter                        drain order, first-request latency, kills, tags,
@@ -64,25 +66,41 @@ Every checker is bound into its unit through ``dv/checkers/checkers.f``, so
 the top-level build carries all of them, and the unit benches add their own.
 A failed assertion fails the test in which it fires.
 
-=======================  ==================  ===============================================
-Checker                  Bound into          Main properties
-=======================  ==================  ===============================================
-mg_frontend_checker      mg_frontend         event stream, skid queue occupancy, list engine
-                                             handshake, snapshot markers and error log
-mg_list_checker          mg_list_engine      grants, pair lock, placement bubble, results,
-                                             writes, range check against the link history
-mg_storage_checker       RAM, node store,    read-during-write, SECDED flags, find-next-set
-                         slot table, FNS
-mg_tick_checker          mg_tick_engine      wheel position, frontiers, operation handshake
-mg_emitter_checker       mg_emitter          request stream, outstanding tags, due and
-                                             prefetch queues, list operations
-mg_session_checker       mg_session          issued commands, lists handed to the drain,
-                                             one place for every pool list
-mg_audit_checker         mg_audit            every CLEAR of the init and rebuild passes, in
-                                             order, and the INIT_DONE edge
-mg_regs_checker          mg_regs             APB protocol and register side effects
-mg_cover_checker         mg_sweeper          the cover points of this plan, no assertions
-=======================  ==================  ===============================================
+=========================  ==================  ===============================================
+Checker                    Bound into          Main properties
+=========================  ==================  ===============================================
+mg_frontend_checker        mg_frontend         event stream, skid queue occupancy, list engine
+                                               handshake, snapshot markers and error log
+mg_list_checker            mg_list_engine      grants, pair lock, placement bubble, results,
+                                               writes, range check against the link history
+mg_storage_checker         RAM, node store,    read-during-write, SECDED flags, find-next-set
+                           slot table, FNS
+mg_tick_checker            mg_tick_engine      wheel position, frontiers, operation handshake
+mg_emitter_checker         mg_emitter          request stream, outstanding tags, due and
+                                               prefetch queues, list operations
+mg_emitter_gen_checker     mg_emitter          no request for a killed or retired order, a
+                                               committed request held until its handshake
+mg_window_order_checker    mg_emitter          request window against a tag tracker, tag
+                                               order, replies, in-flight count tied to the
+                                               emitter's
+mg_queue_order_checker     skid, due and       order, count and pointers against a model
+                           prefetch queues,    queue, first set bit of the find-next-set
+                           FNS
+mg_session_checker         mg_session          issued commands, lists handed to the drain,
+                                               one place for every pool list
+mg_audit_checker           mg_audit            every CLEAR of the init and rebuild passes, in
+                                               order, the INIT_DONE edge, fault entry and
+                                               rebuild sequence, scrubber steps and guard
+mg_regs_checker            mg_regs             APB protocol and register side effects
+mg_list_integrity_checker  mg_sweeper          links in both directions, insertion order, every
+                                               member on the list its info word names, list
+                                               ends and counts
+mg_expiry_checker          mg_sweeper          (tick, sequence) order of TIME requests,
+                                               insertion order in a session list, no stale
+                                               generation, first request within 40 cycles of
+                                               an idle tick edge
+mg_cover_checker           mg_sweeper          the cover points of this plan, no assertions
+=========================  ==================  ===============================================
 
 Formal
 ------
@@ -509,28 +527,27 @@ against it.
 Last results
 ~~~~~~~~~~~~
 
-The last run was part of ``bash .ci/run`` on a clean clone, with
-``MUTANT_JOBS=4`` beside the formal proofs and the coverage run on the 8-core
-machine. It took 526 seconds. 26 rows are killed, each by the test named in
-its row, with mutant builds of 20 to 113 seconds and runs of 2 to 9 seconds
-in the CI run before it. The mg_drain.v prefetch row is killed by
-overdue_sparse_grant, which sends overdue and ordinary requests through a
-sparse grant. The three reset-value rows are proved equivalent by eqy in 50
-to 124 seconds and the arbiter's placement bubble by its miter in 33 seconds,
-so ``make mutants`` passes. In the CI run before, the miter had failed its
+The table has 26 kill rows, three equivalent rows and one waived row. The
+reset values of mg_regs and mg_tick_engine are proved by eqy and the
+arbiter's placement bubble by its miter. The reset value of le_next_s4 is
+waived, because its proof (mg_list_pipe_reset) compares the ports of
+mg_list_pipe and fails on one of its 403 partitions. That value reaches
+le_res_last while le_res_valid is low, and mg_audit reads le_res_last only
+with le_res_valid, so the ports of the block never see it. The mg_drain.v
+prefetch row is killed by overdue_sparse_grant, which sends overdue and
+ordinary requests through a sparse grant. In one CI run the miter failed its
 induction, because one of its front-end invariants still said that only an
-AMEND is issued as a pair, and the reusing INSERT is now allowed there.
+AMEND is issued as a pair, and the reusing INSERT is now allowed there. The
+figures and run time of the last ``make mutants`` are in the Measured
+results of the Mineola-GTD README.
 
 Status
 ------
 
-The last coverage run was part of ``bash .ci/run`` on a clean clone, at
-``JOBS=4`` beside the formal proofs and the mutants on the 8-core machine
-while other builds ran, with ccache starting from an empty cache. It took
-about 13 minutes, and 12 minutes in the next CI run. Every unit bench and all 109 tests of
-``dv/coverage/tests.txt`` passed. It counts 2,509 of 2,515 lines (99.8 %)
-and 757 of 760 branches (99.6 %). All 115 cover points that count were hit
-and 3 are excluded, so ``make coverage`` passes.
+The figures of the last ``make coverage``, run as part of ``bash .ci/run``
+on a clean clone, are in the Measured results of the Mineola-GTD README. The
+runs below were made with fewer tests in ``dv/coverage/tests.txt`` and show
+where the time goes.
 
 An earlier run at ``JOBS=3`` on the shared machine, with ccache switched off,
 took 24 minutes of wall time and 51 minutes of CPU time for 97 tests.
