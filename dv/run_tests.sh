@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Runs the top-level tests of dv/tests/list.txt in parallel and prints the totals.
-# A line is "name seed [xfail]". A test marked xfail is a listed known issue:
-# it is run and reported, and does not fail the run.
+# Top-level tests of a test list, run in parallel
 set -u
 bin="$1"
 list="$2"
@@ -11,11 +9,11 @@ times="$(dirname "$0")/tests/durations.txt"
 durations="${DURATIONS:-$times}"
 mkdir -p "$logdir"
 
-# Wall-clock limit of each test: four times its seconds in dv/tests/durations.txt,
-# at least 300 s. Those seconds come from an 8-core machine, so the limit grows
-# by 8 / nproc on a smaller one. TEST_LIMIT gives one limit in seconds for every
-# test instead. The limits always come from the recorded seconds, also when
-# DURATIONS switches the ordering off.
+# A test may take four times its seconds in dv/tests/durations.txt, and at
+# least 300 s. Those seconds come from an 8-core machine, so the limit grows by
+# 8 / nproc on a smaller one. TEST_LIMIT sets one limit for every test. The
+# limits come from the recorded seconds even when DURATIONS turns the ordering
+# off.
 scale=$(awk -v cores="$(nproc)" 'BEGIN { print (cores < 8 ? 8 / cores : 1) }')
 
 run_one() {
@@ -54,6 +52,7 @@ grep -v '^#' "$list" | awk 'NF {print $1, $2}' |
   sort -k1,1gr -k2,2n | cut -d' ' -f3- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one || true
 
+# verdicts, from lines of "name seed [xfail]"
 passed=0
 failed=0
 known=0
@@ -82,6 +81,9 @@ while read -r name seed flag; do
   else
     reason=$(grep -m1 '^FAIL\|Assertion failed' "$log" || tail -n 1 "$log")
   fi
+
+  # An xfail test is a listed known issue. It is reported but does not fail
+  # the run.
   if [ "${flag:-}" = "xfail" ]; then
     known=$((known + 1))
     echo "KNOWN-FAIL $name $seed: $reason"
