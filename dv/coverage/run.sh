@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Coverage run of the unit benches and the top-level tests, then the report
-# Usage: run.sh BUILD_DIR [all | tests | report | units [NAME...]]
+# Coverage of the unit benches and the top-level tests
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cov=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -10,9 +9,8 @@ jobs="${JOBS:-2}"
 tests="${MG_COV_TESTS:-$root/dv/coverage/tests.txt}"
 status=0
 
-# The unit benches build and run beside the testbench build, with half the
-# jobs each. The tests then take every job, and the unit benches' last runs
-# overlap them.
+# Job split. The unit benches run beside the testbench build with half the
+# jobs each, and the tests then take every job while the last benches finish.
 unit_jobs=$(((jobs + 1) / 2))
 tb_jobs=$((jobs - unit_jobs > 0 ? jobs - unit_jobs : 1))
 
@@ -75,7 +73,8 @@ run_tests() {
   data="$cov/data/tests"
   rm -rf "$data" && mkdir -p "$data"
   echo "coverage: top-level testbench"
-  # make does not see the coverage build files, so a change there forces a new build.
+  # make does not see the coverage build files, so a change there forces a
+  # new build.
   if [ -e "$cov/tb/Vmg_sweeper" ] && [ -n "$(find "${build_inputs[@]}" -newer "$cov/tb/Vmg_sweeper")" ]; then
     rm -f "$cov/tb/Vmg_sweeper"
   fi
@@ -104,6 +103,7 @@ run_tests() {
   done <"$tests"
 }
 
+# stages
 case "$stage" in
   units) unit_jobs=$jobs; run_units "$@" || status=1 ;;
   tests) tb_jobs=$jobs; run_tests ;;
@@ -117,6 +117,7 @@ case "$stage" in
   *) echo "usage: run.sh BUILD_DIR [all | tests | report | units [NAME...]]"; exit 2 ;;
 esac
 
+# report
 python3 "$root/dv/coverage/report.py" --root "$root" --build "$cov" \
   --exclusions "$root/dv/coverage/exclusions" "$cov"/data/*/ || status=1
 
