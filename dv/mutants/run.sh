@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
 # Mutant runs, each row planted in its own copy of the RTL
-# Usage: run.sh BUILD_DIR [TABLE]    run every row, MUTANT_JOBS at a time
-#        run.sh one BUILD_DIR TABLE N  run row N of the table alone
-#        run.sh draw                 draw the candidate lines for a new table
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 
@@ -136,8 +133,7 @@ prove() {
   fi
 }
 
-# One mutant: copy, plant, then build and run the test, prove the
-# equivalence or pass over the row, as its verdict says. Prints one line.
+# One row of the table, judged as its verdict says, in one output line
 one() {
   local build="$1" table="$2" number="$3"
   local id file line old new test seed verdict
@@ -224,6 +220,7 @@ one() {
   fi
 }
 
+# draw, one row (one BUILD_DIR TABLE N) or every row (BUILD_DIR [TABLE])
 if [ "${1:-}" = draw ]; then
   draw
   exit 0
@@ -241,8 +238,7 @@ table="${2:-$root/dv/mutants/mutants.tsv}"
 results="$build/results.txt"
 start=$SECONDS
 
-# Table checks: seven fields, a verdict with its script or reason, and a
-# test of the registry for every row that must be killed
+# table checks
 rows "$table" >"$build/rows.tsv"
 total=$(wc -l <"$build/rows.tsv")
 if [ "$total" -eq 0 ]; then
