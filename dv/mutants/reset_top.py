@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-# Writes the top of a reset-value proof: the module behind its own power-on reset
+# Top of a reset-value proof, with the module behind a power-on reset of its own
+
 import argparse
 import json
 import re
