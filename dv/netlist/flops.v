@@ -1,12 +1,10 @@
 // Flop cells of the ASAP7 netlist for Verilator
-//
-// We replace the platform's flop models, which are built on table primitives,
-// because Verilator 5.052 gets DFFASRHQNx1 wrong. A flop fed by another one
-// through a gate can take the new value on the same edge, so a two-flop reset
-// synchronizer releases on the first edge. These models behave as the
-// platform's do in Icarus. Any other flop cell in the netlist stays unresolved,
-// so the build fails instead of taking a model nobody checked.
 
+// These replace the platform's table-primitive models, which Verilator 5.052
+// gets wrong for DFFASRHQNx1 (a flop fed through a gate by another one takes
+// its new value on the same edge). They behave as the platform's models do in
+// Icarus. Other flop cells are left out on purpose, so that an unchecked cell
+// fails the build.
 module DFFHQx4_ASAP7_75t_R (
     Q,
     D,

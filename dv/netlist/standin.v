@@ -1,12 +1,4 @@
-// Stand-in arrays that let the top-level testbench compile on a netlist
-//
-// The testbench reads and plants RAM words, and clears checker state, through
-// the hierarchy of the RTL, which a flat netlist does not have. We bind
-// arrays of the same names and depths into the netlist's top so that the
-// testbench links. They are connected to nothing, so a test that peeks,
-// pokes or plants a word is meaningless here, and the netlist run takes only
-// tests that do none of these. NETLIST_NODE_AW must give the NODE_AW the
-// netlist was synthesized with.
+// Stand-in arrays that let the top-level testbench link on a netlist
 
 module mg_standin_array #(
     parameter WIDTH = 1,
@@ -107,6 +99,11 @@ module mg_standin_integrity_checker;
   reg planted  /* verilator public_flat_rw */;
 endmodule
 
+// The testbench reaches RAM words and checker state through the RTL
+// hierarchy, which a flat netlist does not have. These arrays only carry the
+// same names and depths and are connected to nothing, so a test that reads or
+// plants a word cannot run on the netlist. NETLIST_NODE_AW must equal the
+// NODE_AW the netlist was synthesized with.
 bind mg_sweeper mg_standin_node_store u_node_store ();
 bind mg_sweeper mg_standin_slot_table u_slot_table ();
 bind mg_sweeper mg_standin_list_engine u_list_engine ();

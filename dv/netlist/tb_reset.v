@@ -18,9 +18,8 @@ module tb_reset;
   `include "mg_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // rst_n is held low for RESET_CYCLES and the outputs are checked on every
-  // falling edge from the release on. The run covers the clear pass of the
-  // node RAMs (2^NODE_AW cycles) and some idle cycles after it.
+  // The run covers the clear pass of the node RAMs (2^NODE_AW cycles) and
+  // some idle cycles after it.
   localparam RESET_CYCLES = 16;
   localparam RUN_CYCLES = (1 << NODE_AW) + 500;
 
