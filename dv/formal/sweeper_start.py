@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the input traces that take mg_sweeper from reset to the start states
-of sweeper.sby, as Yosys witness files for sim -r."""
+"""Input traces from reset to the start states of sweeper.sby, for sim -r."""
 
 PORTS = [
     ("rst_n", 1),
@@ -81,31 +80,35 @@ def insert(handle, order_class, expiry=0):
 
 
 def filing(orders):
-    """Reset and the init pass, CTRL.ENABLE in the cycle INIT_DONE rises, the
-    INSERTs back to back with time_ns at 0, and 80 idle cycles that file
-    every order and leave more than 64 cycles since the last event."""
     steps = [idle() for _ in range(INIT_STEP)]
     steps[0]["rst_n"] = 0
+
+    # CTRL.ENABLE in the cycle INIT_DONE rises
     for phase in range(3):
         steps.append(idle(apb_psel=1, apb_penable=int(phase > 0), apb_pwrite=1,
                           apb_paddr=REG_CTRL, apb_pwdata=1))
+
     for handle, order_class, expiry in orders:
         steps += insert(handle, order_class, expiry)
+
+    # 80 idle cycles file every order and leave more than 64 since the last
+    # event
     steps += [idle() for _ in range(80)]
     return steps
 
 
-# Idle: handles 0 and 1 for tick 1, handle 2 for tick 2 and handles 3 and 4
-# as DAY orders of bucket 0, with cur and now_tick at 0, so the first tick
-# edge of the proof can start a latency measurement
+# Idle start. Handles 0 and 1 are for tick 1, handle 2 for tick 2 and
+# handles 3 and 4 are DAY orders of bucket 0. cur and now_tick stay at 0, so
+# the first tick edge of the proof can start a latency measurement.
 five = [(0, CLASS_TIME, 1 * MS), (1, CLASS_TIME, 1 * MS), (2, CLASS_TIME, 2 * MS),
         (3, CLASS_DAY, 0), (4, CLASS_DAY, 0)]
 write("sweeper_start.yw", filing(five))
 
-# Ticks: handle 5 joins handle 2 in tick 2. time_ns goes to 2 ms with TREADY
-# high, the two requests of tick 1 are sent and left unanswered, and the trace
-# stops just before the request of handle 2 rises. The CANCEL of handle 2 is
-# timed so that its kill comes in the cycle after that request is committed.
+# Ticks start. Handle 5 joins handle 2 in tick 2. time_ns goes to 2 ms with
+# TREADY high, the two requests of tick 1 are sent and left unanswered, and the
+# trace stops just before the request of handle 2 rises. The CANCEL of
+# handle 2 is timed so that its kill comes in the cycle after that request is
+# committed.
 ticks = filing(five[:3] + [(5, CLASS_TIME, 2 * MS)] + five[3:])
 while len(ticks) < TICKS_LENGTH:
     ticks.append(idle(time_ns=2 * MS, m_exp_tready=1))
@@ -113,9 +116,10 @@ ticks[TICKS_CANCEL:TICKS_CANCEL + 2] = event(OPC_CANCEL | 2 << 8, 0, time_ns=2 *
                                              m_exp_tready=1)
 write("sweeper_ticks.yw", ticks)
 
-# Close: the two DAY orders alone, so that no TIME list can become due in the
-# proof. A CLOSE of bucket 0 with close time 0 is late, so its list is due at
-# once, and the trace stops just before the request of handle 3 rises.
+# Close start. The two DAY orders are filed alone, so that no TIME list can
+# become due in the proof. A CLOSE of bucket 0 with close time 0 is late, so
+# its list is due at once, and the trace stops just before the request of
+# handle 3 rises.
 close = filing(five[3:])
 close += event(OPC_CLOSE, 0, m_exp_tready=1)
 while len(close) < CLOSE_LENGTH:
