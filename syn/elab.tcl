@@ -1,5 +1,4 @@
-# Elaboration check: reads the whole design and fails on any latch,
-# combinational loop, undriven or multiply driven net.
+# Elaboration check of the whole design in Yosys
 
 set config $::env(ELAB_CONFIG)
 set files [split [string trim [read [open $::env(ELAB_FILES)]]] "\n"]
@@ -8,6 +7,7 @@ if {[info exists ::env(ELAB_LIBS)] && $::env(ELAB_LIBS) ne ""} {
   set libs [split [string trim [read [open $::env(ELAB_LIBS)]]] "\n"]
 }
 
+# parameter sets
 switch $config {
   full {
     set params {}
@@ -23,6 +23,7 @@ switch $config {
   }
 }
 
+# elaboration
 yosys read_verilog -sv -Irtl/include {*}$files
 if {[llength $libs] > 0} {
   yosys read_verilog -lib {*}$libs
@@ -32,9 +33,9 @@ yosys proc
 yosys flatten
 yosys opt_clean
 
-# Latches of any kind are unintended in this design
+# no latches
 yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
 
-# Undriven, multiply driven and loops
+# no undriven or multiply driven nets, no loops
 yosys check -assert
 puts "elab $config: clean"
