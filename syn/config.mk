@@ -19,9 +19,9 @@ MG_FULL_PARAMS = NODE_AW 16 L0_BITS 8 L1_BITS 6 L2_BITS 6 L3_BITS 6 POOL_BITS 6 
 
 # Reductions, where a later value wins as in a Tcl dict
 # The full-size node arrays tile into 1,024 macros, so the node store is laid
-# out at NODE_AW=10 with 12 of them. The front end is mostly fixed-width logic
-# (38,082 cells even at the formal sizes), and halving its sessions and dates
-# is the least that takes it below 40,000 cells.
+# out at NODE_AW=10 with 12 of them. The front end is mostly fixed-width logic,
+# and halving its sessions and dates is the least that takes it below 40,000
+# cells.
 MG_REDUCED_node_store = NODE_AW 10
 MG_REDUCED_frontend = SESS_BITS 2 DATE_BITS 4
 
@@ -95,11 +95,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# The floorplan step only removes the synthesis buffers and does not repair
-# timing. Its internal reset is still one unbuffered net to every flop there,
-# and the tens of nanoseconds of recovery slack on it kept repair_timing busy
-# on a path that placement buffers anyway. Timing is repaired after placement,
-# after clock tree synthesis and after global routing.
+# The floorplan step only removes the synthesis buffers and skips its timing
+# repair. The internal reset is still one unbuffered net there, and its tens of
+# nanoseconds of recovery slack kept repair_timing busy on a net that placement
+# buffers anyway. Timing is repaired after placement, clock tree synthesis and
+# global routing.
 export REMOVE_ABC_BUFFERS = 1
 
 # Detailed placement may move a cell far enough to leave the short rows

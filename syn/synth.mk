@@ -78,9 +78,8 @@ pnr:
 pnr-queue-%:
 	@$(MAKE) --no-print-directory pnr-unit-$* || touch $(PNR_DIR)/failed-$(PNR_UNIT)/$*
 
-# The front end and the emitter should each need about 12 GB to route, going
-# by the session's 4.3 GB for 14,074 cells, so the emitter waits for the front
-# end instead of running beside it.
+# The front end and the emitter are each expected to need about 12 GB to
+# route, so the emitter waits for the front end instead of running beside it.
 ifeq ($(PNR_UNIT),all)
 pnr-queue-emitter: pnr-queue-frontend
 endif
