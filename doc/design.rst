@@ -10,8 +10,8 @@ cycle. Ordering, exclusive ownership and forwarding are therefore solved once,
 in one place, and every other unit is a sequencer that asks the pipeline for
 operations.
 
-This document is for a designer joining the block. What the block does at its
-ports is in the interface specification. Here we explain how it does it.
+The interface specification gives what the block does at its ports and
+registers. Here we explain how it does it.
 
 Units
 -----
@@ -149,14 +149,6 @@ mg_list_write_record the S6 write and the retired record behind it. A stage
 register carries its stage in its name, so the node of the operation at S4 is
 le_node_s4.
 
-The emitter compares the node of every POP result with each window and
-flight entry and writes it into the prefetch queue, a fan-out that put
-le_node_s5 at the start of the worst path of the full-size synthesis. mg_list_pipe therefore keeps a second copy,
-le_em_node_s5, for those comparators (the port le_res_em_node). It loads only
-for an emitter operation, which is the only result the emitter reads it
-with, and because of that enable synthesis cannot merge it back into
-le_node_s5.
-
 ==========  ================================  =================================  ======================
 Operation   Requested by                      Node words written                 Entry written
 ==========  ================================  =================================  ======================
@@ -203,13 +195,21 @@ and the arbiter never grants the front end in the cycle right after such an
 operation, so the placement it issues is always current. List contents
 change at S6.
 
+The emitter compares the node of every POP result with each window and flight
+entry and writes it into the prefetch queue, a fan-out that put le_node_s5 at
+the start of the worst path of the full-size synthesis. mg_list_pipe therefore
+keeps a second copy, le_em_node_s5, for those comparators (the port
+le_res_em_node). It loads only for an emitter operation, which is the only
+result the emitter reads it with, and because of that enable synthesis cannot
+merge it back into le_node_s5.
+
 Forwarding
 ~~~~~~~~~~
 
 Every read of a node word or list entry is corrected with the writes of all
 older operations still in flight, including a write that lands at the same
 clock edge as the read, because the RAMs return the old word on a collision.
-We forward from two places only: the write at S6 and a one-entry record of the
+We forward from two places only, the write at S6 and a one-entry record of the
 write that left S6 in the previous cycle.
 
 =================  =============================================
@@ -224,10 +224,10 @@ S5 (entry)         S6
 An operation issued at distance d behind an older one sees that one's write at
 stage 7-d, so every distance from 1 to 5 is covered and distance 6 or more is
 already in the RAM. Node words are final only at S5, which is why a LINK's old
-tail and an UNLINK's neighbours are chosen in execute. For example, INSERT n
-at the tail t of a list followed one cycle later by CANCEL t: the cancel reads
-t with no next, and at its S5 it sees the LINK's write t.next = n at S6, so it
-links n behind t's previous node instead of losing it.
+tail and an UNLINK's neighbours are chosen in execute. For example, take
+INSERT n at the tail t of a list followed one cycle later by CANCEL t. The
+cancel reads t with no next, and at its S5 it sees the LINK's write t.next = n
+at S6, so it links n behind t's previous node instead of losing it.
 
 When a forwarded info word moves an operation's node to another list (a MOVE
 or LINK of that node just ahead of an UNLINK), the operation's list becomes
@@ -320,15 +320,15 @@ every slot, so ticks and drains wait until it eases, and no event is lost.
 In-flight link scoreboard
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A decision that a list is empty is taken from the occupancy bitmaps, which
-see a LINK only after its S6. The scoreboard keeps the target of every LINK
-and MOVE issued in the 15 cycles before the current one (a MOVE's destination
-is a wildcard for its level for two cycles, until S2 finds it). A TICK that skips empty level 0 slots, an
-ADVANCE that moves a frontier over an empty slot and a cascade CHECKIN carry a
-range of lists, and the arbiter refuses them while the scoreboard holds a
-target in that range. The find-next-set result that a TICK relies on must be
-no older than eight cycles when the TICK issues, so the scoreboard covers
-every link that the bitmap could have missed.
+A decision that a list is empty is taken from the occupancy bitmaps, which see
+a LINK only after its S6. The scoreboard keeps the target of every LINK and
+MOVE issued in the 15 cycles before the current one (a MOVE's destination is a
+wildcard for its level for two cycles, until S2 finds it). A TICK that skips
+empty level 0 slots, an ADVANCE that moves a frontier over an empty slot and a
+cascade CHECKIN carry a range of lists, and the arbiter refuses them while the
+scoreboard holds a target in that range. The find-next-set result that a TICK
+relies on must be no older than eight cycles when the TICK issues, so the
+scoreboard covers every link that the bitmap could have missed.
 
 Front end
 ---------
@@ -384,13 +384,13 @@ FILL and AMEND are rejected with RECOVERING there.
 Settle pulses
 ~~~~~~~~~~~~~
 
-The emitter holds a stale-reject until every event whose last beat came
-with the reply or earlier has taken effect, so the front end tells it when
-that is. fe_evt_settled pulses once for every TLAST beat, in order, after
-the beat's event has taken effect: its operations have passed S5, or it was
-rejected, found stale or was a framing error. The beat that ends a framing
-discard has no event of its own and settles behind the framing error before
-it.
+The emitter holds a stale-reject until every event whose last beat came with
+the reply or earlier has taken effect, so the front end tells it when that is.
+fe_evt_settled pulses once for every TLAST beat, in order, after the beat's
+event has taken effect, which means that its operations have passed S5 or that
+it was rejected, found stale or was a framing error. The beat that ends a
+framing discard has no event of its own and settles behind the framing error
+before it.
 
 Every event carries the number of TLAST beats that arrived before it. The
 oldest event that has not taken effect is the head of the pending results
@@ -450,9 +450,9 @@ cascade and the close queue see a registered copy of the grant one cycle
 later, and launch their next step from there. The list engine's results and
 the emitter's level 0 flags are registered on entry too. So a sequencer never
 loads an operation in the cycle of a grant, and the engine is granted at most
-every other cycle. The cascade decides its next MOVE from the counts
-as they stand after the grant it takes in, so MOVEs on one source still issue
-two cycles apart.
+every other cycle. The cascade decides its next MOVE from the counts as they
+stand after the grant it takes in, so MOVEs on one source still issue two
+cycles apart.
 
 Close queue
 ~~~~~~~~~~~
@@ -486,8 +486,10 @@ and a rebuild, and the waiting closes are pushed in order after SNAP_END.
 For example, with cur at 1,000, now_tick at 2,000, a CLOSE for 1,950 and
 orders at 1,001, 1,500, 1,949, 1,950, 1,951 and 1,990, the TICKs push the
 slots of 1,001, 1,500, 1,949 and 1,950 and stop there, the PUSH follows, and
-the TICKs then push 1,951 and 1,990. A late CLOSE waits behind a waiting one, and otherwise its PUSH is
-granted 6 cycles after the issue when the list engine is idle.
+the TICKs then push 1,951 and 1,990.
+
+A late CLOSE waits behind a waiting one. Otherwise its PUSH is granted 6
+cycles after the issue when the list engine is idle.
 
 Cascades
 ~~~~~~~~
@@ -622,26 +624,28 @@ A write therefore takes effect at the end of the first access cycle, as if it
 had been decoded from the ports, and the ports reach nothing but flops.
 
 A read is decoded in the first access cycle from the flopped address, and the
-read mux output and the unmapped-address error are registered into
-apb_prdata and apb_pslverr for the second access cycle. apb_pready is a flop
-set by the first access cycle, so every APB output leaves a flop and the mux
-has a whole cycle. Driven straight to the port, the mux would get only what
-the clock insertion delay and the output delay leave of the cycle, which is
-not enough after clock tree synthesis. IRQ_STATUS is read as it is in
-the first access cycle, which is the value irq is registered from in the same
-cycle, so in the second access cycle software never sees irq disagree with
-the status it reads. A write of IRQ_STATUS clears its bits at the end of the
-first access cycle, so the next read already sees them clear.
+read mux output and the unmapped-address error are registered into apb_prdata
+and apb_pslverr for the second access cycle. apb_pready is a flop set by the
+first access cycle, so every APB output leaves a flop and the mux has a whole
+cycle. Driven straight to the port, the mux would get only what the clock
+insertion delay and the output delay leave of the cycle, which is not enough
+after clock tree synthesis. IRQ_STATUS is read as it is in the first access
+cycle, which is the value irq is registered from in the same cycle, so in the
+second access cycle software never sees irq disagree with the status it reads.
+A write of IRQ_STATUS clears its bits at the end of the first access cycle, so
+the next read already sees them clear.
 
 The counter increments and COUNTER_CLEAR are registered ahead of the 32-bit
 adders. A count therefore lands one cycle late. The counters clear at the end
 of the cycle after the first access cycle of the write, and the next read
 samples three cycles after that access cycle at the earliest, so no read can
 see a counter that is about to clear. DATE goes to the session manager at
-the end of the first access cycle, and only before the first enable. The error log is a 16-entry FIFO fed by the front
-end's log buffer, and a write of ERRLOG_POP removes its head. The log buffer registers its
-rejects, which come late from S5, and writes them a cycle later in the same
-order. Its room check counts the registered entries as well.
+the end of the first access cycle, and only before the first enable.
+
+The error log is a 16-entry FIFO fed by the front end's log buffer, and a
+write of ERRLOG_POP removes its head. The log buffer registers its rejects,
+which come late from S5, and writes them a cycle later in the same order.
+Its room check counts the registered entries as well.
 
 Expiry emitter
 --------------
@@ -671,10 +675,11 @@ cycles apart and checks the list back in when a restart finds it empty. The
 first POP is loaded straight from the CHECKOUT result, before its count has
 been looked at, so the first request of an idle block follows its due push
 within 14 cycles. A POP on an empty list only returns a mismatch, and the
-restart that follows loads the CHECKIN. Every later POP is chained, which means the
-list engine takes its node from the raw next pointer of the POP before it. The
-sequencer counts the POPs it still expects from the list's count and restarts
-from the reported head after a mismatch or once the count is used up.
+restart that follows loads the CHECKIN. Every later POP is chained, which
+means the list engine takes its node from the raw next pointer of the POP
+before it. The sequencer counts the POPs it still expects from the list's
+count and restarts from the reported head after a mismatch or once the count
+is used up.
 
 The prefetch queue has four entries and the request register counts as a
 fifth credit. A POP is loaded only while POPs in flight, prefetched orders and
@@ -778,22 +783,22 @@ has reached it, one per cycle. With nothing held and every beat settled it
 closes at once.
 
 For example, an AMEND that waits behind 15 queued events while its
-stale-reject arrives in the cycle of its last beat is applied first, marks
-the window entry amended and refiles the order. The stale-reject then closes
-the entry without an UNLINK, and the order stays filed under its new expiry.
-A held entry stays live for the liveness lookup of the events ahead of the
+stale-reject arrives in the cycle of its last beat is applied first, marks the
+window entry amended and refiles the order. The stale-reject then closes the
+entry without an UNLINK, and the order stays filed under its new expiry. A
+held entry stays live for the liveness lookup of the events ahead of the
 reply, and a second reply for its tag is a protocol error. An event whose last
 beat came after the reply must find the order gone, but its operation can
-reach S5 before the events ahead of it have settled. Each held entry
-therefore keeps its target as well, and the window follows the arrival count
-of every front-end grant down to S4 (the pipeline never stalls, so that is
-four cycles after the grant). There it compares the count with the target of
-every held entry and registers the result, and the lookup at S5 ignores the
-held entries that the operation comes after. For example, the second request
-of an amended order is stale-rejected while 15 AMENDs ahead of it still wait,
-and the book reuses the handle in the next event. The INSERT reaches S5
-right behind the last AMEND, a few cycles before the settle pulses release
-the stale-reject, and links the handle. SNAP_BEGIN empties the FIFO with the window.
+reach S5 before the events ahead of it have settled. Each held entry therefore
+keeps its target as well, and the window follows the arrival count of every
+front-end grant down to S4 (the pipeline never stalls, so that is four cycles
+after the grant). There it compares the count with the target of every held
+entry and registers the result, and the lookup at S5 ignores the held entries
+that the operation comes after. For example, the second request of an amended
+order is stale-rejected while 15 AMENDs ahead of it still wait, and the book
+reuses the handle in the next event. The INSERT reaches S5 right behind the
+last AMEND, a few cycles before the settle pulses release the stale-reject,
+and links the handle. SNAP_BEGIN empties the FIFO with the window.
 
 An accept of an amended entry deletes the order at the book, but its refiled
 copy can already have been popped, or be popped before the UNLINK that the
@@ -856,12 +861,12 @@ Audit and recovery
 After reset the audit unit issues one CLEAR per cycle for every node and list
 while the arbiter grants nothing else, then reports INIT_DONE once the
 pipeline is empty and the time tracker says that now_tick has converged (a
-pass of the tracker found no step to take). At NODE_AW=4 the clear pass is
-much shorter than the tracker's convergence after reset, so there the wait
-for the tracker decides. The unit counts nodes and lists with separate
-wrapping counters and runs max(2^NODE_AW, 512) CLEARs. An operation that meets an uncorrectable
-word writes nothing and returns a fault result, and the audit unit puts the
-block in FAULT and records the cause in FAULT_INFO.
+pass of the tracker found no step to take). The unit counts nodes and lists
+with separate wrapping counters and runs max(2^NODE_AW, 512) CLEARs. At
+NODE_AW=4 the clear pass is much shorter than the tracker's convergence after
+reset, so there the wait for the tracker decides. An operation that meets an
+uncorrectable word writes nothing and returns a fault result, and the audit
+unit puts the block in FAULT and records the cause in FAULT_INFO.
 
 Scrubber
 ~~~~~~~~
@@ -1102,20 +1107,21 @@ SNAP      snapshot records linked                     SNAP_END
 The clear pass starts only once the operations that were in flight at the
 fault have left the pipeline, and READY waits likewise for the last CLEAR. A
 CLEAR reads the words of its node and entry but uses none of them, so a
-double-bit error in a word it clears never faults the pass again.
-While the audit unit waits for the pipeline in FLUSH or SETTLE
-(au_pipe_wait), the front end holds its CLOSE or ROLL back, so a book that
-sends them without pause cannot keep the pipeline busy, and each wait ends
-within the seven pipeline stages. During the pass a CLOSE or ROLL wins its
-slot and delays the pass by one cycle. A CLEAR of a checked-out list frees its
-register, so the emitter's and the cascade's lists are released as well. The
-arbiter grants only the audit unit and the front end's CLOSE and ROLL through
-FAULT, CLEAR and READY, because those two change only the session registers
-and the close queue, which the rebuild keeps. The one exception is the LINK
-half of a pair whose UNLINK half was granted in the cycle before the hold
-rose, which is granted in the first FAULT cycle so that the op register is
-freed for the events behind it. In SNAP it grants the front end
-again, so the snapshot records are linked at the normal event rate. A fault in any of these states returns to FAULT.
+double-bit error in a word it clears never faults the pass again. While the
+audit unit waits for the pipeline in FLUSH or SETTLE (au_pipe_wait), the front
+end holds its CLOSE or ROLL back, so a book that sends them without pause
+cannot keep the pipeline busy, and each wait ends within the seven pipeline
+stages. During the pass a CLOSE or ROLL wins its slot and delays the pass by
+one cycle. A CLEAR of a checked-out list frees its register, so the emitter's
+and the cascade's lists are released as well. The arbiter grants only the
+audit unit and the front end's CLOSE and ROLL through FAULT, CLEAR and READY,
+because those two change only the session registers and the close queue, which
+the rebuild keeps. The one exception is the LINK half of a pair whose UNLINK
+half was granted in the cycle before the hold rose, which is granted in the
+first FAULT cycle so that the operation register is freed for the events
+behind it. In SNAP it grants the front end again, so the snapshot records are
+linked at the normal event rate. A fault in any of these states returns to
+FAULT.
 
 The audit unit gives the tick engine and the emitter a separate defer signal
 (au_defer), which is high from the fault until SNAP_END. While it is high they
@@ -1124,9 +1130,8 @@ frontiers, DATE, the bucket states, the close queue and the due queue are
 kept. The emitter rewinds the due queue to the oldest list that has not
 retired, so every list whose orders were taken off but not committed is back
 in its place, and SNAP_BEGIN drops its prefetch queue, request register and
-window. When the
-defer signal falls, both units restart from the frontiers and the head of the
-due queue, and the deferred ticks are processed in order.
+window. When the defer signal falls, both units restart from the frontiers and
+the head of the due queue, and the deferred ticks are processed in order.
 
 Every snapshot record is filed where its order was at the fault.
 
@@ -1138,20 +1143,20 @@ Every snapshot record is filed where its order was at the fault.
 - A GTD record for a future date joins the list of its date.
 - A DAY record, and a GTD record for a date at or before D, are filed by the
   bucket and date they carry against the bucket history of the session
-  manager: the bucket's current list, its previous list while that list is
-  waiting, or the overdue list (see the session section).
+  manager. Such a record joins the bucket's current list, its previous list
+  while that list is waiting, or the overdue list (see Bucket history).
 
 Records are checked like an INSERT (HANDLE_RANGE, CLASS, PAST_HORIZON,
 DATE_RANGE, then HANDLE_LIVE in the pipeline), but never for ELAPSED or
 SESSION_CLOSED. At SNAP_BEGIN the session manager takes one list from the free
 FIFO as the overdue list. If the FIFO is empty there is none, and a record
 that would need it is rejected with SNAP_MISPLACED, which is checked after
-DATE_RANGE. At SNAP_END the emitter
-pushes the overdue list onto the front of the due queue, which reserves an
-entry for it, and later returns it to the pool like any drained pool list.
-Its requests carry the overdue bit. The emitter keeps a single overdue flag
-for the prefetch queue, so it checks out a list only when the queue is empty
-or holds orders of the same kind (overdue or not).
+DATE_RANGE. At SNAP_END the emitter pushes the overdue list onto the front of
+the due queue, which reserves an entry for it, and later returns it to the
+pool like any drained pool list. Its requests carry the overdue bit. The
+emitter keeps a single overdue flag for the prefetch queue, so it checks out a
+list only when the queue is empty or holds orders of the same kind (overdue or
+not).
 
 For example, take a fault while tick 1,000 is on the due queue and cur is
 1,003. A record for tick 1,000 is linked back into level 0 slot 232 and is
