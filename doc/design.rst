@@ -1107,21 +1107,22 @@ SNAP      snapshot records linked                     SNAP_END
 The clear pass starts only once the operations that were in flight at the
 fault have left the pipeline, and READY waits likewise for the last CLEAR. A
 CLEAR reads the words of its node and entry but uses none of them, so a
-double-bit error in a word it clears never faults the pass again. While the
-audit unit waits for the pipeline in FLUSH or SETTLE (au_pipe_wait), the front
-end holds its CLOSE or ROLL back, so a book that sends them without pause
-cannot keep the pipeline busy, and each wait ends within the seven pipeline
-stages. During the pass a CLOSE or ROLL wins its slot and delays the pass by
-one cycle. A CLEAR of a checked-out list frees its register, so the emitter's
-and the cascade's lists are released as well. The arbiter grants only the
-audit unit and the front end's CLOSE and ROLL through FAULT, CLEAR and READY,
-because those two change only the session registers and the close queue, which
-the rebuild keeps. The one exception is the LINK half of a pair whose UNLINK
-half was granted in the cycle before the hold rose, which is granted in the
-first FAULT cycle so that the operation register is freed for the events
-behind it. In SNAP it grants the front end again, so the snapshot records are
-linked at the normal event rate. A fault in any of these states returns to
-FAULT.
+double-bit error in a word it clears never faults the pass again. A CLEAR of a
+checked-out list frees its register, so the emitter's and the cascade's lists
+are released as well. A fault in any of these states returns to FAULT.
+
+The arbiter grants only the audit unit and the front end's CLOSE and ROLL
+through FAULT, CLEAR and READY, because those two change only the session
+registers and the close queue, which the rebuild keeps. The one exception is
+the LINK half of a pair whose UNLINK half was granted in the cycle before the
+hold rose, which is granted in the first FAULT cycle so that the operation
+register is freed for the events behind it. In SNAP the arbiter grants the
+front end again, so the snapshot records are linked at the normal event rate.
+During the pass a CLOSE or ROLL wins its slot and delays the pass by one
+cycle. While the audit unit waits for the pipeline in FLUSH or SETTLE
+(au_pipe_wait), the front end holds its CLOSE or ROLL back, so a book that
+sends them without pause cannot keep the pipeline busy, and each wait ends
+within the seven pipeline stages.
 
 The audit unit gives the tick engine and the emitter a separate defer signal
 (au_defer), which is high from the fault until SNAP_END. While it is high they
