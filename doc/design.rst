@@ -299,15 +299,6 @@ The arbiter grants in this order:
    a guarded scrubber step (see Scrubber), emitter, tick engine.
 8. Other scrubber steps take only slots that nobody else asks for.
 
-The pair lock comes first because a fault result can arrive at S5 in the
-cycle of an UNLINK half's grant, from any requestor's operation or from the
-scrubber. The hold then rises with the LINK half still to go. We grant it in
-the first hold cycle, so the pair's event takes effect like every other
-operation already issued at the fault, and the rebuild clears its lists. A
-LINK held back instead would stay in the operation register for good, with
-SNAP_BEGIN behind it. The hold never rises between two grants otherwise,
-because no pair starts under it.
-
 Below the threshold an amend stream gets two slots in three, because the
 background wins the contest after each LINK half. At the full event rate the
 queue then rises past 8, and from there the front end has every slot it asks
@@ -316,6 +307,15 @@ for.
 With an amend share a, events take (1+a)/2 of the slots and background work
 keeps the rest. A sustained stream of nothing but amends at full rate takes
 every slot, so ticks and drains wait until it eases, and no event is lost.
+
+The pair lock comes first because a fault result can arrive at S5 in the
+cycle of an UNLINK half's grant, from any requestor's operation or from the
+scrubber. The hold then rises with the LINK half still to go. We grant it in
+the first hold cycle, so the pair's event takes effect like every other
+operation already issued at the fault, and the rebuild clears its lists. A
+LINK held back instead would stay in the operation register for good, with
+SNAP_BEGIN behind it. The hold never rises between two grants otherwise,
+because no pair starts under it.
 
 In-flight link scoreboard
 ~~~~~~~~~~~~~~~~~~~~~~~~~
