@@ -150,6 +150,7 @@ void test_rejected_amend_keeps_order(Env& env);
 void test_error_precedence(Env& env);
 void test_event_reserved_fields(Env& env);
 void test_errlog_entry_order(Env& env);
+
 // tb_tests_rules2.cpp
 void test_close_past_horizon(Env& env);
 void test_roll_pool_closed(Env& env);
