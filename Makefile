@@ -17,6 +17,8 @@ CHECK_F := dv/checkers/checkers.f
 # Formal and small-layout configurations of the same RTL
 SMALL_PARAMS := -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3 -GSESS_BITS=1 -GDATE_BITS=2 -GWIN_BITS=2
 LAYOUT_PARAMS := -GNODE_AW=10
+# The front end's own layout size, see MG_REDUCED_frontend in syn/config.mk
+FRONTEND_LAYOUT_PARAMS := -GSESS_BITS=2 -GDATE_BITS=4
 
 VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000
 
@@ -40,8 +42,13 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SIM_F) --top-module mg_sweeper $(SMALL_PARAMS)
 	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top-module mg_sweeper
 	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SIM_F) -f $(CHECK_F) --top-module mg_sweeper
+	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top-module mg_sweeper $(LAYOUT_PARAMS)
+	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SYN_F) --top-module mg_frontend $(FRONTEND_LAYOUT_PARAMS)
 	$(SLANG) -q $(INCLUDE) -f $(SIM_F) --top mg_sweeper
+	$(SLANG) -q $(INCLUDE) -f $(SIM_F) --top mg_sweeper $(subst -G,-G ,$(SMALL_PARAMS))
 	$(SLANG) -q $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top mg_sweeper
+	$(SLANG) -q $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top mg_sweeper $(subst -G,-G ,$(LAYOUT_PARAMS))
+	$(SLANG) -q $(INCLUDE) -f $(SYN_F) --top mg_frontend $(subst -G,-G ,$(FRONTEND_LAYOUT_PARAMS))
 	$(SLANG) -q $(INCLUDE) -f $(SIM_F) -f $(CHECK_F) --top mg_sweeper
 	@echo "lint: clean"
 
