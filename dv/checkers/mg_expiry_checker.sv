@@ -131,8 +131,17 @@ module mg_expiry_checker (
   wire [POOL_BITS-1:0] req_pool_index = POOL_BITS'(req_list - LIST_POOL_BASE);
   wire [31:0] req_seq /* verilator public_flat_rd */ = seq_of[req_node];
 
+  // A TIME key is T[31:0] and wraps every 2^32 ticks, so we compare full
+  // ticks. The full tick is the latest one at or before cur with the key in
+  // its low bits, which is exact because the key was made from an earlier cur
+  // and cur never falls back.
+  localparam CUR_HIGH_W = TICK_W - REQ_KEY_W;
+  wire [CUR_HIGH_W-1:0] cur_high = te_cur[TICK_W-1:REQ_KEY_W];
+  wire key_above_cur = req_key > te_cur[REQ_KEY_W-1:0];
+  wire [TICK_W-1:0] req_tick = {key_above_cur ? cur_high - CUR_HIGH_W'(1) : cur_high, req_key};
+
   logic time_seen;
-  logic [REQ_KEY_W-1:0] time_tick;
+  logic [TICK_W-1:0] time_tick;
   logic [31:0] time_seq;
   logic [POOL_SIZE-1:0] pool_seen;
   logic [31:0] pool_seq[POOL_SIZE];
@@ -153,14 +162,14 @@ module mg_expiry_checker (
 
   always_ff @(posedge clk) begin
     if (req_new && req_time) begin
-      time_tick <= req_key;
+      time_tick <= req_tick;
       time_seq  <= req_seq;
     end
     if (req_new && req_pool) pool_seq[req_pool_index] <= req_seq;
   end
 
-  wire time_in_order = !time_seen || req_key > time_tick ||
-    (req_key == time_tick && req_seq > time_seq);
+  wire time_in_order = !time_seen || req_tick > time_tick ||
+    (req_tick == time_tick && req_seq > time_seq);
   wire [31:0] pool_last_seq /* verilator public_flat_rd */ = pool_seq[req_pool_index];
   wire pool_in_order = !pool_seen[req_pool_index] || req_seq > pool_last_seq;
 
