@@ -1,4 +1,7 @@
 // Cover points of the verification plan, bound into mg_sweeper
+
+// The covers sample rst_n (as live) while the registers here use it as an
+// asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module mg_cover_checker (
     clk,
@@ -93,6 +96,7 @@ module mg_cover_checker (
   input [REQ_W-1:0] m_exp_tdata;
   input s_rsp_tvalid;
   input s_rsp_tready;
+  // Only the tag, accept, handle and gen fields of a response are read.
   /* verilator lint_off UNUSEDSIGNAL */
   input [RSP_W-1:0] s_rsp_tdata;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -118,6 +122,7 @@ module mg_cover_checker (
   input au_clearing;
   input au_rebuild_ready;
   input au_snapshot;
+  // Only the cause and source fields of FAULT_INFO are read.
   /* verilator lint_off UNUSEDSIGNAL */
   input [31:0] au_fault_info;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -137,6 +142,7 @@ module mg_cover_checker (
   input le_corrected;
   input le_uncorrectable;
   input le_idle;
+  // Only the emitter's checkout register is covered.
   /* verilator lint_off UNUSEDSIGNAL */
   input [CO_COUNT-1:0] st_co_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -154,6 +160,8 @@ module mg_cover_checker (
   localparam [1:0] FR_SKIP = 2'd2;
 
   reg [1:0] frame;
+  // Beat 0 is kept whole and only its opcode, class, handle, gen and session
+  // fields are read.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [EVT_W-1:0] beat0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,6 +196,8 @@ module mg_cover_checker (
   wire [SESS_W-1:0] evt_session = beat0[B0_SESS_LSB+:SESS_W];
   wire [TIME_W-1:0] evt_time = s_evt_tdata;
   wire [TIME_W-1:0] evt_whole = evt_time / NS_PER_TICK;
+  // The upper bits of the 64-bit quotient are dropped, because every tick
+  // fits in 45 bits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TIME_W-1:0] evt_ceil = evt_whole + {63'd0, (evt_time % NS_PER_TICK) != 0};
   wire [TICK_W-1:0] evt_tick = evt_ceil[TICK_W-1:0];
@@ -337,7 +347,8 @@ module mg_cover_checker (
     else if (withheld != WITHHELD) withheld <= withheld + 1'b1;
   end
 
-  // Steps of now_tick, taken straight from time_ns
+  // Steps of now_tick, taken straight from time_ns. The upper bits of the
+  // quotient are dropped as for the event tick.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TIME_W-1:0] now_whole = time_ns / NS_PER_TICK;
   wire [TICK_W-1:0] now_tick = now_whole[TICK_W-1:0];

@@ -35,6 +35,7 @@ module mg_expiry_checker (
   parameter DATE_BITS = 5;
   parameter WIN_BITS = 5;
 
+  // The shared set is included whole and the checker reads only a part of it.
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -202,6 +203,7 @@ module mg_expiry_checker (
     if (rsp_accept) accepted_gen[rsp_node] <= s_rsp_tdata[RSP_GEN_LSB+:GEN_W];
   end
 
+  // Only the state and generation fields of the info word are compared.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [INFO_W-1:0] req_info;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -231,6 +233,9 @@ module mg_expiry_checker (
   // 0 slot of the new tick holding orders, the first request must rise
   // within FIRST_REQUEST_CYCLES while the grant stays high and no event
   // arrives. An event or a withheld grant ends the measurement.
+
+  // The quotient is cut to 45 bits, because every 64-bit time in ns is below
+  // 2^45 ms.
   /* verilator lint_off WIDTHTRUNC */
   wire [TICK_W-1:0] tick = TICK_W'(time_ns / NS_PER_TICK);
   /* verilator lint_on WIDTHTRUNC */
@@ -250,6 +255,7 @@ module mg_expiry_checker (
       .code(slot_code),
       .data(slot_ram_entry), .single_err(slot_single_unused), .double_err(slot_double));
 
+  // Only the count field of the slot entry is tested.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRY_W-1:0] slot_entry;
   /* verilator lint_on UNUSEDSIGNAL */

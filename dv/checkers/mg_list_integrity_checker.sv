@@ -1,4 +1,7 @@
 // List integrity over the node store and slot table, bound into mg_sweeper
+
+// Assertions are disabled through rst_n, which the design uses as an
+// asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module mg_list_integrity_checker (
     clk,
@@ -28,6 +31,7 @@ module mg_list_integrity_checker (
   parameter DATE_BITS = 5;
   parameter WIN_BITS = 5;
 
+  // The shared set is included whole and the checker reads only a part of it.
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -185,6 +189,7 @@ module mg_list_integrity_checker (
       .code(info_code_of_tail),
       .data(info_of_tail), .single_err(single_unused[11]), .double_err(double[11]));
 
+  // The function reads only the state and list fields of the info word.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic linked_in(input logic [INFO_W-1:0] info, input logic [LIST_W-1:0] list);
     linked_in = info[INFO_STATE_LSB+:STATE_W] == NODE_LINKED && info[INFO_LIST_LSB+:LIST_W] == list;

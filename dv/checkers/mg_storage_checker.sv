@@ -70,6 +70,7 @@ module mg_node_store_checker (
   parameter DATE_BITS = 5;
   parameter WIN_BITS = 5;
 
+  // The shared set is included whole and the checker reads only a part of it.
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -135,6 +136,7 @@ module mg_slot_table_checker (
   parameter DATE_BITS = 5;
   parameter WIN_BITS = 5;
 
+  // The shared set is included whole and the checker reads only a part of it.
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -148,7 +150,7 @@ module mg_slot_table_checker (
   input logic st_dbe;
   input logic le_st_wr_en;
   input logic [LIST_W-1:0] le_st_wr_list;
-  // only the count field is checked
+  // Only the count field of the written entry is checked.
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [ENTRY_W-1:0] le_st_wr_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -315,6 +317,7 @@ module mg_fns_checker (
   parameter DATE_BITS = 5;
   parameter WIN_BITS = 5;
 
+  // The shared set is included whole and the checker reads only a part of it.
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,7 @@
 // Request window against a tag tracker, the simulation side of dv/formal
+
+// Assertions are disabled through rst_n, which the design uses as an
+// asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module mg_window_order_checker #(
     parameter NODE_AW  = 16,
