@@ -324,11 +324,15 @@ module mg_list_checker #(
   wire [NODE_AW-1:0] node_p1 = stage_node[0+:NODE_AW];
 
   a_chain_te_node :
-  assert property (@(posedge clk) disable iff (!rst_n) le_te_grant && te_op_chain |=> node_p1 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      le_te_grant && te_op_chain
+  ) |-> node_p1 == $past(
       expect_te
   ));
   a_chain_em_node :
-  assert property (@(posedge clk) disable iff (!rst_n) le_em_grant && em_op_chain |=> node_p1 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      le_em_grant && em_op_chain
+  ) |-> node_p1 == $past(
       expect_em
   ));
 
