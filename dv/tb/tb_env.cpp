@@ -455,7 +455,7 @@ uint64_t Env::read_cur_tick() {
   uint64_t hi = read(MG_GTD_CUR_TICK_HI);
   uint64_t lo2 = read(MG_GTD_CUR_TICK_LO);
   if (lo2 < lo) hi = read(MG_GTD_CUR_TICK_HI);
-  uint64_t cur = (hi & 0xFFF) << 32 | lo2;
+  uint64_t cur = (hi & kTickHighMask) << 32 | lo2;
   if (model.enabled()) model.note_cur_at_least(cur, apb_access_at_);
   return cur;
 }
@@ -581,7 +581,7 @@ void Env::wait_ready() {
       throw Fail(format("%s reads 0x%x after initialization, expected 0x%x", reg_name(e.addr), value, e.value));
   }
   uint64_t lo = read(MG_GTD_NOW_TICK_LO), hi = read(MG_GTD_NOW_TICK_HI);
-  uint64_t now = (hi & 0xFFF) << 32 | lo;
+  uint64_t now = (hi & kTickHighMask) << 32 | lo;
   uint64_t expect_hi = now_tick();
   uint64_t expect_lo = model.timeline().ns_at(cycle_ - 70) / mg::kNsPerTick;
   if (now < expect_lo || now > expect_hi)

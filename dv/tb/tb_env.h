@@ -134,6 +134,8 @@ class Env {
   static constexpr uint64_t kLookahead = 256;
   static constexpr uint64_t kInitLimit = 140000;
   static constexpr unsigned kApbWaitLimit = 16;
+  // CUR_TICK_HI and NOW_TICK_HI hold tick bits 44:32
+  static constexpr uint64_t kTickHighMask = 0x1FFF;
 
   Options options;
   std::mt19937_64 rng;
