@@ -101,6 +101,6 @@ close_cover: chformal -cover -remove c:*c_time_* c:*c_cancel_committed c:*c_firs
 ../../rtl/include/mg_regs.vh
 mg_secded_pass.sv
 mg_sweeper_formal.sv
-sweeper_start.yw
-sweeper_ticks.yw
-sweeper_close.yw
+../tests/cases/sweeper_start.yw
+../tests/cases/sweeper_ticks.yw
+../tests/cases/sweeper_close.yw
