@@ -35,6 +35,7 @@ module mg_expiry_checker (
   parameter DATE_BITS = 5;
   parameter WIN_BITS = 5;
 
+  // The shared set is included whole and the checker reads only a part of it.
   /* verilator lint_off UNUSEDPARAM */
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -131,8 +132,17 @@ module mg_expiry_checker (
   wire [POOL_BITS-1:0] req_pool_index = POOL_BITS'(req_list - LIST_POOL_BASE);
   wire [31:0] req_seq /* verilator public_flat_rd */ = seq_of[req_node];
 
+  // A TIME key is T[31:0] and wraps every 2^32 ticks, so we compare full
+  // ticks. The full tick is the latest one at or before cur with the key in
+  // its low bits, which is exact because the key was made from an earlier cur
+  // and cur never falls back.
+  localparam CUR_HIGH_W = TICK_W - REQ_KEY_W;
+  wire [CUR_HIGH_W-1:0] cur_high = te_cur[TICK_W-1:REQ_KEY_W];
+  wire key_above_cur = req_key > te_cur[REQ_KEY_W-1:0];
+  wire [TICK_W-1:0] req_tick = {key_above_cur ? cur_high - CUR_HIGH_W'(1) : cur_high, req_key};
+
   logic time_seen;
-  logic [REQ_KEY_W-1:0] time_tick;
+  logic [TICK_W-1:0] time_tick;
   logic [31:0] time_seq;
   logic [POOL_SIZE-1:0] pool_seen;
   logic [31:0] pool_seq[POOL_SIZE];
@@ -153,14 +163,14 @@ module mg_expiry_checker (
 
   always_ff @(posedge clk) begin
     if (req_new && req_time) begin
-      time_tick <= req_key;
+      time_tick <= req_tick;
       time_seq  <= req_seq;
     end
     if (req_new && req_pool) pool_seq[req_pool_index] <= req_seq;
   end
 
-  wire time_in_order = !time_seen || req_key > time_tick ||
-    (req_key == time_tick && req_seq > time_seq);
+  wire time_in_order = !time_seen || req_tick > time_tick ||
+    (req_tick == time_tick && req_seq > time_seq);
   wire [31:0] pool_last_seq /* verilator public_flat_rd */ = pool_seq[req_pool_index];
   wire pool_in_order = !pool_seen[req_pool_index] || req_seq > pool_last_seq;
 
@@ -193,6 +203,7 @@ module mg_expiry_checker (
     if (rsp_accept) accepted_gen[rsp_node] <= s_rsp_tdata[RSP_GEN_LSB+:GEN_W];
   end
 
+  // Only the state and generation fields of the info word are compared.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [INFO_W-1:0] req_info;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -222,6 +233,9 @@ module mg_expiry_checker (
   // 0 slot of the new tick holding orders, the first request must rise
   // within FIRST_REQUEST_CYCLES while the grant stays high and no event
   // arrives. An event or a withheld grant ends the measurement.
+
+  // The quotient is cut to 45 bits, because every 64-bit time in ns is below
+  // 2^45 ms.
   /* verilator lint_off WIDTHTRUNC */
   wire [TICK_W-1:0] tick = TICK_W'(time_ns / NS_PER_TICK);
   /* verilator lint_on WIDTHTRUNC */
@@ -241,6 +255,7 @@ module mg_expiry_checker (
       .code(slot_code),
       .data(slot_ram_entry), .single_err(slot_single_unused), .double_err(slot_double));
 
+  // Only the count field of the slot entry is tested.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRY_W-1:0] slot_entry;
   /* verilator lint_on UNUSEDSIGNAL */
