@@ -1242,8 +1242,8 @@ uint32_t Model::match_overdue(const Request& q, const std::string& who, uint64_t
     bool live = f.state == kOverdue || (f.cls == kTime && f.state == kWheel);
     bool same = f.handle == q.handle && f.gen == q.gen && f.cls == q.cls &&
                 (f.cls == kTime  ? time_key_ok(f.tick, q.key, cycle)
-                 : f.cls == kDay ? (q.key & 7) == f.session
-                                 : (q.key & 0xFFFF) == f.date);
+                 : f.cls == kDay ? q.key == f.session
+                                 : q.key == f.date);
     if (!(live && same)) {
       if (f.state == kOverdue && !f.ghost)
         mismatch(format("%s overtook the lost order %s on the overdue list", who.c_str(), describe(f.id).c_str()));
@@ -1503,8 +1503,8 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     if (f.gen != q.gen || f.cls != q.cls) continue;
     if (f.state != kWheel && f.state != kCloseList) continue;
     bool key_ok = f.cls == kTime  ? time_key_ok(f.tick, q.key, cycle)
-                  : f.cls == kDay ? (q.key & 7) == f.session
-                                  : (q.key & 0xFFFF) == f.date;
+                  : f.cls == kDay ? q.key == f.session
+                                  : q.key == f.date;
     if (!key_ok) continue;
     if (match < 0 || (f.ghost && rise_cycle <= f.deadline)) match = id;
   }

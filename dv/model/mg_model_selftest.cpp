@@ -1181,6 +1181,30 @@ void time_keys() {
   expect(m.time_key(cur + 7, cur) == cur + 7, "key of a tick ahead");
 }
 
+// Key bits outside the session or date field must be 0
+void session_keys() {
+  Bench b;
+  b.send(Event::day_order(kInsert, 1, 1, 2));
+  b.send(Event::gtd_order(kInsert, 2, 1, 1));
+  b.send(Event::close(2));
+  expect(throws_mismatch([&] { b.request(1, 1, kDay, 2 | 1u << 8); }), "DAY key with a bit above the session");
+  b.request(1, 1, kDay, 2);
+  b.send(Event::roll(1, 2));
+  b.send(Event::close(2));
+  expect(throws_mismatch([&] { b.request(2, 1, kGtd, 1 | 1u << 16); }), "GTD key with a bit above the date");
+  b.request(2, 1, kGtd, 1);
+  expect(final_passes(b), "clean DAY and GTD keys");
+
+  Bench c;
+  c.send(Event::day_order(kInsert, 5, 1, 3));
+  c.send(Event::close(3));
+  c.request(5, 1, kDay, 3);
+  c.send(Event::roll(1, 3));
+  c.run(100);
+  rebuild_with(c, {Event::order(kSnapOrder, 5, 1, kDay, 0, 3, 0)});
+  expect(throws_mismatch([&] { c.request(5, 1, kDay, 3 | 1u << 31, true); }), "overdue DAY key with bit 31 set");
+}
+
 }  // namespace
 
 int main() {
@@ -1192,7 +1216,8 @@ int main() {
       {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
       {"kept_lists", kept_lists}, {"due_lists", due_lists}, {"pool_empty_snapshot", pool_empty_snapshot},
       {"fault_log", fault_log}, {"time_keys", time_keys}, {"errlog_windows", errlog_windows},
-      {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate}};
+      {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate},
+      {"session_keys", session_keys}};
   for (auto& test : tests) {
     int before = failures;
     try {
