@@ -209,6 +209,7 @@ void Model::reset(uint64_t cycle) {
   close_head_ = 0;
   dropped_hi_ = 0;
   for (auto& chain : log_chains_) chain.clear();
+  for (int64_t& last : last_logged_) last = -1;
   log_states_.assign(1, LogState());
 }
 
@@ -690,7 +691,8 @@ void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
   if (check.code && !check.ambiguous) {
     record.possible = kRejected;
     record.code = check.code;
-    count_log_entry(record, check.code == kErrHandleLive ? kChainLive : kChainQueue);
+    record.log_chain = check.code == kErrHandleLive ? kChainLive : kChainQueue;
+    count_log_entry(record, LogChain(record.log_chain));
     records_.push_back(record);
     return;
   }
@@ -1686,14 +1688,25 @@ void Model::on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t 
   if (!(r.possible & kRejected)) mismatch(what + ", but the model expects it to be accepted");
   if (code != r.code)
     mismatch(what + format(", expected %u %s", r.code, error_name(r.code)));
-  if (!r.event.framing) {
-    const Event& e = r.event;
-    unsigned opcode = (info >> 16) & 0xF, cls = (info >> 12) & 3, session = (info >> 8) & 7,
-             gen = info & 0xFF, date = order >> 16, handle = order & 0xFFFF;
-    if (opcode != e.opcode() || cls != e.cls() || session != e.session() || gen != e.gen() ||
-        date != e.date() || handle != e.handle())
-      mismatch(what + format(": fields opc=%u class=%u s=%u g=%u d=%u h=%u differ from the event", opcode,
-                             cls, session, gen, date, handle));
+  if (!(info & 1u << 31) || (info & 0x60F0C800u))
+    mismatch(what + format(": ERRLOG_INFO 0x%08x has the valid bit clear or a reserved bit set", info));
+
+  // A FRAMING entry carries the fields of the first beat it dropped, which
+  // the record keeps as its beat 0
+  const Event& e = r.event;
+  unsigned opcode = (info >> 16) & 0xF, cls = (info >> 12) & 3, session = (info >> 8) & 7,
+           gen = info & 0xFF, date = order >> 16, handle = order & 0xFFFF;
+  if (opcode != e.opcode() || cls != e.cls() || session != e.session() || gen != e.gen() ||
+      date != e.date() || handle != e.handle())
+    mismatch(what + format(": fields opc=%u class=%u s=%u g=%u d=%u h=%u differ from the event", opcode,
+                           cls, session, gen, date, handle));
+
+  // Entries found in one place are written in event order
+  if (r.log_chain == kChainQueue || r.log_chain == kChainLive) {
+    int64_t& last = last_logged_[r.log_chain];
+    if (last >= 0 && int64_t(index) < last)
+      mismatch(what + format(" read after the entry of the younger ev#%ld found in the same place", (long)last));
+    last = int64_t(index);
   }
   r.logged = true;
   // An undecided event was not counted when it was taken, and its entry

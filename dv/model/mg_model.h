@@ -119,6 +119,8 @@ struct EventRecord {
   uint32_t epoch = 0;
   bool logged = false;
   int64_t filing = -1;
+  // Log chain of a sure rejection, -1 otherwise
+  int log_chain = -1;
 };
 
 struct Request {
@@ -406,6 +408,7 @@ class Model {
 
   uint64_t dropped_hi_ = 0;
   std::vector<LogEntry> log_chains_[kChains];
+  int64_t last_logged_[kChains] = {-1, -1, -1};
   std::vector<LogState> log_states_;
 };
 

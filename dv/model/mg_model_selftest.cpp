@@ -1205,6 +1205,59 @@ void session_keys() {
   expect(throws_mismatch([&] { c.request(5, 1, kDay, 3 | 1u << 31, true); }), "overdue DAY key with bit 31 set");
 }
 
+uint32_t log_info(const Event& ev, unsigned code) {
+  return uint32_t(1u << 31 | code << 24 | ev.opcode() << 16 | ev.cls() << 12 | ev.session() << 8 | ev.gen());
+}
+
+uint32_t log_order(const Event& ev) { return uint32_t(ev.date() << 16 | ev.handle()); }
+
+// Fields, reserved bits and order of error log entries
+void log_entries() {
+  Bench b;
+  Model& m = b.model;
+  std::vector<Event> heads;
+  std::vector<uint64_t> indices;
+  for (unsigned k = 0; k < 4; ++k) {
+    heads.push_back(Event::order(kInsert, 0x1234 + k, 0x56, kDay, 0, 5, 0x789A));
+    b.run(1);
+    indices.push_back(m.on_beat(heads.back().beat0, true, b.cycle)->index);
+  }
+  Event second = Event::order(kAmend, 0x4321, 0x65, kGtd, 0, 2, 0x0BCD);
+  b.run(1);
+  m.on_beat(second.beat0, false, b.cycle);
+  b.run(1);
+  uint64_t tail = m.on_beat(0, false, b.cycle)->index;
+  b.run(1);
+  m.on_beat(0, true, b.cycle);
+  uint64_t older = b.send(Event::raw(0x3Au))->index;
+  uint64_t younger = b.send(Event::raw(0x2Bu))->index;
+  b.run(200);
+
+  Event bad = heads[0];
+  bad.beat0 ^= 1u << 8;
+  expect(throws_mismatch([&] { m.on_log_entry(indices[0], kErrFraming, log_info(bad, kErrFraming), log_order(bad)); }),
+         "FRAMING entry with a handle other than its beat's");
+  expect(throws_mismatch([&] {
+           m.on_log_entry(indices[1], kErrFraming, log_info(heads[1], kErrFraming) & ~(1u << 31), log_order(heads[1]));
+         }),
+         "entry without the valid bit");
+  expect(throws_mismatch([&] {
+           m.on_log_entry(indices[2], kErrFraming, log_info(heads[2], kErrFraming) | 1u << 11, log_order(heads[2]));
+         }),
+         "entry with reserved bit 11 set");
+  expect(!throws_mismatch([&] {
+           m.on_log_entry(indices[3], kErrFraming, log_info(heads[3], kErrFraming), log_order(heads[3]));
+           m.on_log_entry(tail, kErrFraming, log_info(second, kErrFraming), log_order(second));
+         }),
+         "FRAMING entries copy beat 0 of the dropped event");
+
+  Event raw_older = Event::raw(0x3Au), raw_younger = Event::raw(0x2Bu);
+  expect(throws_mismatch([&] {
+           m.on_log_entry(younger, kErrOpcode, log_info(raw_younger, kErrOpcode), log_order(raw_younger));
+           m.on_log_entry(older, kErrOpcode, log_info(raw_older, kErrOpcode), log_order(raw_older));
+         }),
+         "OPCODE entries out of event order");
+}
 }  // namespace
 
 int main() {
@@ -1217,7 +1270,7 @@ int main() {
       {"kept_lists", kept_lists}, {"due_lists", due_lists}, {"pool_empty_snapshot", pool_empty_snapshot},
       {"fault_log", fault_log}, {"time_keys", time_keys}, {"errlog_windows", errlog_windows},
       {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate},
-      {"session_keys", session_keys}};
+      {"session_keys", session_keys}, {"log_entries", log_entries}};
   for (auto& test : tests) {
     int before = failures;
     try {
