@@ -709,8 +709,11 @@ void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
 
 Model::Check Model::check_time(uint64_t tick, uint64_t cycle) {
   Check check;
+  // cur can reach a tick in the cycle time_ns reaches it, and an order whose
+  // last beat is 64 cycles or more ahead of that is still filed, so time_ns
+  // up to 63 cycles on bounds cur at the issue
   uint64_t lo = cur_lo_;
-  uint64_t hi = cur_hi(cycle + params_.latency_max);
+  uint64_t hi = cur_hi(cycle + params_.latency_max - 1);
   uint64_t horizon = params_.horizon();
   if (tick <= lo) {
     check.code = kErrElapsed;
@@ -1345,7 +1348,7 @@ void Model::do_close(unsigned session, uint64_t close_tick, uint64_t cycle) {
   list.cycle = cycle;
   list.close_tick = close_tick;
   list.cur_lo = cur_lo_;
-  list.cur_hi = cur_ceiling(cycle + params_.latency_max);
+  list.cur_hi = cur_ceiling(cycle + params_.latency_max - 1);
   list.deferred = fault_;
   int index = int(closes_.size());
   for (auto& entry : buckets_[session]) {

@@ -1258,6 +1258,44 @@ void log_entries() {
          }),
          "OPCODE entries out of event order");
 }
+// First cycle of tick t or a later one that is more than 70 cycles ahead
+uint64_t edge_ahead(Bench& b, uint64_t& t) {
+  for (;; ++t) {
+    while (b.model.timeline().crossing(t) == kNever) b.run(50);
+    uint64_t edge = b.model.timeline().crossing(t);
+    if (edge > b.cycle + 70) return edge;
+  }
+}
+
+// The last beat taken exactly 64 cycles before time_ns reaches a tick
+void tick_edge_margin() {
+  for (uint64_t margin : {64u, 63u}) {
+    Bench b(5000);
+    uint64_t t = b.now_tick() + 1;
+    uint64_t edge = edge_ahead(b, t);
+    b.run(edge - margin - 2 - b.cycle);
+    const EventRecord* r = b.send(Event::time_order(kInsert, 1, 1, expiry_at(t)));
+    expect(r->cycle + margin == edge, "insert placed against the tick edge");
+    expect(r->possible == (margin == 64 ? kEffect : kEffect | kRejected),
+           margin == 64 ? "insert 64 cycles before its tick edge is filed" : "insert 63 cycles before is undecided");
+  }
+
+  for (uint64_t margin : {64u, 63u}) {
+    Bench b(5000);
+    b.send(Event::day_order(kInsert, 1, 1, 1));
+    uint64_t next_tick = b.now_tick() + 2;
+    uint64_t edge = edge_ahead(b, next_tick);
+    uint64_t close_tick = next_tick - 1;
+    b.send(Event::time_order(kInsert, 2, 1, expiry_at(next_tick)));
+    b.run(edge - margin - 2 - b.cycle);
+    b.send(Event::close(1, close_ns(close_tick)));
+    b.jump((close_tick + 3) * kNsPerTick);
+    bool early = throws_mismatch([&] { b.request(2, 1, kTime, uint32_t(close_tick + 1)); });
+    expect(early == (margin == 64), margin == 64 ? "CLOSE 64 cycles before the next tick edge is on time"
+                                                 : "CLOSE 63 cycles before the next tick edge may be late");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1270,7 +1308,8 @@ int main() {
       {"kept_lists", kept_lists}, {"due_lists", due_lists}, {"pool_empty_snapshot", pool_empty_snapshot},
       {"fault_log", fault_log}, {"time_keys", time_keys}, {"errlog_windows", errlog_windows},
       {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate},
-      {"session_keys", session_keys}, {"log_entries", log_entries}};
+      {"session_keys", session_keys}, {"log_entries", log_entries},
+      {"tick_edge_margin", tick_edge_margin}};
   for (auto& test : tests) {
     int before = failures;
     try {
