@@ -209,6 +209,7 @@ void Model::reset(uint64_t cycle) {
   close_head_ = 0;
   dropped_hi_ = 0;
   for (auto& chain : log_chains_) chain.clear();
+  for (int64_t& last : last_logged_) last = -1;
   log_states_.assign(1, LogState());
 }
 
@@ -690,7 +691,8 @@ void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
   if (check.code && !check.ambiguous) {
     record.possible = kRejected;
     record.code = check.code;
-    count_log_entry(record, check.code == kErrHandleLive ? kChainLive : kChainQueue);
+    record.log_chain = check.code == kErrHandleLive ? kChainLive : kChainQueue;
+    count_log_entry(record, LogChain(record.log_chain));
     records_.push_back(record);
     return;
   }
@@ -707,8 +709,11 @@ void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
 
 Model::Check Model::check_time(uint64_t tick, uint64_t cycle) {
   Check check;
+  // cur can reach a tick in the cycle time_ns reaches it, and an order whose
+  // last beat is 64 cycles or more ahead of that is still filed, so time_ns
+  // up to 63 cycles on bounds cur at the issue
   uint64_t lo = cur_lo_;
-  uint64_t hi = cur_hi(cycle + params_.latency_max);
+  uint64_t hi = cur_hi(cycle + params_.latency_max - 1);
   uint64_t horizon = params_.horizon();
   if (tick <= lo) {
     check.code = kErrElapsed;
@@ -1242,8 +1247,8 @@ uint32_t Model::match_overdue(const Request& q, const std::string& who, uint64_t
     bool live = f.state == kOverdue || (f.cls == kTime && f.state == kWheel);
     bool same = f.handle == q.handle && f.gen == q.gen && f.cls == q.cls &&
                 (f.cls == kTime  ? time_key_ok(f.tick, q.key, cycle)
-                 : f.cls == kDay ? (q.key & 7) == f.session
-                                 : (q.key & 0xFFFF) == f.date);
+                 : f.cls == kDay ? q.key == f.session
+                                 : q.key == f.date);
     if (!(live && same)) {
       if (f.state == kOverdue && !f.ghost)
         mismatch(format("%s overtook the lost order %s on the overdue list", who.c_str(), describe(f.id).c_str()));
@@ -1343,7 +1348,7 @@ void Model::do_close(unsigned session, uint64_t close_tick, uint64_t cycle) {
   list.cycle = cycle;
   list.close_tick = close_tick;
   list.cur_lo = cur_lo_;
-  list.cur_hi = cur_ceiling(cycle + params_.latency_max);
+  list.cur_hi = cur_ceiling(cycle + params_.latency_max - 1);
   list.deferred = fault_;
   int index = int(closes_.size());
   for (auto& entry : buckets_[session]) {
@@ -1503,8 +1508,8 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
     if (f.gen != q.gen || f.cls != q.cls) continue;
     if (f.state != kWheel && f.state != kCloseList) continue;
     bool key_ok = f.cls == kTime  ? time_key_ok(f.tick, q.key, cycle)
-                  : f.cls == kDay ? (q.key & 7) == f.session
-                                  : (q.key & 0xFFFF) == f.date;
+                  : f.cls == kDay ? q.key == f.session
+                                  : q.key == f.date;
     if (!key_ok) continue;
     if (match < 0 || (f.ghost && rise_cycle <= f.deadline)) match = id;
   }
@@ -1686,14 +1691,25 @@ void Model::on_log_entry(uint64_t index, unsigned code, uint32_t info, uint32_t 
   if (!(r.possible & kRejected)) mismatch(what + ", but the model expects it to be accepted");
   if (code != r.code)
     mismatch(what + format(", expected %u %s", r.code, error_name(r.code)));
-  if (!r.event.framing) {
-    const Event& e = r.event;
-    unsigned opcode = (info >> 16) & 0xF, cls = (info >> 12) & 3, session = (info >> 8) & 7,
-             gen = info & 0xFF, date = order >> 16, handle = order & 0xFFFF;
-    if (opcode != e.opcode() || cls != e.cls() || session != e.session() || gen != e.gen() ||
-        date != e.date() || handle != e.handle())
-      mismatch(what + format(": fields opc=%u class=%u s=%u g=%u d=%u h=%u differ from the event", opcode,
-                             cls, session, gen, date, handle));
+  if (!(info & 1u << 31) || (info & 0x60F0C800u))
+    mismatch(what + format(": ERRLOG_INFO 0x%08x has the valid bit clear or a reserved bit set", info));
+
+  // A FRAMING entry carries the fields of the first beat it dropped, which
+  // the record keeps as its beat 0
+  const Event& e = r.event;
+  unsigned opcode = (info >> 16) & 0xF, cls = (info >> 12) & 3, session = (info >> 8) & 7,
+           gen = info & 0xFF, date = order >> 16, handle = order & 0xFFFF;
+  if (opcode != e.opcode() || cls != e.cls() || session != e.session() || gen != e.gen() ||
+      date != e.date() || handle != e.handle())
+    mismatch(what + format(": fields opc=%u class=%u s=%u g=%u d=%u h=%u differ from the event", opcode,
+                           cls, session, gen, date, handle));
+
+  // Entries found in one place are written in event order
+  if (r.log_chain == kChainQueue || r.log_chain == kChainLive) {
+    int64_t& last = last_logged_[r.log_chain];
+    if (last >= 0 && int64_t(index) < last)
+      mismatch(what + format(" read after the entry of the younger ev#%ld found in the same place", (long)last));
+    last = int64_t(index);
   }
   r.logged = true;
   // An undecided event was not counted when it was taken, and its entry

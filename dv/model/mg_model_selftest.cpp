@@ -1181,6 +1181,121 @@ void time_keys() {
   expect(m.time_key(cur + 7, cur) == cur + 7, "key of a tick ahead");
 }
 
+// Key bits outside the session or date field must be 0
+void session_keys() {
+  Bench b;
+  b.send(Event::day_order(kInsert, 1, 1, 2));
+  b.send(Event::gtd_order(kInsert, 2, 1, 1));
+  b.send(Event::close(2));
+  expect(throws_mismatch([&] { b.request(1, 1, kDay, 2 | 1u << 8); }), "DAY key with a bit above the session");
+  b.request(1, 1, kDay, 2);
+  b.send(Event::roll(1, 2));
+  b.send(Event::close(2));
+  expect(throws_mismatch([&] { b.request(2, 1, kGtd, 1 | 1u << 16); }), "GTD key with a bit above the date");
+  b.request(2, 1, kGtd, 1);
+  expect(final_passes(b), "clean DAY and GTD keys");
+
+  Bench c;
+  c.send(Event::day_order(kInsert, 5, 1, 3));
+  c.send(Event::close(3));
+  c.request(5, 1, kDay, 3);
+  c.send(Event::roll(1, 3));
+  c.run(100);
+  rebuild_with(c, {Event::order(kSnapOrder, 5, 1, kDay, 0, 3, 0)});
+  expect(throws_mismatch([&] { c.request(5, 1, kDay, 3 | 1u << 31, true); }), "overdue DAY key with bit 31 set");
+}
+
+uint32_t log_info(const Event& ev, unsigned code) {
+  return uint32_t(1u << 31 | code << 24 | ev.opcode() << 16 | ev.cls() << 12 | ev.session() << 8 | ev.gen());
+}
+
+uint32_t log_order(const Event& ev) { return uint32_t(ev.date() << 16 | ev.handle()); }
+
+// Fields, reserved bits and order of error log entries
+void log_entries() {
+  Bench b;
+  Model& m = b.model;
+  std::vector<Event> heads;
+  std::vector<uint64_t> indices;
+  for (unsigned k = 0; k < 4; ++k) {
+    heads.push_back(Event::order(kInsert, 0x1234 + k, 0x56, kDay, 0, 5, 0x789A));
+    b.run(1);
+    indices.push_back(m.on_beat(heads.back().beat0, true, b.cycle)->index);
+  }
+  Event second = Event::order(kAmend, 0x4321, 0x65, kGtd, 0, 2, 0x0BCD);
+  b.run(1);
+  m.on_beat(second.beat0, false, b.cycle);
+  b.run(1);
+  uint64_t tail = m.on_beat(0, false, b.cycle)->index;
+  b.run(1);
+  m.on_beat(0, true, b.cycle);
+  uint64_t older = b.send(Event::raw(0x3Au))->index;
+  uint64_t younger = b.send(Event::raw(0x2Bu))->index;
+  b.run(200);
+
+  Event bad = heads[0];
+  bad.beat0 ^= 1u << 8;
+  expect(throws_mismatch([&] { m.on_log_entry(indices[0], kErrFraming, log_info(bad, kErrFraming), log_order(bad)); }),
+         "FRAMING entry with a handle other than its beat's");
+  expect(throws_mismatch([&] {
+           m.on_log_entry(indices[1], kErrFraming, log_info(heads[1], kErrFraming) & ~(1u << 31), log_order(heads[1]));
+         }),
+         "entry without the valid bit");
+  expect(throws_mismatch([&] {
+           m.on_log_entry(indices[2], kErrFraming, log_info(heads[2], kErrFraming) | 1u << 11, log_order(heads[2]));
+         }),
+         "entry with reserved bit 11 set");
+  expect(!throws_mismatch([&] {
+           m.on_log_entry(indices[3], kErrFraming, log_info(heads[3], kErrFraming), log_order(heads[3]));
+           m.on_log_entry(tail, kErrFraming, log_info(second, kErrFraming), log_order(second));
+         }),
+         "FRAMING entries copy beat 0 of the dropped event");
+
+  Event raw_older = Event::raw(0x3Au), raw_younger = Event::raw(0x2Bu);
+  expect(throws_mismatch([&] {
+           m.on_log_entry(younger, kErrOpcode, log_info(raw_younger, kErrOpcode), log_order(raw_younger));
+           m.on_log_entry(older, kErrOpcode, log_info(raw_older, kErrOpcode), log_order(raw_older));
+         }),
+         "OPCODE entries out of event order");
+}
+// First cycle of tick t or a later one that is more than 70 cycles ahead
+uint64_t edge_ahead(Bench& b, uint64_t& t) {
+  for (;; ++t) {
+    while (b.model.timeline().crossing(t) == kNever) b.run(50);
+    uint64_t edge = b.model.timeline().crossing(t);
+    if (edge > b.cycle + 70) return edge;
+  }
+}
+
+// The last beat taken exactly 64 cycles before time_ns reaches a tick
+void tick_edge_margin() {
+  for (uint64_t margin : {64u, 63u}) {
+    Bench b(5000);
+    uint64_t t = b.now_tick() + 1;
+    uint64_t edge = edge_ahead(b, t);
+    b.run(edge - margin - 2 - b.cycle);
+    const EventRecord* r = b.send(Event::time_order(kInsert, 1, 1, expiry_at(t)));
+    expect(r->cycle + margin == edge, "insert placed against the tick edge");
+    expect(r->possible == (margin == 64 ? kEffect : kEffect | kRejected),
+           margin == 64 ? "insert 64 cycles before its tick edge is filed" : "insert 63 cycles before is undecided");
+  }
+
+  for (uint64_t margin : {64u, 63u}) {
+    Bench b(5000);
+    b.send(Event::day_order(kInsert, 1, 1, 1));
+    uint64_t next_tick = b.now_tick() + 2;
+    uint64_t edge = edge_ahead(b, next_tick);
+    uint64_t close_tick = next_tick - 1;
+    b.send(Event::time_order(kInsert, 2, 1, expiry_at(next_tick)));
+    b.run(edge - margin - 2 - b.cycle);
+    b.send(Event::close(1, close_ns(close_tick)));
+    b.jump((close_tick + 3) * kNsPerTick);
+    bool early = throws_mismatch([&] { b.request(2, 1, kTime, uint32_t(close_tick + 1)); });
+    expect(early == (margin == 64), margin == 64 ? "CLOSE 64 cycles before the next tick edge is on time"
+                                                 : "CLOSE 63 cycles before the next tick edge may be late");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1192,7 +1307,9 @@ int main() {
       {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
       {"kept_lists", kept_lists}, {"due_lists", due_lists}, {"pool_empty_snapshot", pool_empty_snapshot},
       {"fault_log", fault_log}, {"time_keys", time_keys}, {"errlog_windows", errlog_windows},
-      {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate}};
+      {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate},
+      {"session_keys", session_keys}, {"log_entries", log_entries},
+      {"tick_edge_margin", tick_edge_margin}};
   for (auto& test : tests) {
     int before = failures;
     try {
