@@ -45,8 +45,8 @@ void horizon_test(Env& env, bool sparse) {
   uint64_t at = env.jump_time((cur + kHorizon) * kNsPerTick);
   env.run(at - env.cycle() + 70);
   uint64_t lo = env.read(MG_GTD_NOW_TICK_LO), hi = env.read(MG_GTD_NOW_TICK_HI);
-  if (((hi & 0xFFF) << 32 | lo) != cur + kHorizon)
-    throw Fail(format("NOW_TICK %" PRIu64 " 70 cycles after a step to %" PRIu64, (hi & 0xFFF) << 32 | lo, cur + kHorizon));
+  if (((hi & Env::kTickHighMask) << 32 | lo) != cur + kHorizon)
+    throw Fail(format("NOW_TICK %" PRIu64 " 70 cycles after a step to %" PRIu64, (hi & Env::kTickHighMask) << 32 | lo, cur + kHorizon));
   uint64_t done = 0;
   for (;;) {
     uint32_t status = env.read(MG_GTD_STATUS);
@@ -148,8 +148,8 @@ void test_cover_horizon_step(Env& env) {
   uint64_t at = env.jump_time(target * kNsPerTick + 1);
   env.run(at - env.cycle() + 70);
   uint64_t lo = env.read(MG_GTD_NOW_TICK_LO), hi = env.read(MG_GTD_NOW_TICK_HI);
-  if (((hi & 0xFFF) << 32 | lo) != target)
-    throw Fail(format("NOW_TICK %" PRIu64 " 70 cycles after a step to %" PRIu64, (hi & 0xFFF) << 32 | lo, target));
+  if (((hi & Env::kTickHighMask) << 32 | lo) != target)
+    throw Fail(format("NOW_TICK %" PRIu64 " 70 cycles after a step to %" PRIu64, (hi & Env::kTickHighMask) << 32 | lo, target));
   env.run(2000);
   if (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_CATCHING_UP)) throw Fail("CATCHING_UP clear after a step of the horizon");
 
