@@ -200,10 +200,18 @@ requirements ask of a release (the first two items and the synthesis item).
   last beat, t+20 to t+77 for HANDLE_LIVE), because an entry waits at the
   skid queue's head behind events that need list slots, and its cycle
   depends on arbitration. Inside a window the specification allows either
-  count and the model takes the range. An exact rule needs a pop count
-  carried with each event from the skid queue push (about 300 flops and a
-  port from mg_regs to mg_frontend), which is not built. The latest edges of
-  the windows are derived from the event latency bound and not measured.
+  count and the model takes the range. A pop count carried with each event
+  from the skid queue push would not be enough on its own. A HANDLE_LIVE
+  entry can be written after the entry of a younger event (errlog_entry_order
+  shows it), and when a pop falls between the two events' reference cycles
+  the count then depends on the order in which they were written. An exact
+  rule needs the front end to write entries in event order, for example by
+  holding queue-head entries for the five cycles between the two places an
+  error is found (about 375 flops), plus a pop count for each event in flight
+  (about 300 flops). That would take the front end past the 40,000-cell limit
+  at its layout size and needs a new front-end layout, so it is not built.
+  The latest edges of the windows are derived from the event latency bound
+  and not measured.
 - The scrubber hands over a list that a drain or cascade has checked out
   and counts it without a check, so a list checked out every time the walk
   reaches it (a drain the book never grants, say) is never count-checked.
@@ -257,9 +265,12 @@ requirements ask of a release (the first two items and the synthesis item).
   taken off its list before the accept's removal reached it. It demands the
   second request only when the order's tick was reached, nothing was due
   ahead of it and the block had been quiet for 64 cycles before the accept,
-  and takes either outcome otherwise. An INSERT refused in the list pipeline
-  still drops a pending second request in the design, which the model would
-  report as missing if it had demanded it. No test has reached that case.
+  and takes either outcome otherwise. An INSERT that the list pipeline
+  refuses (HANDLE_LIVE) while such a second request waits can only come from
+  a book that breaks its contract, by reusing the handle before it sends the
+  accept. refused_insert_second_request drives that stream with the model's
+  conditions for demanding the request met, and the design sends it in all
+  15 rounds.
 - `make mutants` kills 26 of the 30 drawn faults, short of the 28 asked for,
   because four drawn lines change nothing at the ports. Two of them (reset
   values) are proved equivalent by eqy. The arbiter's placement bubble is
