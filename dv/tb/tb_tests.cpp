@@ -158,6 +158,10 @@ void test_tick_high_bits(Env& env);
 void test_counter_clear(Env& env);
 void test_fault_info_second(Env& env);
 
+// tb_tests_corner.cpp
+void test_amend_l3_cascade(Env& env);
+void test_perf_event_rate_scrub(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -292,6 +296,9 @@ const std::vector<TestEntry>& test_registry() {
       {"tick_high_bits", test_tick_high_bits, false, 400000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
+
+      {"amend_l3_cascade", test_amend_l3_cascade, false, 800000},
+      {"perf_event_rate_scrub", test_perf_event_rate_scrub, false, 800000},
   };
   return tests;
 }
