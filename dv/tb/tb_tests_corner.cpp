@@ -223,6 +223,7 @@ void test_perf_event_rate_scrub(Env& env) {
   start(env, 10000);
   env.write(MG_GTD_SCRUB_INTERVAL, 0);
   env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+  expect_reg(env, MG_GTD_SCRUB_INTERVAL, 0, "SCRUB_INTERVAL after a write of 0");
   env.set_event_gap(2, 2);
   env.book.timing = {2, 20, true};
   TrafficMix fill = order_mix();
