@@ -52,8 +52,17 @@ class RealTime {
 
 }  // namespace
 
-void test_perf_event_rate(Env& env) {
+namespace {
+
+// Full-rate traffic at 0, 25, 50 and 100 % amends after a fill. With the
+// scrubber on, each phase is twice as long so that several rounds finish.
+void event_rate_phases(Env& env, bool scrub) {
   start(env, 10000);
+  if (scrub) {
+    env.write(MG_GTD_SCRUB_INTERVAL, 0);
+    env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+    expect_reg(env, MG_GTD_SCRUB_INTERVAL, 0, "SCRUB_INTERVAL after a write of 0");
+  }
   env.set_event_gap(2, 2);
   env.book.timing = {2, 20, true};
   TrafficMix fill = order_mix();
@@ -67,6 +76,7 @@ void test_perf_event_rate(Env& env) {
   env.mix = fill;
   env.traffic(true);
   env.run(12000);
+  uint32_t lists_start = scrub ? env.read(MG_GTD_CNT_SCRUB_LISTS) : 0;
   for (unsigned share : {0u, 25u, 50u, 100u}) {
     TrafficMix mix = fill;
     mix.amend = share;
@@ -80,19 +90,35 @@ void test_perf_event_rate(Env& env) {
     uint64_t cur_before = env.read_cur_tick();
     uint64_t events_before = env.model.events_seen();
     uint64_t requests_before = env.requests_sent;
+    uint32_t lists_before = scrub ? env.read(MG_GTD_CNT_SCRUB_LISTS) : 0;
     uint64_t cycle_before = env.cycle();
-    env.run(24000);
+    env.run(scrub ? 48000 : 24000);
     uint64_t cycles = env.cycle() - cycle_before;
     uint64_t events = env.model.events_seen() - events_before;
     uint64_t cur_after = env.read_cur_tick();
     env.metric(format("event_cycles_amend%u", share), double(cycles) / double(events), 2.02);
-    env.info(format("amend %u%%: %" PRIu64 " events, %" PRIu64 " requests, %" PRIu64 " ticks processed", share, events,
-                    env.requests_sent - requests_before, cur_after - cur_before));
+    if (scrub)
+      env.info(format("amend %u%%: %" PRIu64 " events, %u scrub lists", share, events,
+                      env.read(MG_GTD_CNT_SCRUB_LISTS) - lists_before));
+    else
+      env.info(format("amend %u%%: %" PRIu64 " events, %" PRIu64 " requests, %" PRIu64 " ticks processed", share,
+                      events, env.requests_sent - requests_before, cur_after - cur_before));
     env.drain_errlog();
   }
   env.traffic(false);
+  if (scrub) {
+    uint32_t lists = env.read(MG_GTD_CNT_SCRUB_LISTS) - lists_start;
+    env.info(format("%u scrub lists in all, %.1f rounds", lists, lists / 512.0));
+    if (!lists) throw Fail("CNT_SCRUB_LISTS did not rise with SCRUB_EN set and SCRUB_INTERVAL 0");
+  }
   env.final_checks();
 }
+
+}  // namespace
+
+void test_perf_event_rate(Env& env) { event_rate_phases(env, false); }
+
+void test_perf_event_rate_scrub(Env& env) { event_rate_phases(env, true); }
 
 void test_perf_first_request(Env& env) {
   start(env, 2500);
