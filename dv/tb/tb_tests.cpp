@@ -158,6 +158,15 @@ void test_tick_high_bits(Env& env);
 void test_counter_clear(Env& env);
 void test_fault_info_second(Env& env);
 
+// tb_tests_rules3.cpp
+void test_reset_in_rebuild(Env& env);
+void test_snap_rejects_mixed(Env& env);
+void test_errlog_same_cycle(Env& env);
+void test_roll_precedence(Env& env);
+void test_not_enabled_in_fault(Env& env);
+void test_fault_info_first(Env& env);
+void test_fault_info_snapshot(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -292,6 +301,13 @@ const std::vector<TestEntry>& test_registry() {
       {"tick_high_bits", test_tick_high_bits, false, 400000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
+      {"reset_in_rebuild", test_reset_in_rebuild, false, 1500000},
+      {"snap_rejects_mixed", test_snap_rejects_mixed, false, 1000000},
+      {"errlog_same_cycle", test_errlog_same_cycle, false, 400000},
+      {"roll_precedence", test_roll_precedence, false, 600000},
+      {"not_enabled_in_fault", test_not_enabled_in_fault, false, 1000000},
+      {"fault_info_first", test_fault_info_first, false, 1500000},
+      {"fault_info_snapshot", test_fault_info_snapshot, false, 1500000},
   };
   return tests;
 }
