@@ -169,7 +169,7 @@ void test_reset_in_rebuild(Env& env) {
     env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
     if (k % 5 == 4) env.send(live_event(env, orders, 42000 + live++ % 20000));
   }
-  env.wait_until([&] { return env.model.events_seen() >= first + 1 + cut + cut / 5; }, 20000, "the snapshot to start");
+  env.wait_until([&] { return env.model.events_seen() >= first + 1 + cut + cut / 5; }, 20000, "the records ahead of the reset");
   uint32_t status = env.read(MG_GTD_STATUS);
   if (!(status & MG_GTD_STATUS_SNAPSHOT)) throw Fail(format("STATUS = 0x%x in the snapshot", status));
   env.info(format("reset after %" PRIu64 " of %zu snapshot records and live events", env.model.events_seen() - first,
