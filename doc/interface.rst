@@ -711,7 +711,9 @@ bindings, which the rebuild keeps. Replies to requests already sent are
 still taken. The event whose operation met the uncorrectable word is itself
 rejected with RECOVERING, and so is every INSERT, CANCEL, FILL or AMEND behind
 it that had not yet taken effect. FAULT_INFO keeps the first cause until the
-rebuild. A request whose TVALID is high when FAULT is raised stays offered
+rebuild starts with CTRL.REBUILD_REQ. A fault during the rebuild's snapshot is
+a new FAULT, and FAULT_INFO then shows its cause, although STATUS.FAULT stays
+set throughout. A request whose TVALID is high when FAULT is raised stays offered
 until the book takes it, as AXI4-Stream requires, and counts as sent.
 
 =====  =========  ======================================================

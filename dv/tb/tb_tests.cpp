@@ -143,6 +143,7 @@ void test_perf_drain(Env& env);
 void test_rebuild(Env& env);
 void test_perf_first_request_pages(Env& env);
 void test_perf_rebuild_close(Env& env);
+void test_perf_event_rate_scrub(Env& env);
 
 // tb_tests_rules.cpp
 void test_refused_insert_second_request(Env& env);
@@ -160,7 +161,15 @@ void test_fault_info_second(Env& env);
 
 // tb_tests_corner.cpp
 void test_amend_l3_cascade(Env& env);
-void test_perf_event_rate_scrub(Env& env);
+
+// tb_tests_rules3.cpp
+void test_reset_in_rebuild(Env& env);
+void test_snap_rejects_mixed(Env& env);
+void test_errlog_same_cycle(Env& env);
+void test_roll_precedence(Env& env);
+void test_not_enabled_in_fault(Env& env);
+void test_fault_info_first(Env& env);
+void test_fault_info_snapshot(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
@@ -299,6 +308,13 @@ const std::vector<TestEntry>& test_registry() {
 
       {"amend_l3_cascade", test_amend_l3_cascade, false, 800000},
       {"perf_event_rate_scrub", test_perf_event_rate_scrub, false, 800000},
+      {"reset_in_rebuild", test_reset_in_rebuild, false, 1500000},
+      {"snap_rejects_mixed", test_snap_rejects_mixed, false, 1000000},
+      {"errlog_same_cycle", test_errlog_same_cycle, false, 400000},
+      {"roll_precedence", test_roll_precedence, false, 600000},
+      {"not_enabled_in_fault", test_not_enabled_in_fault, false, 1000000},
+      {"fault_info_first", test_fault_info_first, false, 1500000},
+      {"fault_info_snapshot", test_fault_info_snapshot, false, 1500000},
   };
   return tests;
 }
