@@ -158,6 +158,14 @@ void test_tick_high_bits(Env& env);
 void test_counter_clear(Env& env);
 void test_fault_info_second(Env& env);
 
+// tb_tests_rules4.cpp
+void test_scrub_step_spacing(Env& env);
+void test_scrub_round_restart(Env& env);
+void test_apb_unmapped_reserved(Env& env);
+void test_irq_w1c_bits(Env& env);
+void test_roll_date_wrap(Env& env);
+void test_pool_empty_close(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -292,6 +300,12 @@ const std::vector<TestEntry>& test_registry() {
       {"tick_high_bits", test_tick_high_bits, false, 400000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
+      {"scrub_step_spacing", test_scrub_step_spacing, false, 600000},
+      {"scrub_round_restart", test_scrub_round_restart, false, 1500000},
+      {"apb_unmapped_reserved", test_apb_unmapped_reserved, false, 400000},
+      {"irq_w1c_bits", test_irq_w1c_bits, false, 800000},
+      {"roll_date_wrap", test_roll_date_wrap, false, 800000},
+      {"pool_empty_close", test_pool_empty_close, false, 600000},
   };
   return tests;
 }
