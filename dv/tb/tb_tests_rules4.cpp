@@ -439,23 +439,55 @@ std::vector<uint32_t> unmapped_addresses() {
 
 std::vector<uint32_t> unaligned_addresses() {
   std::vector<uint32_t> list;
-  for (uint32_t base : {MG_GTD_CTRL, MG_GTD_IRQ_STATUS, MG_GTD_SCRUB_INTERVAL, MG_GTD_ERRLOG_POP})
+  for (uint32_t base : {MG_GTD_CTRL, MG_GTD_IRQ_STATUS, MG_GTD_DATE, MG_GTD_SCRUB_INTERVAL, MG_GTD_ERRLOG_POP})
     for (uint32_t low : {1u, 2u, 3u}) list.push_back(base | low);
   return list;
 }
 
 }  // namespace
 
-// Unmapped reads and writes end with PSLVERR and change nothing, writes of
+// Unmapped reads and writes end with PSLVERR and change nothing. Writes of
 // reserved bits and of read-only registers end without it and change nothing
-// either, and apb_prdata is 0 in every cycle but the last of a read. The
-// unmapped writes carry all ones at addresses that differ from CTRL,
+// either, and apb_prdata is 0 in every cycle but the last of a read. Most
+// unmapped writes carry all ones to addresses that differ from CTRL,
 // IRQ_STATUS, DATE, SCRUB_INTERVAL or ERRLOG_POP in high bits only, so a
-// partial decode would show as a cleared counter, a popped log entry or a
-// cleared IRQ_STATUS bit. By seed the unaligned offsets of those registers
-// are tried the same way.
+// partial decode would show as a new DATE or ENABLE before the first enable,
+// and as a cleared counter, a popped log entry or a dropped irq after it.
+// Even seeds add the unaligned offsets of those registers.
 void test_apb_unmapped_reserved(Env& env) {
-  start(env, 0);
+  const unsigned date = 0x4321;
+  env.set_time_rate(0);
+  env.init();
+  env.write_date(date);
+  std::vector<uint32_t> unmapped = unmapped_addresses();
+  if (env.options.seed % 2 == 0) {
+    std::vector<uint32_t> unaligned = unaligned_addresses();
+    unmapped.insert(unmapped.end(), unaligned.begin(), unaligned.end());
+  }
+
+  // Before the first enable, while DATE can still be written
+  {
+    ApbProbe probe(env);
+    probe.irq_level = 0;
+    for (int k = 0; k < 120; ++k) {
+      if (k % 4 == 3) {
+        static const uint32_t kChecked[][2] = {
+            {MG_GTD_DATE, date}, {MG_GTD_CTRL, 0}, {MG_GTD_STATUS, MG_GTD_STATUS_INIT_DONE}, {MG_GTD_CNT_REJECTED, 0}};
+        const uint32_t* reg = kChecked[env.rng() % 4];
+        uint32_t value = probe.transfer(false, reg[0], 0);
+        if (value != reg[1])
+          throw Fail(format("register 0x%03x reads 0x%x before the first enable, expected 0x%x", reg[0], value, reg[1]));
+      } else {
+        probe.transfer(true, unmapped[env.rng() % unmapped.size()], env.rng() % 2 ? ~0u : uint32_t(env.rng()));
+      }
+      unsigned gap = unsigned(env.rng() % 3);
+      if (gap) probe.idle(gap);
+    }
+    probe.idle(2);
+  }
+  expect_reg(env, MG_GTD_DATE, date, "DATE after unmapped writes before the first enable");
+  expect_reg(env, MG_GTD_STATUS, MG_GTD_STATUS_INIT_DONE, "STATUS after unmapped writes before the first enable");
+  env.enable();
   env.book.timing = {2, 6, false};
 
   // Visible state for a stray write to hit
@@ -492,11 +524,6 @@ void test_apb_unmapped_reserved(Env& env) {
   // Cycle by cycle
   ApbProbe probe(env);
   probe.irq_level = 1;
-  std::vector<uint32_t> unmapped = unmapped_addresses();
-  if (env.options.seed % 2 == 0) {
-    std::vector<uint32_t> unaligned = unaligned_addresses();
-    unmapped.insert(unmapped.end(), unaligned.begin(), unaligned.end());
-  }
   unsigned reads = 0, stray = 0;
   for (int k = 0; k < 400; ++k) {
     unsigned pick = unsigned(env.rng() % 100);
@@ -529,6 +556,15 @@ void test_apb_unmapped_reserved(Env& env) {
     unsigned gap = unsigned(env.rng() % 4);
     if (gap) probe.idle(gap);
   }
+  // A read right behind a write sees the new value
+  for (int k = 0; k < 16; ++k) {
+    uint32_t value = uint32_t(env.rng() % 0x10000);
+    probe.transfer(true, MG_GTD_SCRUB_INTERVAL, (uint32_t(env.rng()) & 0xFFFF0000u) | value);
+    uint32_t seen = probe.transfer(false, MG_GTD_SCRUB_INTERVAL, 0);
+    if (seen != value)
+      throw Fail(format("SCRUB_INTERVAL reads 0x%x right behind a write of 0x%x", seen, value));
+  }
+  probe.transfer(true, MG_GTD_SCRUB_INTERVAL, 100);
   probe.idle(4);
   env.info(format("%u mapped reads and %u unmapped transfers at the ports, %zu unmapped addresses", reads, stray,
                   unmapped.size()));
