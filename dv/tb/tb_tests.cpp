@@ -300,7 +300,7 @@ const std::vector<TestEntry>& test_registry() {
       {"tick_high_bits", test_tick_high_bits, false, 400000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
-      {"scrub_step_spacing", test_scrub_step_spacing, false, 600000},
+      {"scrub_step_spacing", test_scrub_step_spacing, false, 800000},
       {"scrub_round_restart", test_scrub_round_restart, false, 1500000},
       {"apb_unmapped_reserved", test_apb_unmapped_reserved, false, 400000},
       {"irq_w1c_bits", test_irq_w1c_bits, false, 800000},

@@ -182,6 +182,7 @@ void scrub_on(Env& env, bool on) {
 // round of 512 steps must end within 512 x (spacing + 64) cycles because
 // nothing else wants the list slots. SCRUB_INTERVAL is written with its
 // reserved bits set, which must change neither the value read nor the pace.
+// A last interval above 4,096 is measured over 40 lists only.
 void test_scrub_step_spacing(Env& env) {
   static const unsigned kIntervals[3][3] = {{0, 6, 64}, {3, 7, 150}, {5, 8, 33}};
   const unsigned* intervals = kIntervals[env.options.seed % 3];
@@ -226,6 +227,23 @@ void test_scrub_step_spacing(Env& env) {
       env.info(format("%s: round of %" PRIu64 " cycles, %.2f per step", what.c_str(), cycles, double(cycles) / kLists));
     }
   }
+
+  // A wide interval over part of a round, so every bit of the field counts
+  const unsigned wide = 0x1000 + unsigned(env.rng() % 0x100);
+  const uint32_t part = 40;
+  scrub_on(env, false);
+  env.run(300);
+  env.write(MG_GTD_SCRUB_INTERVAL, wide);
+  uint32_t from = scrub_lists(env) + 2;
+  scrub_on(env, true);
+  poll_scrub(env, from, 4 * (wide + 65), "the first lists at the wide interval");
+  std::vector<ScrubSample> samples = poll_scrub(env, from + part, (part + 2) * (wide + 65), "lists at the wide interval");
+  std::string what = format("SCRUB_INTERVAL %u", wide);
+  check_spacing(samples, wide + 1, what);
+  uint64_t cycles = samples.back().cycle - samples.front().cycle;
+  if (cycles > (part + 1) * (wide + 1 + 64))
+    throw Fail(format("%s: %u lists of an idle block took %" PRIu64 " cycles", what.c_str(), part, cycles));
+  env.info(format("%s: %u lists in %" PRIu64 " cycles", what.c_str(), part, cycles));
   scrub_on(env, false);
   env.final_checks();
 }
@@ -307,11 +325,11 @@ void test_scrub_round_restart(Env& env) {
   send_snapshot(env, Snapshot::kAfterReplies);
   wait_recovered(env, 400000, 8);
 
-  found = long_counts(env, at_fault + place + 40, threshold, 2 * round_limit, "the long list after SNAP_END");
-  if (found.size() != 1 || found[0] != at_fault + place)
-    throw Fail(format("after SNAP_END at CNT_SCRUB_LISTS %u the long list held the count at %s, expected %u (list %u "
-                      "of a round from list 0)",
-                      at_fault, list_text(found).c_str(), at_fault + place, place));
+  found = long_counts(env, at_fault + place + kLists + 40, threshold, 3 * round_limit, "two rounds after SNAP_END");
+  if (found.size() != 2 || found[0] != at_fault + place || found[1] != found[0] + kLists)
+    throw Fail(format("after SNAP_END at CNT_SCRUB_LISTS %u the long list held the count at %s, expected %u and %u "
+                      "(list %u of rounds from list 0)",
+                      at_fault, list_text(found).c_str(), at_fault + place, at_fault + place + kLists, place));
   scrub_on(env, false);
   env.final_checks();
 }
