@@ -338,7 +338,9 @@ namespace {
 
 // APB at the ports
 
-bool mapped(uint32_t addr) { return addr % 4 == 0 && (addr <= MG_GTD_SKID_HIGH_WATER || (addr >= MG_GTD_ERRLOG_LEVEL && addr <= MG_GTD_ERRLOG_POP)); }
+bool mapped(uint32_t addr) {
+  return addr % 4 == 0 && (addr <= MG_GTD_SKID_HIGH_WATER || (addr >= MG_GTD_ERRLOG_LEVEL && addr <= MG_GTD_ERRLOG_POP));
+}
 
 const uint32_t kReadable[] = {
     MG_GTD_ID,           MG_GTD_VERSION,          MG_GTD_CTRL,           MG_GTD_STATUS,        MG_GTD_IRQ_STATUS,
@@ -574,6 +576,7 @@ void test_apb_unmapped_reserved(Env& env) {
     unsigned gap = unsigned(env.rng() % 4);
     if (gap) probe.idle(gap);
   }
+
   // A read right behind a write sees the new value
   for (int k = 0; k < 16; ++k) {
     uint32_t value = uint32_t(env.rng() % 0x10000);
