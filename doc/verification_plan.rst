@@ -171,13 +171,23 @@ scrub_enable_in_init     SCRUB_EN set during the init pass, round 1 held to the
 scrub_cancel_paused      nodes around the walk's position and the tail
                          cancelled while SCRUB_EN is clear, with or without a
                          drain of the paused list, then the round resumed
+scrub_step_spacing       an idle, empty block, where each list is one step, at
+                         three intervals from 0 to 150 (by seed) and one above
+                         4,096. Steps keep max(SCRUB_INTERVAL + 1, 7) cycles
+                         apart, and an idle round of 512 steps ends within
+                         512 x (spacing + 64) cycles
+scrub_round_restart      a 1,200-order DAY list marks its place in the round,
+                         which must move only by the count that a COUNTER_CLEAR
+                         in mid-round removes, and come as many lists after
+                         SNAP_END, where the next round starts at list 0
 =======================  ======================================================
 
 The seed of scrub_round_cascade and scrub_round_drain picks SCRUB_INTERVAL
 (0, 3 or 64) and whether the checkout comes during the walk or ahead of it.
 Each round is printed as an INFO line with its bound, and the longest round
 at each interval as ``METRIC scrub_round_cycles_intervalN`` with its own bound
-as the limit.
+as the limit. scrub_step_spacing reads CNT_SCRUB_LISTS back to back rather
+than every 32 cycles, because on an empty block every step finishes a list.
 
 Code coverage
 -------------
