@@ -176,10 +176,12 @@ scrub_step_spacing       an idle, empty block, where each list is one step, at
                          4,096. Steps keep max(SCRUB_INTERVAL + 1, 7) cycles
                          apart, and an idle round of 512 steps ends within
                          512 x (spacing + 64) cycles
-scrub_round_restart      a 1,200-order DAY list marks its place in the round,
-                         which must move only by the count that a COUNTER_CLEAR
-                         in mid-round removes, and come as many lists after
-                         SNAP_END, where the next round starts at list 0
+scrub_round_restart      a 1,200-order DAY list marks its place in the round.
+                         The place must move only by the count that a
+                         COUNTER_CLEAR in mid-round removes, and after SNAP_END
+                         the list holds the count at the count seen in FAULT
+                         plus its place, because the next round starts at
+                         list 0
 =======================  ======================================================
 
 The seed of scrub_round_cascade and scrub_round_drain picks SCRUB_INTERVAL
@@ -187,7 +189,7 @@ The seed of scrub_round_cascade and scrub_round_drain picks SCRUB_INTERVAL
 Each round is printed as an INFO line with its bound, and the longest round
 at each interval as ``METRIC scrub_round_cycles_intervalN`` with its own bound
 as the limit. scrub_step_spacing reads CNT_SCRUB_LISTS back to back rather
-than every 32 cycles, because on an empty block every step finishes a list.
+than once in 32 cycles, because on an empty block each step finishes a list.
 
 Code coverage
 -------------
