@@ -26,6 +26,9 @@ NodeView node_view(Env& env, unsigned handle) {
 
 }  // namespace
 
+// AMENDs and CANCELs of orders in a level 3 slot while that slot cascades,
+// many to level 0. The Verilator root shows when the cascade runs and when an
+// AMEND reaches its node; the requests themselves are checked by the model.
 void test_amend_l3_cascade(Env& env) {
   const Layout& l = layout();
   const uint64_t page = 1ull << l.page_shift, super = 1ull << l.super_shift, hyper = 1ull << l.hyper_shift;
@@ -191,7 +194,6 @@ void test_amend_l3_cascade(Env& env) {
                   slot_list, boundary / hyper, edge, first, last));
   env.info(format("%zu events, %u AMENDs, %u landed before the cascade, %u during it (%u on orders still in the slot)",
                   actions.size(), amends, early, during, ahead));
-  env.metric("amend_l3_in_cascade", double(during), double(amends));
   if (!during) throw Fail("no AMEND reached its node while the cascade ran");
 
   // Past every old and new tick

@@ -96,7 +96,8 @@ void event_rate_phases(Env& env, bool scrub) {
     uint64_t cycles = env.cycle() - cycle_before;
     uint64_t events = env.model.events_seen() - events_before;
     uint64_t cur_after = env.read_cur_tick();
-    env.metric(format("event_cycles_amend%u", share), double(cycles) / double(events), 2.02);
+    env.metric(format(scrub ? "event_cycles_scrub_amend%u" : "event_cycles_amend%u", share),
+               double(cycles) / double(events), 2.02);
     if (scrub)
       env.info(format("amend %u%%: %" PRIu64 " events, %u scrub lists", share, events,
                       env.read(MG_GTD_CNT_SCRUB_LISTS) - lists_before));
