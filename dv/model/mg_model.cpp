@@ -201,6 +201,7 @@ void Model::reset(uint64_t cycle) {
   open_filings_.assign(size_t(1) << 16, {});
   filings_.clear();
   repop_of_handle_.clear();
+  held_inserts_.clear();
   seq_ = 0;
   wheel_.clear();
   buckets_.assign(params_.sessions, {});
@@ -313,6 +314,105 @@ void Model::undo_effect(EventRecord& r) {
     f.state = kRemoved;
   }
   if (live_[f.handle] == int64_t(f.id)) live_[f.handle] = -1;
+  if (f.replaces >= 0 && filings_[f.replaces].kept_unless == int64_t(r.index)) {
+    Filing& old = filings_[f.replaces];
+    old.kept_unless = -1;
+    if (live_[f.handle] < 0) live_[f.handle] = old.id;
+  }
+}
+
+namespace {
+
+bool undecided(const EventRecord& r) { return (r.possible & kRejected) && r.possible != kRejected; }
+
+}  // namespace
+
+// A request or the end of the test settles an undecided INSERT or AMEND. A
+// rejection found without its log entry joins the log chain of its place
+// behind the entries found so far, which is its place only while no younger
+// event has an entry there.
+void Model::decide(EventRecord& r, bool effect) {
+  if (!undecided(r)) return;
+  if (effect) {
+    r.possible &= uint8_t(~kRejected);
+    if (r.filing < 0 || filings_[r.filing].replaces < 0) return;
+    Filing& old = filings_[filings_[r.filing].replaces];
+    old.kept_unless = -1;
+    old.removed_by = r.index;
+    if (old.state == kWheel || old.state == kBucket || old.state == kDateList) {
+      unplace(old);
+      old.state = kRemoved;
+    }
+    return;
+  }
+  undo_effect(r);
+  r.possible = kRejected;
+  if (r.logged) return;
+  LogChain chain = r.code == kErrHandleLive ? kChainLive : kChainQueue;
+  if (!log_chains_[chain].empty() && log_chains_[chain].back().index > r.index)
+    throw StimulusError("ev#" + std::to_string(r.index) + " " + r.event.text() +
+                        " turned out rejected after a younger entry; read the error log first");
+  r.log_chain = chain;
+  count_log_entry(r, chain);
+}
+
+// The book's contract has it accept no later than an INSERT that reuses the
+// handle. A book that breaks it may still accept before the INSERT issues, so
+// the filing is made now, for its place in insertion order, and linked only
+// when that accept comes.
+void Model::hold_insert(const EventRecord& record) {
+  const Filing& live = filings_[live_[record.event.handle()]];
+  HeldInsert held;
+  held.record = record.index;
+  held.frees = live.cond_on >= 0 ? uint32_t(live.cond_on) : live.id;
+  held.filing = new_filing(record.event, record.event.cls(), record.index);
+  filings_[held.filing].state = kRemoved;
+  held_inserts_.push_back(held);
+}
+
+// The INSERT issues 4 to 64 cycles after its last beat, and the handle is
+// free from the accept on. An accept in the first 3 cycles files the INSERT,
+// one in the next 61 leaves both outcomes open and a later one changes nothing.
+void Model::reopen_inserts(uint32_t frees, uint64_t cycle) {
+  for (auto it = held_inserts_.begin(); it != held_inserts_.end();) {
+    if (it->frees != frees) {
+      ++it;
+      continue;
+    }
+    HeldInsert held = *it;
+    it = held_inserts_.erase(it);
+    EventRecord& r = records_[held.record];
+    if (r.logged || r.possible != kRejected || cycle > r.cycle + params_.latency_max) continue;
+    unsigned handle = r.event.handle();
+    if (fault_) throw StimulusError("accept in FAULT just after the refused " + r.event.text());
+    if (live_[handle] >= 0) {
+      if (handle_uncertain(handle)) throw StimulusError("two INSERTs of one handle ahead of its accept");
+      continue;
+    }
+    drop_log_entry(r);
+    Filing& f = filings_[held.filing];
+    f.maybe = cycle >= r.cycle + params_.latency_min;
+    r.possible = uint8_t(f.maybe ? kEffect | kRejected : kEffect);
+    r.code = f.maybe ? kErrHandleLive : kErrNone;
+    r.log_chain = -1;
+    r.filing = f.id;
+    drop_repop(handle);
+    live_[handle] = f.id;
+    place(f);
+  }
+}
+
+// The entry is not yet written, since its window opens 20 cycles after the
+// last beat, but a pop may have let some outcomes check it already
+void Model::drop_log_entry(const EventRecord& r) {
+  auto& chain = log_chains_[kChainLive];
+  size_t at = 0;
+  while (at < chain.size() && chain[at].index != r.index) ++at;
+  if (at == chain.size()) return;
+  for (const LogState& state : log_states_)
+    if (state.checked[kChainLive] > at)
+      throw StimulusError("error log pop inside the window of the refused " + r.event.text());
+  chain.erase(chain.begin() + long(at));
 }
 
 // Error log
@@ -320,6 +420,7 @@ void Model::undo_effect(EventRecord& r) {
 void Model::count_log_entry(const EventRecord& record, LogChain chain) {
   bool live = chain == kChainLive;
   LogEntry entry;
+  entry.index = record.index;
   entry.early = record.cycle + uint64_t(live ? params_.live_log_early : params_.log_early);
   entry.late = record.cycle + uint64_t(live ? params_.live_log_late : params_.log_late);
   log_chains_[chain].push_back(entry);
@@ -465,15 +566,17 @@ bool Model::time_key_ok(uint64_t tick, uint32_t key, uint64_t cycle) const {
   return false;
 }
 
-void Model::rebuild_request(uint64_t cycle) {
+// CTRL.REBUILD_REQ starts a rebuild from FAULT. While the block is out of
+// FAULT, or clearing, ready or in a snapshot that no fault has ended, the
+// rebuild that runs is the one asked for, so the write does nothing.
+bool Model::rebuild_request(uint64_t cycle) {
   (void)cycle;
-  if (!fault_) throw StimulusError("REBUILD_REQ outside FAULT");
-  if (clearing_ || rebuild_ready_ || (snapshot_ && !snapshot_fault_))
-    throw StimulusError("REBUILD_REQ during a rebuild");
+  if (!fault_ || clearing_ || rebuild_ready_ || (snapshot_ && !snapshot_fault_)) return false;
   // A fault in the snapshot ends it, and the next rebuild starts over
   snapshot_ = false;
   snapshot_fault_ = false;
   clearing_ = true;
+  return true;
 }
 
 void Model::rebuild_ready(uint64_t cycle) {
@@ -680,6 +783,8 @@ const EventRecord* Model::on_beat(uint64_t data, bool last, uint64_t cycle) {
 void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
   if (cycle < enable_guard_until_) throw StimulusError("event taken right after an ENABLE change");
   last_event_cycle_ = cycle;
+  while (!held_inserts_.empty() && records_[held_inserts_.front().record].cycle + params_.latency_max < cycle)
+    held_inserts_.pop_front();
 
   EventRecord record;
   record.index = index;
@@ -694,12 +799,13 @@ void Model::process(const Event& event, uint64_t cycle, uint64_t index) {
     record.log_chain = check.code == kErrHandleLive ? kChainLive : kChainQueue;
     count_log_entry(record, LogChain(record.log_chain));
     records_.push_back(record);
+    if (check.code == kErrHandleLive && event.opcode() == kInsert) hold_insert(records_.back());
     return;
   }
   record.possible = kEffect;
   if (check.ambiguous) {
-    if (event.opcode() != kInsert && event.opcode() != kSnapOrder)
-      throw StimulusError("ambiguous outcome for " + event.text());
+    unsigned op = event.opcode();
+    if (op != kInsert && op != kSnapOrder && op != kAmend) throw StimulusError("ambiguous outcome for " + event.text());
     record.possible = kEffect | kRejected;
     record.code = check.code;
   }
@@ -985,13 +1091,7 @@ void Model::apply(EventRecord& record) {
   unsigned handle = e.handle();
   switch (op) {
     case kInsert: {
-      // A new order on the handle drops a refiled copy not yet sent
-      auto repop = repop_of_handle_.find(handle);
-      if (repop != repop_of_handle_.end()) {
-        Filing& old = filings_[repop->second];
-        if (old.handle == handle && old.repop && old.state != kSent) old.repop_sure = false;
-        repop_of_handle_.erase(repop);
-      }
+      drop_repop(handle);
       uint32_t id = new_filing(e, e.cls(), record.index);
       Filing& f = filings_[id];
       f.maybe = record.possible != kEffect;
@@ -1005,7 +1105,12 @@ void Model::apply(EventRecord& record) {
     case kAmend: {
       int64_t live = live_[handle];
       if (live < 0 || filings_[live].gen != e.gen()) {
-        record.possible = kStale;
+        // An AMEND near cur is ELAPSED or else stale
+        record.possible = uint8_t(kStale | (record.possible & kRejected));
+        break;
+      }
+      if (record.possible & kRejected) {
+        amend_near_cur(record, uint32_t(live));
         break;
       }
       filings_[live].removed_by = record.index;
@@ -1052,6 +1157,45 @@ void Model::apply(EventRecord& record) {
     default:
       break;
   }
+}
+
+// A new order on the handle drops a refiled copy not yet sent
+void Model::drop_repop(unsigned handle) {
+  auto repop = repop_of_handle_.find(handle);
+  if (repop == repop_of_handle_.end()) return;
+  Filing& old = filings_[repop->second];
+  if (old.handle == handle && old.repop && old.state != kSent) old.repop_sure = false;
+  repop_of_handle_.erase(repop);
+}
+
+bool Model::may_be_due(const Filing& f, uint64_t cycle) const {
+  switch (f.state) {
+    case kWheel: return f.tick <= cur_hi(cycle + params_.latency_max);
+    case kBucket:
+    case kDateList: return false;
+    default: return true;
+  }
+}
+
+// An AMEND to a tick near cur is either ELAPSED, which leaves the order where
+// it was, or refiles it at the new tick. Both filings stay until a request,
+// the error log or the end of the test tells which. We take only orders that
+// cannot be due before the AMEND issues, so the old filing is not racing a
+// request of its own.
+void Model::amend_near_cur(EventRecord& record, uint32_t old_id) {
+  const Filing& old = filings_[old_id];
+  if (old.maybe && records_[old.event].possible != kEffect)
+    throw StimulusError("AMEND near cur of an order whose own event is undecided: " + record.event.text());
+  if (may_be_due(old, record.cycle) || old.cond_on >= 0 || old.repop || old.kept_unless >= 0)
+    throw StimulusError("AMEND near cur of an order that may be due: " + record.event.text());
+  uint32_t id = new_filing(record.event, record.event.cls(), record.index);
+  filings_[old_id].kept_unless = int64_t(record.index);
+  Filing& f = filings_[id];
+  f.maybe = true;
+  f.replaces = old_id;
+  record.filing = id;
+  live_[f.handle] = id;
+  place(f);
 }
 
 // Clearing wiped every node, so each order the block held is forgotten here.
@@ -1397,7 +1541,7 @@ void Model::do_roll(unsigned date, unsigned session) {
 // Requests
 
 bool Model::optional(const Filing& f, uint64_t cycle) const {
-  if (f.ghost) return true;
+  if (f.ghost || f.kept_unless >= 0) return true;
   if (f.maybe && records_[f.event].possible != kEffect) return true;
   if (f.repop) return !f.repop_sure;
   if (f.cond_on >= 0) {
@@ -1586,9 +1730,11 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
   if (f.repop) records_[f.event].possible = kEffect;
   if (f.maybe) {
     EventRecord& r = records_[f.event];
-    if (r.logged) mismatch(who + " for an insert that was also logged as rejected");
-    r.possible = kEffect;
+    if (r.logged) mismatch(who + " for an event that was also logged as rejected");
+    decide(r, true);
   }
+  // The order was requested where it was, so the AMEND near cur was ELAPSED
+  if (f.kept_unless >= 0) decide(records_[size_t(f.kept_unless)], false);
   return f.id;
 }
 
@@ -1648,6 +1794,11 @@ void Model::settle_repop(Filing& next, uint64_t cycle) {
 }
 
 void Model::on_reply(uint32_t id, bool accept, uint64_t cycle) {
+  close_request(id, accept, cycle);
+  if (accept) reopen_inserts(id, cycle);
+}
+
+void Model::close_request(uint32_t id, bool accept, uint64_t cycle) {
   Filing& f = filings_.at(id);
   if (f.state != kSent) mismatch("model: reply for a filing that was not sent: " + describe(id));
   f.reply_cycle = cycle;
@@ -1738,17 +1889,21 @@ void Model::final_check(uint64_t cycle) {
     auto it = wheel_.begin();
     Filing& f = filings_[it->second];
     if (f.tick > cur_lo_) break;
-    if (f.maybe && records_[f.event].possible != kEffect && !records_[f.event].logged)
-      mismatch("insert " + describe(f.id) + " was neither requested nor logged as rejected");
+    const EventRecord& r = records_[f.event];
+    if (f.maybe && undecided(r) && !r.logged)
+      mismatch(std::string(opcode_name(r.event.opcode())) + " " + describe(f.id) +
+               " was neither requested nor logged as rejected");
     if (!optional(f, cycle)) mismatch("due order never requested: " + describe(f.id));
     skip(f, cycle);
   }
   for (auto& f : filings_) {
     if (f.state == kSent) mismatch("request never answered: " + describe(f.id));
-    if (f.maybe && records_[f.event].possible != kEffect && !records_[f.event].logged) {
+    EventRecord& r = records_[f.event];
+    if (f.maybe && undecided(r) && !r.logged) {
       if (f.state == kSkipped || f.state == kRemoved)
-        mismatch("insert " + describe(f.id) + " was neither requested nor logged as rejected");
-      records_[f.event].possible = kEffect;
+        mismatch(std::string(opcode_name(r.event.opcode())) + " " + describe(f.id) +
+                 " was neither requested nor logged as rejected");
+      decide(r, true);
     }
     if (f.ghost && (f.state == kWheel || f.state == kCloseList)) skip(f, cycle);
   }

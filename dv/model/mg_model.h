@@ -157,7 +157,9 @@ class Model {
   // test knows it. That event is rejected with RECOVERING and logged.
   void enter_fault(uint64_t cycle, int64_t hit = -1);
   bool fault() const { return fault_; }
-  void rebuild_request(uint64_t cycle);
+  // Returns whether the write starts a rebuild. Outside FAULT, and once a
+  // rebuild is under way, REBUILD_REQ changes nothing.
+  bool rebuild_request(uint64_t cycle);
   void rebuild_ready(uint64_t cycle);
   bool clearing() const { return clearing_; }
   bool snapshot() const { return snapshot_; }
@@ -241,6 +243,10 @@ class Model {
     uint64_t sent_cycle = 0;
     uint64_t reply_cycle = kNever;
     bool lost = false;
+    // An AMEND near cur that may be ELAPSED keeps the order it moves until
+    // it is decided (kept_unless on the old filing, replaces on the new one)
+    int64_t kept_unless = -1;
+    int64_t replaces = -1;
   };
 
   // A CLOSE leaves the close FIFO once cur has reached its close tick and
@@ -274,6 +280,7 @@ class Model {
   // uncorrectable word.
   enum LogChain { kChainQueue, kChainLive, kChainHit, kChains };
   struct LogEntry {
+    uint64_t index = 0;
     uint64_t early = 0, late = 0;
   };
   // One way the checks may have fallen against the pops so far
@@ -290,6 +297,14 @@ class Model {
     uint64_t back_from = kNever, back_by = kNever;
   };
 
+  // An INSERT refused with HANDLE_LIVE, and the request whose accept frees
+  // the handle. Its filing is linked if that accept comes before it issues.
+  struct HeldInsert {
+    uint64_t record = 0;
+    uint32_t frees = 0;
+    uint32_t filing = 0;
+  };
+
   void process(const Event& event, uint64_t cycle, uint64_t index);
   Check check_rules(const Event& event, uint64_t cycle);
   Check check_time(uint64_t tick, uint64_t cycle);
@@ -304,6 +319,14 @@ class Model {
   size_t overdue_owed() const;
   int overdue_state(const OverdueHold& hold, uint64_t cycle, const Request* on_port) const;
   void undo_effect(EventRecord& record);
+  void decide(EventRecord& record, bool effect);
+  void hold_insert(const EventRecord& record);
+  void reopen_inserts(uint32_t frees, uint64_t cycle);
+  void drop_log_entry(const EventRecord& record);
+  void drop_repop(unsigned handle);
+  bool may_be_due(const Filing& filing, uint64_t cycle) const;
+  void amend_near_cur(EventRecord& record, uint32_t old_id);
+  void close_request(uint32_t id, bool accept, uint64_t cycle);
   void apply(EventRecord& record);
   uint32_t new_filing(const Event& event, unsigned cls, uint64_t event_index);
   void place(Filing& filing);
@@ -373,6 +396,8 @@ class Model {
 
   // Refiled orders that may be requested again, by handle
   std::map<unsigned, uint32_t> repop_of_handle_;
+  // Refused INSERTs of the last 64 cycles, in event order
+  std::deque<HeldInsert> held_inserts_;
 
   uint64_t cur_lo_ = 0;
   uint64_t cur_lo_cycle_ = 0;

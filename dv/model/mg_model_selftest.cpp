@@ -1296,6 +1296,210 @@ void tick_edge_margin() {
   }
 }
 
+bool throws_stimulus(const std::function<void()>& body) {
+  try {
+    body();
+  } catch (const StimulusError&) {
+    return true;
+  }
+  return false;
+}
+
+// h=1 g=1 requested and not yet answered, then an INSERT of h=1 g=2 for
+// tick t0+40 whose last beat comes gap cycles ahead of the reply
+struct HeldBench {
+  Bench b{5000};
+  uint64_t t0 = 0;
+  uint32_t first = 0;
+  uint64_t insert = 0;
+
+  HeldBench(uint64_t gap, bool accept) {
+    t0 = b.now_tick();
+    b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+    b.run(450);
+    first = b.request(1, 1, kTime, uint32_t(t0 + 2));
+    b.send(Event::time_order(kInsert, 1, 2, expiry_at(t0 + 40)));
+    insert = b.model.events_seen() - 1;
+    b.run(gap);
+    b.reply(first, accept);
+  }
+
+  const EventRecord& record() { return b.model.record(insert); }
+
+  void log_refusal() {
+    Event e = record().event;
+    b.model.on_log_entry(insert, kErrHandleLive, log_info(e, kErrHandleLive), log_order(e));
+  }
+
+  bool passes(bool requested) {
+    b.jump((t0 + 41) * kNsPerTick);
+    if (requested && throws_mismatch([&] { b.reply(b.request(1, 2, kTime, uint32_t(t0 + 40)), true); })) return false;
+    return final_passes(b);
+  }
+};
+
+void insert_before_accept() {
+  Bench probe(5000);
+  uint64_t t0 = probe.now_tick();
+  probe.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  probe.run(450);
+  probe.request(1, 1, kTime, uint32_t(t0 + 2));
+  const EventRecord* r = probe.send(Event::time_order(kInsert, 1, 2, expiry_at(t0 + 40)));
+  expect(r->possible == kRejected && r->code == kErrHandleLive, "INSERT ahead of the accept is refused until it comes");
+
+  HeldBench early(3, true);
+  expect(early.record().possible == kEffect && early.b.model.handle_live(1), "accept 3 cycles after the INSERT files it");
+  expect(early.passes(true), "... and the new order is requested");
+  HeldBench early_missing(3, true);
+  expect(!early_missing.passes(false), "... and a missing request is caught");
+
+  for (uint64_t gap : {4u, 40u, 64u}) {
+    std::string at = " (accept " + std::to_string(gap) + " cycles after)";
+    HeldBench filed(gap, true);
+    expect(filed.record().possible == (kEffect | kRejected), "INSERT racing the accept is undecided" + at);
+    expect(filed.passes(true), "a request for the new order files it" + at);
+    HeldBench refused(gap, true);
+    refused.log_refusal();
+    expect(refused.passes(false), "a HANDLE_LIVE entry refuses it" + at);
+    HeldBench neither(gap, true);
+    expect(!neither.passes(false), "neither a request nor an entry is caught" + at);
+  }
+
+  HeldBench late(65, true);
+  expect(late.record().possible == kRejected, "accept 65 cycles after the INSERT leaves it refused");
+  expect(!late.passes(true), "... and a request for the new order is caught");
+  HeldBench late_logged(65, true);
+  late_logged.log_refusal();
+  expect(late_logged.passes(false), "... and its entry is logged");
+
+  HeldBench stale(2, false);
+  expect(stale.record().possible == kRejected, "a stale-reject right after the INSERT leaves it refused");
+  stale.log_refusal();
+  expect(stale.passes(false), "... and nothing of g=2 is requested");
+}
+
+// h=1 g=1 rests at tick t0+40 while an AMEND moves it to the first tick
+// edge more than 70 cycles ahead, margin cycles before that edge
+struct NearBench {
+  Bench b{5000};
+  uint64_t t0 = 0;
+  uint64_t tick = 0;
+  uint64_t amend = 0;
+
+  NearBench(uint64_t margin, unsigned gen = 1) {
+    t0 = b.now_tick();
+    b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 40)));
+    tick = t0 + 2;
+    uint64_t edge = edge_ahead(b, tick);
+    b.run(edge - margin - 2 - b.cycle);
+    b.send(Event::time_order(kAmend, 1, gen, expiry_at(tick)));
+    amend = b.model.events_seen() - 1;
+  }
+
+  const EventRecord& record() { return b.model.record(amend); }
+
+  void log_elapsed() {
+    Event e = record().event;
+    b.model.on_log_entry(amend, kErrElapsed, log_info(e, kErrElapsed), log_order(e));
+  }
+
+  // Requests for the new tick and then the old one, each only if asked
+  bool passes(bool moved, bool kept) {
+    b.jump((t0 + 41) * kNsPerTick);
+    if (moved && throws_mismatch([&] { b.reply(b.request(1, 1, kTime, uint32_t(tick)), true); })) return false;
+    if (kept && throws_mismatch([&] { b.reply(b.request(1, 1, kTime, uint32_t(t0 + 40)), true); })) return false;
+    return final_passes(b);
+  }
+};
+
+void amend_near_cur() {
+  NearBench on_time(64);
+  expect(on_time.record().possible == kEffect, "AMEND 64 cycles before its tick edge is filed");
+  expect(on_time.passes(true, false), "... and requested at the new tick only");
+  NearBench on_time_old(64);
+  expect(!on_time_old.passes(true, true), "... and the old filing is gone");
+
+  for (uint64_t margin : {63u, 30u, 4u}) {
+    std::string at = " (" + std::to_string(margin) + " cycles before the edge)";
+    NearBench near(margin);
+    expect(near.record().possible == (kEffect | kRejected) && near.record().code == kErrElapsed,
+           "AMEND near cur is undecided" + at);
+    expect(near.passes(true, false), "a request at the new tick decides it filed" + at);
+    NearBench both(margin);
+    expect(!both.passes(true, true), "... after which the old filing may not be requested" + at);
+    NearBench elapsed(margin);
+    elapsed.log_elapsed();
+    expect(elapsed.passes(false, true), "an ELAPSED entry keeps the old filing" + at);
+    NearBench elapsed_missing(margin);
+    elapsed_missing.log_elapsed();
+    expect(!elapsed_missing.passes(false, false), "... which must then be requested" + at);
+    NearBench kept(margin);
+    expect(!throws_mismatch([&] { kept.b.jump((kept.t0 + 3) * kNsPerTick); }), "time passes the new tick" + at);
+    kept.b.run(100);
+    expect(!kept.passes(false, true), "no request at the new tick and no entry is caught" + at);
+  }
+
+  NearBench stale(30, 2);
+  expect(stale.record().possible == (kStale | kRejected), "stale AMEND near cur is ELAPSED or stale");
+  expect(stale.passes(false, true), "... and the order stays where it was");
+  CounterView view = stale.b.model.counters();
+  expect(view.stale.lo == 1 && view.stale.hi == 1 && view.rejected.hi == 0, "... counted stale without an entry");
+
+  Bench due(5000);
+  uint64_t t0 = due.now_tick();
+  due.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 2)));
+  uint64_t tick = t0 + 3;
+  uint64_t edge = edge_ahead(due, tick);
+  due.run(edge - 30 - 2 - due.cycle);
+  expect(due.now_tick() >= t0 + 2, "the first order is due");
+  expect(throws_stimulus([&] { due.send(Event::time_order(kAmend, 1, 1, expiry_at(tick))); }),
+         "AMEND near cur of a due order is left to the test");
+}
+
+void rebuild_req() {
+  Bench b(5000);
+  Model& m = b.model;
+  uint64_t t0 = b.now_tick();
+  b.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 3)));
+  b.send(Event::day_order(kInsert, 2, 1, 4));
+  expect(!m.rebuild_request(b.cycle) && !m.clearing() && !m.fault(), "REBUILD_REQ outside FAULT does nothing");
+  expect_code(b, Event::time_order(kInsert, 3, 1, expiry_at(t0 + 9)), 0, "events are still filed");
+  b.jump((t0 + 10) * kNsPerTick);
+  b.reply(b.request(1, 1, kTime, uint32_t(t0 + 3)), true);
+  b.reply(b.request(3, 1, kTime, uint32_t(t0 + 9)), true);
+  b.send(Event::close(4));
+  b.reply(b.request(2, 1, kDay, 4), true);
+  expect(final_passes(b), "orders resting at the write are requested as usual");
+
+  Bench c(5000);
+  Model& n = c.model;
+  t0 = c.now_tick();
+  c.send(Event::time_order(kInsert, 1, 1, expiry_at(t0 + 400)));
+  n.enter_fault(c.cycle);
+  n.note_cur_at_least(n.cur_lo(), c.cycle);
+  expect(n.rebuild_request(c.cycle) && n.clearing(), "REBUILD_REQ in FAULT starts the clearing");
+  c.run(500);
+  expect(!n.rebuild_request(c.cycle) && n.clearing(), "a second REBUILD_REQ while clearing does nothing");
+  n.rebuild_ready(c.cycle);
+  expect(!n.rebuild_request(c.cycle) && !n.clearing(), "REBUILD_REQ while ready does nothing");
+  expect_code(c, Event::raw(kSnapBegin), 0, "SNAP_BEGIN after it is taken");
+  expect(!n.rebuild_request(c.cycle) && n.snapshot(), "REBUILD_REQ in the snapshot does nothing");
+  expect_code(c, Event::time_order(kSnapOrder, 1, 1, expiry_at(t0 + 400)), 0, "the snapshot goes on");
+  expect_code(c, Event::raw(kSnapEnd), 0, "SNAP_END ends it");
+  expect(!n.fault() && !n.rebuild_request(c.cycle), "REBUILD_REQ after SNAP_END does nothing");
+
+  Bench d(5000);
+  Model& o = d.model;
+  o.enter_fault(d.cycle);
+  o.note_cur_at_least(o.cur_lo(), d.cycle);
+  o.rebuild_request(d.cycle);
+  d.run(500);
+  o.rebuild_ready(d.cycle);
+  d.send(Event::raw(kSnapBegin));
+  o.enter_fault(d.cycle);
+  expect(o.rebuild_request(d.cycle) && o.clearing(), "REBUILD_REQ after a fault in the snapshot starts over");
+}
+
 }  // namespace
 
 int main() {
@@ -1309,7 +1513,8 @@ int main() {
       {"fault_log", fault_log}, {"time_keys", time_keys}, {"errlog_windows", errlog_windows},
       {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate},
       {"session_keys", session_keys}, {"log_entries", log_entries},
-      {"tick_edge_margin", tick_edge_margin}};
+      {"tick_edge_margin", tick_edge_margin}, {"insert_before_accept", insert_before_accept},
+      {"amend_near_cur", amend_near_cur}, {"rebuild_req", rebuild_req}};
   for (auto& test : tests) {
     int before = failures;
     try {
