@@ -158,6 +158,11 @@ void test_tick_high_bits(Env& env);
 void test_counter_clear(Env& env);
 void test_fault_info_second(Env& env);
 
+// tb_tests_model.cpp
+void test_insert_before_accept(Env& env);
+void test_amend_near_cur(Env& env);
+void test_rebuild_req_outside_fault(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -292,6 +297,9 @@ const std::vector<TestEntry>& test_registry() {
       {"tick_high_bits", test_tick_high_bits, false, 400000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
+      {"insert_before_accept", test_insert_before_accept, false, 600000},
+      {"amend_near_cur", test_amend_near_cur, false, 500000},
+      {"rebuild_req_outside_fault", test_rebuild_req_outside_fault, false, 1500000},
   };
   return tests;
 }
