@@ -334,7 +334,8 @@ bool undecided(const EventRecord& r) { return (r.possible & kRejected) && r.poss
 void Model::decide(EventRecord& r, bool effect) {
   if (!undecided(r)) return;
   if (effect) {
-    r.possible &= uint8_t(~kRejected);
+    // Only a stale AMEND has no filing of its own
+    r.possible = r.filing >= 0 ? uint8_t(kEffect) : uint8_t(r.possible & ~kRejected);
     if (r.filing < 0 || filings_[r.filing].replaces < 0) return;
     Filing& old = filings_[filings_[r.filing].replaces];
     old.kept_unless = -1;

@@ -140,10 +140,10 @@ void test_insert_before_accept(Env& env) {
   env.final_checks();
 }
 
-// AMENDs to the next tick edge but one, with the last beat from 120 cycles
-// before the edge to 120 cycles after it. The order moved rests on a TIME
-// tick 12 ticks on, in an open DAY bucket, or either by turns (seed modulo
-// 3), and every fourth round a stale AMEND follows it to the same tick.
+// AMENDs to a tick just ahead of cur, with the last beat from 120 cycles
+// before that tick's edge to 120 cycles after it. The order moved rests on a
+// TIME tick 12 ticks later, in an open DAY bucket, or either by turns (seed
+// modulo 3), and every fourth round a stale AMEND follows it to the same tick.
 void test_amend_near_cur(Env& env) {
   start(env, 5000);
   Traffic traffic;
