@@ -732,7 +732,10 @@ Software recovers the block with a rebuild:
    cycles for the list operations in flight before its first clear, and at
    most 8 cycles after its last one before REBUILD_READY is set, whatever
    CLOSE and ROLL the book sends. They are held back during these waits, and
-   each one that takes effect during the pass delays it by one cycle.
+   each one that takes effect during the pass delays it by one cycle. A
+   REBUILD_REQ outside FAULT, or during the pass, at REBUILD_READY or in the
+   snapshot, is ignored. After a fault in the snapshot a new REBUILD_REQ
+   starts the next rebuild.
 2. STATUS.REBUILD_READY and IRQ_STATUS.REBUILD_READY are set.
 3. The book takes a request that is still offered, answers every request it
    has received, then sends SNAP_BEGIN, one SNAP_ORDER for each resting order

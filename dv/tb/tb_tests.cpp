@@ -179,6 +179,11 @@ void test_irq_w1c_bits(Env& env);
 void test_roll_date_wrap(Env& env);
 void test_pool_empty_close(Env& env);
 
+// tb_tests_model.cpp
+void test_insert_before_accept(Env& env);
+void test_amend_near_cur(Env& env);
+void test_rebuild_req_outside_fault(Env& env);
+
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {
       {"smoke", test_smoke, false, 400000},
@@ -329,6 +334,9 @@ const std::vector<TestEntry>& test_registry() {
       {"irq_w1c_bits", test_irq_w1c_bits, false, 800000},
       {"roll_date_wrap", test_roll_date_wrap, false, 800000},
       {"pool_empty_close", test_pool_empty_close, false, 600000},
+      {"insert_before_accept", test_insert_before_accept, false, 600000},
+      {"amend_near_cur", test_amend_near_cur, false, 500000},
+      {"rebuild_req_outside_fault", test_rebuild_req_outside_fault, false, 1500000},
   };
   return tests;
 }
