@@ -117,9 +117,14 @@ formal:
 	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 # Coverage of the RTL over the unit benches and the top-level tests of its own
-# list, with the cover points of doc/verification_plan.rst
+# list, with the cover points of doc/verification_plan.rst. CI runs the tests
+# that coverage-pick chose from a run of the full list, because they hit the
+# same points in under a tenth of the test time. After a change to the RTL, the
+# testbench or the tests, run make coverage-pick and commit the new selection.
 COV_BUILD := $(BUILD)/coverage
-COV_TESTS ?= dv/coverage/tests.txt
+COV_FULL := dv/coverage/tests.txt
+COV_SELECTED := dv/coverage/selected.txt
+COV_TESTS ?= $(COV_SELECTED)
 
 # Planted test bugs, each in its own copy of the RTL. Every mutant build has
 # one compile job, and the generated C++ is left ungrouped so that ccache
@@ -134,10 +139,14 @@ MUTANT_PROOF_JOBS ?= 2
 MUTANT_TIMEOUT ?= 900
 MUTANT_VFLAGS := $(subst -j $(JOBS) ,-j $(MUTANT_BUILD_JOBS) ,$(VFLAGS)) --output-groups 0
 
-.PHONY: coverage mutants
+.PHONY: coverage coverage-pick mutants
 
 coverage:
 	JOBS=$(JOBS) VERILATOR=$(VERILATOR) MG_COV_TESTS=$(abspath $(COV_TESTS)) dv/coverage/run.sh $(COV_BUILD)
+
+coverage-pick:
+	$(MAKE) --no-print-directory coverage COV_TESTS=$(COV_FULL)
+	python3 dv/coverage/pick_tests.py --root . --build $(COV_BUILD) --tests $(COV_FULL) --output $(COV_SELECTED)
 
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=$(MUTANT_BUILD_JOBS) MUTANT_BASE_JOBS=$(MUTANT_BASE_JOBS) \

@@ -8,6 +8,7 @@ stage="${2:-all}"
 shift $(($# < 2 ? $# : 2))
 jobs="${JOBS:-2}"
 tests="${MG_COV_TESTS:-$root/dv/coverage/tests.txt}"
+full="$root/dv/coverage/tests.txt"
 status=0
 
 # The unit benches build and run beside the testbench build, with half the
@@ -47,9 +48,9 @@ run_units() {
     COV="$cov" ${1:+UNITS="$*"}
 }
 
-# The coverage list must name every test of the test list exactly once, with
-# the first seed the test list gives it, and nothing else.
-check_list() {
+# The full coverage list must name every test of the test list exactly once,
+# with the first seed the test list gives it, and nothing else.
+check_full() {
   awk -v list="$root/dv/tests/list.txt" '
     BEGIN {
       while ((getline line < list) > 0) {
@@ -68,7 +69,37 @@ check_list() {
     END {
       for (name in seed) if (!(name in seen)) { print "FAIL coverage: " name " is missing from " FILENAME; bad = 1 }
       exit bad
-    }' "$tests"
+    }' "$1"
+}
+
+# A list written by pick_tests.py names every test of the full list once,
+# either to run or on a "# left out" line. A test added to the full list
+# therefore fails the run until the selection is made again.
+check_selection() {
+  awk -v full="$full" '
+    BEGIN {
+      while ((getline line < full) > 0) {
+        split(line, f, " ")
+        if (f[1] != "" && f[1] !~ /^#/) seed[f[1]] = f[2]
+      }
+    }
+    /^# left out / { name = $4; given = $5; run = 0 }
+    /^#/ && !/^# left out / || NF == 0 { next }
+    !/^#/ { name = $1; given = $2; run = 1 }
+    NF != (run ? 2 : 5) || given !~ /^[0-9]+$/ { print "FAIL coverage: unparsed line " FNR " of " FILENAME ": " $0; bad = 1; next }
+    !(name in seed) { print "FAIL coverage: " name " is not in " full; bad = 1; next }
+    name in seen { print "FAIL coverage: " name " listed twice"; bad = 1; next }
+    given != seed[name] { print "FAIL coverage: " name " has seed " given ", " full " gives " seed[name]; bad = 1 }
+    { seen[name] = 1 }
+    END {
+      for (name in seed) if (!(name in seen)) { print "FAIL coverage: " name " of " full " is missing from " FILENAME; bad = 1 }
+      exit bad
+    }' "$1"
+}
+
+check_list() {
+  check_full "$full" || return 1
+  [ "$tests" -ef "$full" ] || check_selection "$tests"
 }
 
 run_tests() {
