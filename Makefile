@@ -109,7 +109,7 @@ elab:
 # Formal proofs at the small configuration, two at a time unless set, the
 # longest first (dv/formal/README.rst)
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := list:chain sweeper:ticks list:members sweeper:latency window sweeper:close list:pipeline due_queue skid_queue emitter:prove fns:full emitter:cover list:cover sweeper:ticks_cover prefetch sweeper:latency_cover sweeper:close_cover secded:pointer secded:info secded:entry fns:small
+FORMAL_PROOFS := list:chain sweeper:ticks list:members sweeper:latency sweeper:close list:pipeline emitter:cover window sweeper:ticks_cover sweeper:close_cover sweeper:latency_cover list:cover emitter:prove due_queue prefetch secded:info fns:full skid_queue secded:entry fns:small secded:pointer
 
 .PHONY: formal
 formal:
