@@ -18,7 +18,16 @@ CHECK_F := dv/checkers/checkers.f
 SMALL_PARAMS := -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3 -GSESS_BITS=1 -GDATE_BITS=2 -GWIN_BITS=2
 LAYOUT_PARAMS := -GNODE_AW=10
 
-VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000
+# C++ optimisation of the Verilator builds, through OPT_FAST, which covers the
+# generated evaluation code and the testbench and model sources. The generated
+# set-up code keeps the empty OPT_SLOW (-O0), because it runs once. A level in
+# -CFLAGS would override both for the generated code, and the testbench
+# sources would still get the default OPT_FAST (-Os), which comes last on
+# their command line.
+TB_OPT ?= -O2
+VFLAGS_COMMON := --assert --x-assign unique --x-initial unique -Wno-fatal -O2
+VFLAGS_SPLIT := --output-split 20000 --output-split-cfuncs 2000
+VFLAGS := $(VFLAGS_COMMON) -MAKEFLAGS OPT_FAST=$(TB_OPT) -j $(JOBS) $(VFLAGS_SPLIT)
 
 # Waveforms only on request, because the trace code doubles the build time
 TRACE ?= 0
@@ -128,8 +137,10 @@ COV_TESTS ?= $(COV_SELECTED)
 
 # Planted test bugs, each in its own copy of the RTL. Every mutant build has
 # one compile job, and the generated C++ is left ungrouped so that ccache
-# serves the files the planted line does not touch. Each eqy proof runs
-# MUTANT_PROOF_JOBS partitions at a time.
+# serves the files the planted line does not touch. The mutant builds keep
+# -CFLAGS -O1, because each runs one short test and most of their time goes
+# into the compiler. Each eqy proof runs MUTANT_PROOF_JOBS partitions at a
+# time.
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_JOBS ?= 4
@@ -137,7 +148,7 @@ MUTANT_BUILD_JOBS ?= 1
 MUTANT_BASE_JOBS ?= 2
 MUTANT_PROOF_JOBS ?= 2
 MUTANT_TIMEOUT ?= 900
-MUTANT_VFLAGS := $(subst -j $(JOBS) ,-j $(MUTANT_BUILD_JOBS) ,$(VFLAGS)) --output-groups 0
+MUTANT_VFLAGS := $(VFLAGS_COMMON) -CFLAGS -O1 -j $(MUTANT_BUILD_JOBS) $(VFLAGS_SPLIT) --output-groups 0
 
 .PHONY: coverage coverage-pick mutants
 

@@ -110,8 +110,9 @@ run_tests() {
   if [ -e "$cov/tb/Vmg_sweeper" ] && [ -n "$(find "${build_inputs[@]}" -newer "$cov/tb/Vmg_sweeper")" ]; then
     rm -f "$cov/tb/Vmg_sweeper"
   fi
-  if ! MG_COV_JOBS="$tb_jobs" "${MAKE:-make}" -C "$root" BUILD="$cov" VERILATOR="$wrapper" JOBS="$tb_jobs" tb \
-    >"$cov/tb-build.log" 2>&1; then
+  # The selection runs for a few minutes only, so the build takes -O1 rather than -O2
+  if ! MG_COV_JOBS="$tb_jobs" "${MAKE:-make}" -C "$root" BUILD="$cov" VERILATOR="$wrapper" JOBS="$tb_jobs" \
+    TB_OPT="${COV_TB_OPT:--O1}" tb >"$cov/tb-build.log" 2>&1; then
     tail -n 30 "$cov/tb-build.log"
     echo "FAIL coverage: testbench build"
     status=1
