@@ -77,17 +77,21 @@ $(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SR
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
-# JOBS of the testbench build, the unit benches and the model self-test run
-# side by side, the testbench first because the top-level tests wait for it.
-# Each Verilator build also compiles with JOBS of its own. Every failure is
-# reported before the run fails.
+# The testbench build, the unit benches and the model self-test share JOBS
+# slots, the testbench first. The top-level tests start as soon as the
+# testbench is built and run JOBS at a time beside the unit benches, so that a
+# long unit bench does not hold them back and leave cores idle. Each Verilator
+# build also compiles with JOBS of its own. Every failure is reported before
+# the run fails.
 TEST_BUILDS := $(TB_BIN) $(addprefix unit-,$(UNITS)) model-selftest
 
+.PHONY: top-tests
+
 test:
-	@status=0; \
-	$(MAKE) -k -j $(JOBS) -O $(TEST_BUILDS) || status=1; \
-	if [ -x $(TB_BIN) ]; then JOBS=$(JOBS) dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests || status=1; else status=1; fi; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_BUILDS) top-tests
+
+top-tests: $(TB_BIN)
+	@JOBS=$(JOBS) dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests
 
 # Protocol models (outside CI). The list pipeline runs twice, with three
 # operations in flight on one list and with two in flight on two lists.
