@@ -20,7 +20,16 @@ LAYOUT_PARAMS := -GNODE_AW=10
 # The front end's own layout size, see MG_REDUCED_frontend in syn/config.mk
 FRONTEND_LAYOUT_PARAMS := -GSESS_BITS=2 -GDATE_BITS=4
 
-VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -CFLAGS -O1 -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000
+# C++ optimisation of the Verilator builds, through OPT_FAST, which covers the
+# generated evaluation code and the testbench and model sources. The generated
+# set-up code keeps the empty OPT_SLOW (-O0), because it runs once. A level in
+# -CFLAGS would override both for the generated code, and the testbench
+# sources would still get the default OPT_FAST (-Os), which comes last on
+# their command line.
+TB_OPT ?= -O2
+VFLAGS_COMMON := --assert --x-assign unique --x-initial unique -Wno-fatal -O2
+VFLAGS_SPLIT := --output-split 20000 --output-split-cfuncs 2000
+VFLAGS := $(VFLAGS_COMMON) -MAKEFLAGS OPT_FAST=$(TB_OPT) -j $(JOBS) $(VFLAGS_SPLIT)
 
 # Waveforms only on request, because the trace code doubles the build time
 TRACE ?= 0
@@ -75,17 +84,21 @@ $(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SR
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
-# JOBS of the testbench build, the unit benches and the model self-test run
-# side by side, the testbench first because the top-level tests wait for it.
-# Each Verilator build also compiles with JOBS of its own. Every failure is
-# reported before the run fails.
+# The testbench build, the unit benches and the model self-test share JOBS
+# slots, the testbench first. The top-level tests start as soon as the
+# testbench is built and run JOBS at a time beside the unit benches, so that a
+# long unit bench does not hold them back and leave cores idle. Each Verilator
+# build also compiles with JOBS of its own. Every failure is reported before
+# the run fails.
 TEST_BUILDS := $(TB_BIN) $(addprefix unit-,$(UNITS)) model-selftest
 
+.PHONY: top-tests
+
 test:
-	@status=0; \
-	$(MAKE) -k -j $(JOBS) -O $(TEST_BUILDS) || status=1; \
-	if [ -x $(TB_BIN) ]; then JOBS=$(JOBS) dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests || status=1; else status=1; fi; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_BUILDS) top-tests
+
+top-tests: $(TB_BIN)
+	@JOBS=$(JOBS) dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests
 
 # Protocol models (outside CI). The list pipeline runs twice, with three
 # operations in flight on one list and with two in flight on two lists.
@@ -116,7 +129,7 @@ elab:
 # Formal proofs at the small configuration, two at a time unless set, the
 # longest first (dv/formal/README.rst)
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := list:chain sweeper:ticks list:members sweeper:latency window sweeper:close list:pipeline due_queue skid_queue emitter:prove fns:full emitter:cover list:cover sweeper:ticks_cover prefetch sweeper:latency_cover sweeper:close_cover secded:pointer secded:info secded:entry fns:small
+FORMAL_PROOFS := list:chain sweeper:ticks list:members sweeper:latency sweeper:close list:pipeline emitter:cover window sweeper:ticks_cover sweeper:close_cover sweeper:latency_cover list:cover emitter:prove due_queue prefetch secded:info fns:full skid_queue secded:entry fns:small secded:pointer
 
 .PHONY: formal
 formal:
@@ -124,14 +137,21 @@ formal:
 	dv/formal/run_formal.sh $(abspath $(BUILD)/formal) $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 # Coverage of the RTL over the unit benches and the top-level tests of its own
-# list, with the cover points of doc/verification_plan.rst
+# list, with the cover points of doc/verification_plan.rst. CI runs the tests
+# that coverage-pick chose from a run of the full list, because they hit the
+# same points in under a tenth of the test time. After a change to the RTL, the
+# testbench or the tests, run make coverage-pick and commit the new selection.
 COV_BUILD := $(BUILD)/coverage
-COV_TESTS ?= dv/coverage/tests.txt
+COV_FULL := dv/coverage/tests.txt
+COV_SELECTED := dv/coverage/selected.txt
+COV_TESTS ?= $(COV_SELECTED)
 
 # Planted test bugs, each in its own copy of the RTL. Every mutant build has
 # one compile job, and the generated C++ is left ungrouped so that ccache
-# serves the files the planted line does not touch. Each eqy proof runs
-# MUTANT_PROOF_JOBS partitions at a time.
+# serves the files the planted line does not touch. The mutant builds keep
+# -CFLAGS -O1, because each runs one short test and most of their time goes
+# into the compiler. Each eqy proof runs MUTANT_PROOF_JOBS partitions at a
+# time.
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_JOBS ?= 4
@@ -139,12 +159,16 @@ MUTANT_BUILD_JOBS ?= 1
 MUTANT_BASE_JOBS ?= 2
 MUTANT_PROOF_JOBS ?= 2
 MUTANT_TIMEOUT ?= 900
-MUTANT_VFLAGS := $(subst -j $(JOBS) ,-j $(MUTANT_BUILD_JOBS) ,$(VFLAGS)) --output-groups 0
+MUTANT_VFLAGS := $(VFLAGS_COMMON) -CFLAGS -O1 -j $(MUTANT_BUILD_JOBS) $(VFLAGS_SPLIT) --output-groups 0
 
-.PHONY: coverage mutants
+.PHONY: coverage coverage-pick mutants
 
 coverage:
 	JOBS=$(JOBS) VERILATOR=$(VERILATOR) MG_COV_TESTS=$(abspath $(COV_TESTS)) dv/coverage/run.sh $(COV_BUILD)
+
+coverage-pick:
+	$(MAKE) --no-print-directory coverage COV_TESTS=$(COV_FULL)
+	python3 dv/coverage/pick_tests.py --root . --build $(COV_BUILD) --tests $(COV_FULL) --output $(COV_SELECTED)
 
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=$(MUTANT_BUILD_JOBS) MUTANT_BASE_JOBS=$(MUTANT_BASE_JOBS) \

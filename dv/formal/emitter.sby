@@ -15,9 +15,8 @@ timeout 600
 --
 
 [engines]
-# Bitwuzla takes the prove base case in a quarter of the time yices needs
-# since the prefetch queue's late gone mark is two registers, and yices
-# stays the faster one on the covers.
+# Bitwuzla takes the prove base case in a quarter of the time yices needs,
+# and yices stays the faster one on the covers.
 prove: smtbmc bitwuzla
 cover: smtbmc yices
 
