@@ -104,8 +104,10 @@ review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
        is stated: events take (1+a)/2 of the slots and background work waits
        under a sustained all-amend stream.
      - top-level ``perf_event_rate`` (0, 25, 50 and 100 % amends, with the
-       scrubber off), ``scrub_traffic`` and ``scrub_guarded`` (full-rate
-       events with the scrubber on, up to 80 % amends)
+       scrubber off), ``perf_event_rate_scrub`` (the same mixes with the
+       scrubber on at SCRUB_INTERVAL 0), ``scrub_traffic`` and
+       ``scrub_guarded`` (full-rate events with the scrubber on, up to 80 %
+       amends)
    * - 10
      - With the front end at its threshold, a serializing CHECKOUT stalls the
        pipeline and the first POP of a tick waits about 63 cycles.
@@ -392,7 +394,9 @@ through the design. Each is listed with the change that answers it.
      - Steps are spaced issue to issue, at least SCRUB_INTERVAL + 1 and never
        fewer than 7 cycles, from a 16-bit counter loaded at issue that
        requests at zero.
-     - top-level ``scrub_round_inserts`` at SCRUB_INTERVAL 0, 3 and 64
+     - top-level ``scrub_round_inserts`` at SCRUB_INTERVAL 0, 3 and 64, and
+       ``scrub_step_spacing`` (the spacing of every pair of steps at nine
+       intervals from 0 to 150 and at about 4,100)
    * - 36
      - A step could carry its back pointer from issue or take it from the
        live walk at S5, which changes the STALE rate.

@@ -260,6 +260,15 @@ not a name and a seed. The list is kept longest first, by the times of a
 coverage run, so that the horizon tests and the full-size scrub test do not
 start last.
 
+CI does not run the whole coverage list. ``make coverage-pick`` runs it once,
+and ``dv/coverage/pick_tests.py`` then picks the fewest runs that, with the
+unit benches, hit every line, branch and cover point the whole list hits. It
+writes them to ``dv/coverage/selected.txt``, together with the tests it left
+out, and ``make coverage`` runs that selection. A test of
+``dv/coverage/tests.txt`` that the selection names neither way fails the run,
+so the selection must be made again after the tests change, and it should be
+made again after a change to the RTL or the testbench too.
+
 The unit benches run under one ``make`` with half of ``JOBS`` job slots,
 the list bench first because it is the longest. Each bench builds its
 configurations side by side as slots come free, each build with one compile
