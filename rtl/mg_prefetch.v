@@ -108,8 +108,7 @@ module mg_prefetch (
   reg [PREFETCH_DEPTH-1:0] em_pf_valid;
   reg [PREFETCH_DEPTH-1:0] em_pf_gone;
   reg [PREFETCH_DEPTH-1:0] em_pf_gone_now;
-  reg em_pf_late_write;
-  reg em_pf_late_write_gone;
+  reg em_pf_late_gone;
   reg [PF_AW-1:0] em_pf_late_slot;
   reg [NODE_AW-1:0] em_pf_node[0:PREFETCH_DEPTH-1];
   reg [GEN_W-1:0] em_pf_gen[0:PREFETCH_DEPTH-1];
@@ -130,11 +129,7 @@ module mg_prefetch (
 
   // The gone mark of a POP result comes from the window late in the cycle of
   // the write, so it is registered and lands on its entry one cycle later.
-  // Until then em_pf_gone_now takes it from the register. The write and the
-  // mark are registered apart and combined here, which keeps their AND off
-  // the slowest path into the queue.
-  wire em_pf_late_gone = em_pf_late_write && em_pf_late_write_gone;
-
+  // Until then em_pf_gone_now takes it from the register.
   always @(*) begin
     for (i = 0; i < PREFETCH_DEPTH; i = i + 1) begin
       em_pf_gone_now[i] = em_pf_gone[i] || (em_pf_late_gone && (em_pf_late_slot == i[PF_AW-1:0]));
@@ -188,8 +183,7 @@ module mg_prefetch (
     if (!rst_n) begin
       em_pf_valid <= {PREFETCH_DEPTH{1'b0}};
       em_pf_gone <= {PREFETCH_DEPTH{1'b0}};
-      em_pf_late_write <= 1'b0;
-      em_pf_late_write_gone <= 1'b0;
+      em_pf_late_gone <= 1'b0;
       em_pf_late_slot <= {PF_AW{1'b0}};
       em_pf_rd <= {PF_AW{1'b0}};
       em_pf_wr <= {PF_AW{1'b0}};
@@ -197,14 +191,13 @@ module mg_prefetch (
     end else if (em_pf_abandon) begin
       em_pf_valid <= {PREFETCH_DEPTH{1'b0}};
       em_pf_gone <= {PREFETCH_DEPTH{1'b0}};
-      em_pf_late_write <= 1'b0;
+      em_pf_late_gone <= 1'b0;
       em_pf_rd <= {PF_AW{1'b0}};
       em_pf_wr <= {PF_AW{1'b0}};
       em_pf_used <= {(PF_AW + 1) {1'b0}};
     end else begin
       em_pf_gone <= em_pf_gone_now | em_pf_gone_hit;
-      em_pf_late_write <= em_pf_write;
-      em_pf_late_write_gone <= em_pf_write_gone;
+      em_pf_late_gone <= em_pf_write && em_pf_write_gone;
       em_pf_late_slot <= em_pf_wr;
       for (k = 0; k < PREFETCH_DEPTH; k = k + 1) begin
         if (em_pf_drop_hit[k] || (em_pf_remove && (em_pf_rd == k[PF_AW-1:0]))) begin
