@@ -151,11 +151,11 @@ included.
 | mg_slot_table | full | 128e693 | 9,229 | 9,554 of 9,554 | 0 | +24.0 / +465.1 | +73.9 / +1.7 | pass |
 | mg_regs | full | f0db430 | 10,826 | 11,042 of 11,042 | 0 | +515.6 / +829.8 | +79.6 / +33.0 | pass |
 | mg_list_engine | full | 54d9f65 | 11,250 | 11,699 of 11,699 | 0 | -215.9 / +248.0 | +57.8 / +25.1 | fail on WC setup: 2,114 endpoints, all on paths from an input port to an output port through the issue mux (te_op_chk_hi to le_iss_code), while the worst path between registers has +302.9 |
-| mg_emitter | full | 54d9f65 | 36,961 after CTS | - | - | +0.1 after CTS | - | routing |
+| mg_emitter | full | 54d9f65 | 36,961 after CTS | - | - | +0.1 after CTS | - | stopped in routing twice, for memory and for an RTL change that was then reverted; a run of that change (8d164d7) had -72.9 after CTS and -43.6 after global routing, and waited for memory behind three other routers until there was no time left to route it |
 | mg_node_store | NODE_AW=10 | 128e693 | 9,088 after CTS | - | - | -124.6 after CTS (macro read through the SECDED decode to the ns_dbe port) | - | stopped in routing after its first pass (1,072 violations) for memory; an earlier attempt failed placement of two clock buffers at 40 % utilization |
-| mg_tick_engine | full | 128e693 | 18,310 after CTS | - | - | +385.7 after CTS | - | stopped in routing after its first pass (3,355 violations) for memory |
+| mg_tick_engine | full | 128e693 | 17,338 | 17,461 of 17,461 | 0 | +381.4 / +806.0 | +73.2 / +31.6 | pass |
 | mg_session | full | 128e693 | 14,775 after CTS | - | - | +246.8 after CTS | - | stopped in routing after its first pass (4,873 violations) for memory |
-| mg_frontend | SESS_BITS=2, DATE_BITS=4 | 54d9f65 | 39,881 after synthesis | - | - | -67.9 after detailed placement | - | stopped before clock tree synthesis for memory |
+| mg_frontend | SESS_BITS=2, DATE_BITS=4 | 54d9f65 | 41,366 after global routing | - | - | +164.8 after global routing (+235.3 after CTS) | - | detailed routing stopped in its first pass, for memory and then for time; the first attempt was stopped before CTS |
 
 ## Known issues
 
