@@ -124,7 +124,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | missed: worst slack -5.8 ps at one endpoint of 132,002, the prefetch queue's late-gone flag, in the twelfth run on this RTL (ideal clocks before placement); the next endpoint has +52.5 ps, and the eleventh run, whose RTL differs only in the APB inputs of mg_regs, had +8.5 ps | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,406.2 ps and removal +178.4 ps on 6,687 of 6,687 reset pins (twelfth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 323,349 cells, 19,393 flops, 1,028 fakeregfile_128x64, 321,034 um2 (twelfth run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | three of nine units pass (mg_audit, mg_slot_table, mg_regs); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; the other six were not finished (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | five of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; mg_node_store misses after clock tree synthesis; mg_frontend and mg_emitter were not detail-routed (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
@@ -139,11 +139,13 @@ Each unit is laid out alone by `make pnr PNR_UNIT=<unit>` from `syn/config.mk`
 and `syn/constraints.sdc`, at full size except where the Size column says
 otherwise. Paths between units are timed only by the whole-block `make synth`.
 Each row names the commit its run recorded, and every one of those trees
-holds the released RTL of its unit. The runs shared the machine with up to
-five other layouts, and four of them were stopped to keep it from running
-out of memory. Slack is in ps. Cells are the count of `make pnr-report` for
-a routed unit, and otherwise the flow's count of standard cells, tap cells
-included.
+holds the released RTL of its unit, except the emitter run noted in its row.
+The runs shared the machine with up to five other layouts, and several were
+stopped to keep it from running out of memory. The tick engine and the
+session were finished from the global routes that their stopped runs of the
+same trees had saved. Slack is in ps. Cells are the count of
+`make pnr-report` for a routed unit, and otherwise the flow's count of
+standard cells, tap cells included.
 
 | Unit | Size | Tree | Cells | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -154,7 +156,7 @@ included.
 | mg_emitter | full | 54d9f65 | 36,961 after CTS | - | - | +0.1 after CTS | - | stopped in routing twice, for memory and for an RTL change that was then reverted; a run of that change (8d164d7) had -72.9 after CTS and -43.6 after global routing, and waited for memory behind three other routers until there was no time left to route it |
 | mg_node_store | NODE_AW=10 | 128e693 | 9,088 after CTS | - | - | -124.6 after CTS (macro read through the SECDED decode to the ns_dbe port) | - | stopped in routing after its first pass (1,072 violations) for memory; an earlier attempt failed placement of two clock buffers at 40 % utilization |
 | mg_tick_engine | full | 128e693 | 17,338 | 17,461 of 17,461 | 0 | +381.4 / +806.0 | +73.2 / +31.6 | pass |
-| mg_session | full | 128e693 | 14,775 after CTS | - | - | +246.8 after CTS | - | stopped in routing after its first pass (4,873 violations) for memory |
+| mg_session | full | 128e693 | 14,074 | 14,055 of 14,055 | 0 | +181.4 / +840.1 | +99.7 / +46.3 | pass |
 | mg_frontend | SESS_BITS=2, DATE_BITS=4 | 54d9f65 | 41,366 after global routing | - | - | +164.8 after global routing (+235.3 after CTS) | - | detailed routing stopped in its first pass, for memory and then for time; the first attempt was stopped before CTS |
 
 ## Known issues
@@ -163,21 +165,23 @@ Each item is a line and its reason. Release 1.0 is not claimed, because the
 layout, two formal depths and the clock of `make synth` miss what the
 requirements ask of a release (the first two items and the synthesis item).
 
-- The unit-by-unit layout (`make pnr`) passes for mg_audit, mg_slot_table
-  and mg_regs only (table under Measured results). mg_list_engine is routed
-  without DRC but fails setup by 215.9 ps at WC on paths that run from an input port
-  through the issue mux to an output port. The one SDC puts 30 % of the
-  period of external delay on each end, which leaves such a path 40 % of
-  the period, while in the block these are paths between units, which the
-  whole-block `make synth` meets. That is its second attempt, and the node
-  store's third, whose -124.6 ps after clock tree synthesis is a macro read
-  through the SECDED decode to an output port. mg_emitter was
-  still routing when this tree was written, mg_tick_engine and mg_session
-  were stopped in routing for memory for the second time, and the front end
-  got as far as detailed placement (-67.9 ps) in its first attempt. The
-  front end is laid out at SESS_BITS=2 and DATE_BITS=4, the least reduction
-  that takes it under 40,000 cells (42,531 at full size), only 119 cells
-  under that limit.
+- The unit-by-unit layout (`make pnr`) passes for five of nine units
+  (mg_audit, mg_slot_table, mg_regs, mg_tick_engine and mg_session, table
+  under Measured results). mg_list_engine is routed without DRC but fails
+  setup by 215.9 ps at WC on paths that run from an input port through the
+  issue mux to an output port. The one SDC puts 30 % of the period of
+  external delay on each end, which leaves such a path 40 % of the period,
+  while in the block these are paths between units, which the whole-block
+  `make synth` times. That was its second attempt. The node store failed
+  three attempts, the last at -124.6 ps after clock tree synthesis on a macro
+  read through the SECDED decode to an output port. The front end and the
+  emitter, about 40,000 and 37,000 cells, each need 7 to 9 GB to route, which
+  this 24 GB machine could give only one of them beside the other units, and
+  neither finished detailed routing in two attempts. Their best figures are
+  +164.8 ps after global routing for the front end and +0.1 ps after clock
+  tree synthesis for the emitter. The front end is laid out at SESS_BITS=2
+  and DATE_BITS=4, the least reduction that takes it under 40,000 cells
+  (42,531 at full size), only 119 cells under that limit.
 - The whole-block formal proofs start from three simulated states (orders
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
