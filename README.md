@@ -82,11 +82,11 @@ packages it needs and runs `make lint`, `make test` and `make elab`, then
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size |
+| `make lint` | Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size, and on the node store's and front end's layout sizes |
 | `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on |
 | `make elab` | Yosys reads the whole design at full, small and layout size and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs and covers at the small size, see `dv/formal/README.rst` |
-| `make coverage` | line, branch and cover-point coverage over the unit benches and the tests of `dv/coverage/tests.txt` |
+| `make coverage` | line, branch and cover-point coverage over the unit benches and the tests that `make coverage-pick` chose from `dv/coverage/tests.txt` (written to `dv/coverage/selected.txt`), which hit every point the whole list hits |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs of the rows that change nothing |
 | `make model` | the Murphi models with rumur (outside CI) |
 | `make synth` | synthesis and static timing at the slow corner, full size or `SYNTH_NODE_AW=10` (outside CI) |
