@@ -513,7 +513,7 @@ module mg_frontend (
   wire fe_state_moved = fe_granted & fe_r_session_op | fe_marker_done;
   wire fe_fresh = ~fe_state_moved;
 
-  assign fe_next_take = fe_next_valid & (~fe_r_valid | fe_head_done);
+  assign fe_next_take  = fe_next_valid & (~fe_r_valid | fe_head_done);
 
   // An INSERT whose handle still holds an accepted refiled order, linked
   // until the emitter's UNLINK, goes out as a pair like an AMEND. Its

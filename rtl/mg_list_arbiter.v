@@ -68,9 +68,9 @@ module mg_list_arbiter (
   output reg le_em_grant;
   output reg le_au_grant;
 
-  reg  le_pair_lock;
-  reg  le_bubble;
-  reg  le_fe_last;
+  reg le_pair_lock;
+  reg le_bubble;
+  reg le_fe_last;
 
   // Eligible requestors
   wire le_fe_ready = fe_op_valid & ~le_bubble;

@@ -310,7 +310,9 @@ module mg_list_execute (
 
       assign le_fault_when[live] = le_fault_other | (le_use_link_entry & le_entry_dbe_s5);
       assign le_corrected_when[live] = le_corrected_other | (le_use_link_entry & le_entry_sbe_s5);
-      assign le_status_when[live] = result_code(le_fault_when[live], le_link_go, le_popped_match & (live == 1));
+      assign le_status_when[live] = result_code(
+          le_fault_when[live], le_link_go, le_popped_match & (live == 1)
+      );
       assign le_done_when[live] = (le_status_when[live] == RES_OK);
     end
   endgenerate
@@ -318,7 +320,9 @@ module mg_list_execute (
   // A SCRUB that is no longer the walk's next step, or whose list is checked
   // out, looks at nothing.
   wire [RES_W-1:0] le_scrub_status = ~au_scrub_live ? RES_STALE : le_clear_held_s5 ? RES_SKIP :
-    result_code(le_scrub_fault, 1'b1, 1'b0);
+    result_code(
+      le_scrub_fault, 1'b1, 1'b0
+  );
 
   wire le_fault = em_q_live ? le_fault_when[1] : le_fault_when[0];
   assign le_uncorrectable_s5 = le_fault | le_scrub_fault;
@@ -355,7 +359,10 @@ module mg_list_execute (
   wire [ENTRY_W-1:0] le_unlink_entry = le_list_last ? make_entry(
       le_no_node, le_no_node, {COUNT_W{1'b0}}, le_polarity
   ) : make_entry(
-      le_is_head ? le_next_s5 : le_head, le_is_tail ? le_prev_s5 : le_tail, le_count_down, le_polarity
+      le_is_head ? le_next_s5 : le_head,
+      le_is_tail ? le_prev_s5 : le_tail,
+      le_count_down,
+      le_polarity
   );
   wire [ENTRY_W-1:0] le_drain_entry = le_source_last ? make_entry(
       le_no_node, le_no_node, {COUNT_W{1'b0}}, le_source_polarity
@@ -406,7 +413,7 @@ module mg_list_execute (
   assign le_st_en_s5   = le_do_append | le_do_unlink | (le_done & (le_is_checkout | le_is_checkin)) | le_is_clear |
     le_do_scrub;
   assign le_st_list_s5 = le_entry_list_s5;
-  assign le_st_reg_s5  = le_is_clear ? le_clear_reg_s5 : le_source_reg;
+  assign le_st_reg_s5 = le_is_clear ? le_clear_reg_s5 : le_source_reg;
 
   always @(*) begin
     le_st_entry_s5 = {ENTRY_W{1'b0}};
