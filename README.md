@@ -140,6 +140,8 @@ and `syn/constraints.sdc`, at full size except where the Size column says
 otherwise. Paths between units are timed only by the whole-block `make synth`.
 Each row names the commit its run recorded, and every one of those trees
 holds the released RTL of its unit, except the emitter run noted in its row.
+The front end's and the list engine's trees differ from the release in
+whitespace only, in three files that Verible formatted later.
 The runs shared the machine with up to five other layouts, and several were
 stopped to keep it from running out of memory. The tick engine and the
 session were finished from the global routes that their stopped runs of the
