@@ -378,4 +378,28 @@ void rebuild(Env& env, Clearing check) {
   wait_recovered(env, 400000, 8);
 }
 
+void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const std::string& what) {
+  const mg::EventRecord& r = env.model.record(index);
+  if (r.possible != possible || (possible == mg::kRejected && r.code != code))
+    throw Fail(format("%s: the model takes ev#%" PRIu64 " %s as %s, the test expects %s", what.c_str(), index,
+                      r.event.text().c_str(), r.possible == mg::kRejected ? mg::error_name(r.code) : "in effect",
+                      possible == mg::kRejected ? mg::error_name(code) : "in effect"));
+}
+
+uint64_t newest(Env& env) {
+  env.wait_events_sent();
+  return env.model.events_seen() - 1;
+}
+
+uint64_t level0_tick(Env& env) {
+  sync_cur(env, 0);
+  uint64_t cur = env.model.cur_lo();
+  if ((cur & 255) > 200) {
+    run_to_tick(env, (cur | 255) + 3);
+    sync_cur(env, 0);
+    cur = env.model.cur_lo();
+  }
+  return cur + 30;
+}
+
 }  // namespace tb

@@ -91,6 +91,17 @@ void step_to(Env& env, uint64_t tick);
 
 void expect_reg(Env& env, uint32_t addr, uint32_t value, const char* what);
 
+// The model must take the test's own event as meant, or the checks after it
+// prove nothing
+void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const std::string& what);
+
+// Index of the newest event, once every event is sent
+uint64_t newest(Env& env);
+
+// A tick 30 ahead of cur whose due list starts in level 0, so that no
+// cascade meets its words first
+uint64_t level0_tick(Env& env);
+
 // Whether a wait for the book also needs m_exp free of a waiting request
 enum class Port { kIgnored, kEmpty };
 

@@ -18,20 +18,6 @@ namespace {
 
 uint64_t close_time(Env& env, uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
 
-// The model must take the test's own event as meant, or the checks after it prove nothing
-void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const char* what) {
-  const mg::EventRecord& r = env.model.record(index);
-  if (r.possible != possible || (possible == mg::kRejected && r.code != code))
-    throw Fail(format("%s: the model takes ev#%" PRIu64 " %s as %s, the test expects %s", what, index,
-                      r.event.text().c_str(), r.possible == mg::kRejected ? mg::error_name(r.code) : "in effect",
-                      possible == mg::kRejected ? mg::error_name(code) : "in effect"));
-}
-
-uint64_t newest(Env& env) {
-  env.wait_events_sent();
-  return env.model.events_seen() - 1;
-}
-
 std::vector<unsigned> handles_of(const RequestLog& log, unsigned cls) {
   std::vector<unsigned> handles;
   for (const auto& entry : log.seen)
@@ -440,15 +426,7 @@ void fault_from(Env& env, int source, unsigned victim) {
       wait_fault(env, 200000, kReadCause | kReadCur, kAudit);
       return;
     default: {
-      // The due list must start in level 0, or the cascade meets the word first
-      sync_cur(env, 0);
-      uint64_t cur = env.model.cur_lo();
-      if ((cur & 255) > 200) {
-        run_to_tick(env, (cur | 255) + 3);
-        sync_cur(env, 0);
-        cur = env.model.cur_lo();
-      }
-      uint64_t tick = cur + 30;
+      uint64_t tick = level0_tick(env);
       for (unsigned k = 0; k < 6; ++k) insert_time(env, victim - 3 + k, tick);
       env.wait_events_sent();
       env.run(100);

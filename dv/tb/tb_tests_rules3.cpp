@@ -17,19 +17,6 @@ namespace {
 // Handles above the book's random traffic, free for the test's own orders
 constexpr unsigned kMixHandles = 32768;
 
-uint64_t newest(Env& env) {
-  env.wait_events_sent();
-  return env.model.events_seen() - 1;
-}
-
-void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const std::string& what) {
-  const mg::EventRecord& r = env.model.record(index);
-  if (r.possible != possible || (possible == mg::kRejected && r.code != code))
-    throw Fail(format("%s: the model takes ev#%" PRIu64 " %s as %s, the test expects %s", what.c_str(), index,
-                      r.event.text().c_str(), r.possible == mg::kRejected ? mg::error_name(r.code) : "in effect",
-                      possible == mg::kRejected ? mg::error_name(code) : "in effect"));
-}
-
 struct LogEntry {
   uint64_t index;
   unsigned code;
@@ -594,15 +581,7 @@ uint32_t first_fault(Env& env, int source) {
     env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
     wait_fault(env, 200000, kReadCause | kReadCur, kAudit);
   } else {
-    // The due list must start in level 0, or the cascade meets the word first
-    sync_cur(env, 0);
-    uint64_t cur = env.model.cur_lo();
-    if ((cur & 255) > 200) {
-      run_to_tick(env, (cur | 255) + 3);
-      sync_cur(env, 0);
-      cur = env.model.cur_lo();
-    }
-    uint64_t tick = cur + 30;
+    uint64_t tick = level0_tick(env);
     for (unsigned h = 2000; h < 2006; ++h) insert_time(env, h, tick);
     env.wait_events_sent();
     env.run(100);

@@ -68,20 +68,6 @@ template struct Reach<AddressTag, &Env::paddr_>;
 template struct Reach<DataTag, &Env::pwdata_>;
 template struct Reach<ApplyTag, &Env::apply_inputs>;
 
-// The model must take the test's own event as meant, or the checks after it prove nothing
-void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const char* what) {
-  const mg::EventRecord& r = env.model.record(index);
-  if (r.possible != possible || (possible == mg::kRejected && r.code != code))
-    throw Fail(format("%s: the model takes ev#%" PRIu64 " %s as %s, the test expects %s", what, index,
-                      r.event.text().c_str(), r.possible == mg::kRejected ? mg::error_name(r.code) : "in effect",
-                      possible == mg::kRejected ? mg::error_name(code) : "in effect"));
-}
-
-uint64_t newest(Env& env) {
-  env.wait_events_sent();
-  return env.model.events_seen() - 1;
-}
-
 void expect_pool(Env& env, const char* what) {
   uint32_t pool = env.read(MG_GTD_POOL);
   mg::Counter expect = env.model.pool(env.apb_access_cycle());
