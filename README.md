@@ -125,8 +125,8 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,406.2 ps and removal +178.4 ps on 6,687 of 6,687 reset pins (fourteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 323,349 cells, 19,393 flops, 1,028 fakeregfile_128x64, 321,034 um2 (fourteenth run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | five of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; mg_node_store misses after clock tree synthesis; mg_frontend and mg_emitter were not detail-routed (table below) | `make pnr` |
-| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL, every control output known 1,524 cycles after release | `make netlist-reset` |
-| Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of this RTL, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
+| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of the released RTL (dcba487), every control output known 1,524 cycles after release | `make netlist-reset` |
+| Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of the released RTL (dcba487), with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,536 of 2,538), 99.7 % of branches (770 of 772), 116 of 116 cover points hit and 3 excluded, from the unit benches and the 23 tests `make coverage-pick` chose from 150 | `make coverage` |
