@@ -163,9 +163,11 @@ standard cells, tap cells included.
 
 ## Known issues
 
-Each item is a line and its reason. Release 1.0 is not claimed, because the
-layout, two formal depths and the clock of `make synth` miss what the
-requirements ask of a release (the first two items and the synthesis item).
+Each item is a line and its reason. Release 1.0 is not claimed, because
+four of the nine unit layouts do not pass and `make synth` misses 600 MHz,
+which the requirements ask of a release (the first item and the synthesis
+item). Two whole-block BMC depths also fall short of the project's own rule
+(the second item).
 
 - The unit-by-unit layout (`make pnr`) passes for five of nine units
   (mg_audit, mg_slot_table, mg_regs, mg_tick_engine and mg_session, table
@@ -188,7 +190,8 @@ requirements ask of a release (the first two items and the synthesis item).
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
   of those traces, not every run. All six covers are reached by step 4, and
-  the latency BMC runs to depth 45, past the 44 that its cover asks for. The
+  the latency BMC runs to depth 45, past the 44 that its cover asks for
+  under the project's rule of the deepest cover plus the 40-cycle bound. The
   order and generation BMCs fall short of that rule: `sweeper:ticks` runs to
   depth 40 and `sweeper:close` to depth 32 against 44 (deepest cover at step
   4 plus the 40-cycle bound), because past step 30 to 39 each step costs two
