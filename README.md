@@ -297,3 +297,31 @@ item). Two whole-block BMC depths also fall short of the project's own rule
   low, and mg_audit reads le_res_last only with le_res_valid, so its eqy
   script, which compares the ports of mg_list_pipe, proves 402 of 403
   partitions and fails on that one.
+- The reference model has no FAULT_INFO and no scrubber, and cannot follow a
+  snapshot cut short by a second fault, so the tests of those take their
+  values from the specification. It counts an empty CLOSE list as back in
+  the pool from the cycle cur reaches its tick, while the design returns it
+  4 to 6 cycles after the CUR_TICK read that shows the tick, so
+  pool_empty_close reads POOL 64 cycles later. The specification does not
+  say whether COUNTER_CLEAR clears SKID_HIGH_WATER (the design clears it) or
+  whether FAULT_INFO keeps its cause after a rebuild (it does).
+- amend_l3_cascade finds when a level 3 slot cascades by reading node words
+  through the Verilator root, because the specification leaves that cycle
+  open, and apb_unmapped_reserved drives the testbench's own APB inputs.
+  Their expected values still come from the model or the specification.
+- perf_event_rate and perf_event_rate_scrub fail only above 2.02 cycles per
+  event, against the target of 2. Both measure 2.00 or just under.
+- The expiry checker compares insertion sequences in 32 bits, which would
+  wrap after 2^32 LINKs. No simulation comes near that.
+- The coverage selection of `make coverage` was picked on a tree whose RTL
+  differed from this one in two registers of mg_prefetch, since reverted. A
+  run of the whole coverage list on this RTL gave the same totals as the
+  selection. `make coverage` fails when a test of `dv/coverage/tests.txt` is
+  in neither part of the selection, so `make coverage-pick` must follow any
+  change of the tests.
+- `dv/coverage/report.py` turns Verilator's coverage data into the figures
+  and the missed list. The points and their counts are Verilator's, but the
+  requirements' exclusion of home-made coverage tools may be read to cover
+  this script.
+- Nothing in CI checks that the RTL keeps Verible's format. Four files had
+  drifted and were formatted again.
