@@ -130,8 +130,8 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,540 of 2,542), 99.7 % of branches (770 of 772), 116 of 116 cover points hit and 3 excluded, from the unit benches and the 23 tests `make coverage-pick` chose from 150 | `make coverage` |
-| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), 1 waived with its reason (the le_next_s4 reset value, see Known issues), 540 s beside the formal and coverage runs | `make mutants` |
-| CI, all six targets | about half an hour | 1,293 s for all six on a clean clone with an empty HOME on this 8-core machine while a synthesis and a netlist check shared it, 307 top-level runs passed and none listed as known issues, formal 21 of 21; the run used 7,606 s of processor time, so about 63 minutes on a 2-core machine | `bash .ci/run` |
+| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), 1 waived with its reason (the le_next_s4 reset value, see Known issues), 581 s beside the formal and coverage runs | `make mutants` |
+| CI, all six targets | about half an hour | 1,296 s for all six on a clean clone of this tree with an empty HOME on this 8-core machine, 307 top-level runs passed and none listed as known issues, formal 21 of 21; the run used 8,983 s of processor time, so about 75 minutes on a 2-core machine | `bash .ci/run` |
 
 ### Layout by unit
 
@@ -233,11 +233,12 @@ item). Two whole-block BMC depths also fall short of the project's own rule
   round to the bound with both at their largest, which is loose (about
   18.7 million cycles against a measured 165,656 in scrub_guarded).
 - CI on a 2-core machine is an estimate. The last local run of all six
-  targets took 22 minutes on eight cores, and its 7,606 s of processor time
-  would take about 63 minutes on two, where `.ci/run` runs the proofs first
-  on every core so that their wall-clock time-outs do not fire. No run on
-  two cores was made. The whole-block and list BMCs (sweeper:ticks 550 s and
-  list:chain 431 s in that run) are the longest single steps.
+  targets took 22 minutes on eight cores, and its 8,983 s of processor time
+  would take about 75 minutes on two (the run before it, of the same RTL,
+  used 7,606 s), where `.ci/run` runs the proofs first on every core so that
+  their wall-clock time-outs do not fire. No run on two cores was made. The
+  whole-block and list BMCs (sweeper:ticks 554 s and list:chain 465 s in
+  that run) are the longest single steps.
 - `make netlist-test` builds the testbench on the netlist with behavioural
   models of its two flop cells (DFFHQx4 and DFFASRHQNx1, in
   `dv/netlist/flops.v`), because Verilator 5.052 gets the platform's
