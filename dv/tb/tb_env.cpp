@@ -604,16 +604,18 @@ void Env::clear_counters() {
   write(MG_GTD_CTRL, MG_GTD_CTRL_COUNTER_CLEAR | (model.enabled() ? MG_GTD_CTRL_ENABLE : 0));
 }
 
-void Env::drain_errlog() {
-  for (int entries = 0; entries < 64; ++entries) {
+std::vector<LogEntry> Env::drain_errlog() {
+  std::vector<LogEntry> entries;
+  for (int count = 0; count < 64; ++count) {
     uint32_t level = read(MG_GTD_ERRLOG_LEVEL) & 0x1F;
-    if (!level) return;
+    if (!level) return entries;
     uint32_t info_word = read(MG_GTD_ERRLOG_INFO);
     if (!(info_word & MG_GTD_ERRLOG_VALID)) throw Fail(format("ERRLOG_LEVEL=%u but ERRLOG_INFO is not valid", level));
     uint32_t order = read(MG_GTD_ERRLOG_ORDER);
     uint32_t index = read(MG_GTD_ERRLOG_INDEX);
     model.on_log_entry(index, MG_GTD_ERRLOG_CODE(info_word), info_word, order);
     write(MG_GTD_ERRLOG_POP, 1);
+    entries.push_back({index, MG_GTD_ERRLOG_CODE(info_word), info_word, order});
   }
   throw Fail("error log does not empty");
 }

@@ -55,6 +55,13 @@ class History {
   std::deque<std::string> lines_;
 };
 
+// One error-log entry as read from the head of the log
+struct LogEntry {
+  uint64_t index;
+  unsigned code;
+  uint32_t info, order;
+};
+
 struct Outstanding {
   bool busy = false;
   uint32_t filing = 0;
@@ -119,7 +126,8 @@ class Env {
   void wait_ready();
   void enable(bool on = true);
   void write_date(unsigned date);
-  void drain_errlog();
+  // Pops every entry through the model and returns them in log order
+  std::vector<LogEntry> drain_errlog();
   void quiesce(uint64_t limit = 2000000);
   void check_counters();
   void final_checks();

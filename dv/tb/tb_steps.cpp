@@ -386,6 +386,18 @@ void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, c
                       possible == mg::kRejected ? mg::error_name(code) : "in effect"));
 }
 
+std::vector<LogEntry> read_log(Env& env) {
+  std::vector<LogEntry> entries = env.drain_errlog();
+  if (entries.size() > 17) throw Fail("the error log does not empty");
+  return entries;
+}
+
+std::string log_text(const std::vector<LogEntry>& entries) {
+  std::string text;
+  for (const LogEntry& e : entries) text += format(" ev#%" PRIu64 " %s", e.index, mg::error_name(e.code));
+  return text;
+}
+
 uint64_t newest(Env& env) {
   env.wait_events_sent();
   return env.model.events_seen() - 1;

@@ -95,6 +95,13 @@ void expect_reg(Env& env, uint32_t addr, uint32_t value, const char* what);
 // prove nothing
 void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const std::string& what);
 
+// Every entry of the error log, through the model. The log holds 16, and one
+// more may be written while it drains, so an 18th fails.
+std::vector<LogEntry> read_log(Env& env);
+
+// The entries as " ev#N CODE" for a message
+std::string log_text(const std::vector<LogEntry>& entries);
+
 // Index of the newest event, once every event is sent
 uint64_t newest(Env& env);
 

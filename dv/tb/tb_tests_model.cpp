@@ -21,16 +21,8 @@ namespace {
 // entry by event index
 std::map<uint64_t, unsigned> drain_codes(Env& env) {
   std::map<uint64_t, unsigned> codes;
-  for (int entries = 0; entries < 64; ++entries) {
-    if (!(env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F)) return codes;
-    uint32_t info = env.read(MG_GTD_ERRLOG_INFO);
-    uint32_t order = env.read(MG_GTD_ERRLOG_ORDER);
-    uint32_t logged = env.read(MG_GTD_ERRLOG_INDEX);
-    codes[logged] = MG_GTD_ERRLOG_CODE(info);
-    env.model.on_log_entry(logged, MG_GTD_ERRLOG_CODE(info), info, order);
-    env.write(MG_GTD_ERRLOG_POP, 1);
-  }
-  throw Fail("error log does not empty");
+  for (const LogEntry& entry : env.drain_errlog()) codes[entry.index] = entry.code;
+  return codes;
 }
 
 unsigned code_of(const std::map<uint64_t, unsigned>& codes, uint64_t index) {

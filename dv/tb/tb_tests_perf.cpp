@@ -50,10 +50,6 @@ class RealTime {
   unsigned phase_ = 0;
 };
 
-}  // namespace
-
-namespace {
-
 // Full-rate traffic at 0, 25, 50 and 100 % amends after a fill. With the
 // scrubber on, each phase is twice as long so that several rounds finish.
 void event_rate_phases(Env& env, bool scrub) {

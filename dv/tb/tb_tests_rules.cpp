@@ -48,36 +48,6 @@ Event noisy(Env& env, Event e) {
   return e;
 }
 
-// One entry of the error log as read from its head
-struct LogEntry {
-  uint64_t index;
-  unsigned code;
-  uint32_t info, order;
-};
-
-// Reads and pops every entry, and lets the model check each one
-std::vector<LogEntry> read_log(Env& env) {
-  std::vector<LogEntry> entries;
-  while (env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F) {
-    if (entries.size() > 16) throw Fail("the error log does not empty");
-    LogEntry entry;
-    entry.info = env.read(MG_GTD_ERRLOG_INFO);
-    entry.order = env.read(MG_GTD_ERRLOG_ORDER);
-    entry.index = env.read(MG_GTD_ERRLOG_INDEX);
-    entry.code = MG_GTD_ERRLOG_CODE(entry.info);
-    env.model.on_log_entry(entry.index, entry.code, entry.info, entry.order);
-    env.write(MG_GTD_ERRLOG_POP, 1);
-    entries.push_back(entry);
-  }
-  return entries;
-}
-
-std::string log_text(const std::vector<LogEntry>& entries) {
-  std::string text;
-  for (const LogEntry& e : entries) text += format(" ev#%" PRIu64 " %s", e.index, mg::error_name(e.code));
-  return text;
-}
-
 // An event and the code the table of Errors gives it
 struct Expected {
   Event event;

@@ -17,31 +17,6 @@ namespace {
 // Handles above the book's random traffic, free for the test's own orders
 constexpr unsigned kMixHandles = 32768;
 
-struct LogEntry {
-  uint64_t index;
-  unsigned code;
-};
-
-std::vector<LogEntry> read_log(Env& env) {
-  std::vector<LogEntry> entries;
-  while (env.read(MG_GTD_ERRLOG_LEVEL) & 0x1F) {
-    if (entries.size() > 16) throw Fail("the error log does not empty");
-    uint32_t info = env.read(MG_GTD_ERRLOG_INFO);
-    uint32_t order = env.read(MG_GTD_ERRLOG_ORDER);
-    uint64_t index = env.read(MG_GTD_ERRLOG_INDEX);
-    env.model.on_log_entry(index, MG_GTD_ERRLOG_CODE(info), info, order);
-    env.write(MG_GTD_ERRLOG_POP, 1);
-    entries.push_back({index, MG_GTD_ERRLOG_CODE(info)});
-  }
-  return entries;
-}
-
-std::string log_text(const std::vector<LogEntry>& entries) {
-  std::string text;
-  for (const LogEntry& e : entries) text += format(" ev#%" PRIu64 " %s", e.index, mg::error_name(e.code));
-  return text;
-}
-
 // Book traffic with orders resting, then quiet streams
 void busy_block(Env& env, uint64_t cycles) {
   env.mix = order_mix();
