@@ -293,6 +293,7 @@ void Env::sample() {
 
   // s_evt
   bool evt_ready = d.s_evt_tready;
+  if (on_evt_cycle) on_evt_cycle(cycle_, evt_valid_, evt_ready, evt_beat_.last);
   if (evt_ready) init_seen_ = true;
   if (init_seen_ && !evt_ready) {
     ++evt_ready_low_after_init;

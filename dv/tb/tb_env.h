@@ -153,6 +153,8 @@ class Env {
   std::function<void(uint64_t, const mg::Request&, uint32_t)> on_request;
   std::function<void(uint64_t, uint32_t)> on_reply;
   std::function<void(uint64_t, const mg::EventRecord&)> on_event;
+  // s_evt TVALID, TREADY and TLAST in every cycle out of reset
+  std::function<void(uint64_t, bool, bool, bool)> on_evt_cycle;
 
   uint64_t requests_sent = 0;
   uint64_t accepts = 0;

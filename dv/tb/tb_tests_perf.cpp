@@ -50,9 +50,46 @@ class RealTime {
   unsigned phase_ = 0;
 };
 
+// The window runs from the cycle that accepts the first beat of the first
+// event starting in the run to the cycle that accepts the last beat of the last
+// event ending in it, both included. Cycles in which the book offers nothing
+// (TVALID low) are its own gaps and are left out of the figure, so a block that
+// never stalls gives exactly 2.
+struct EventWindow {
+  uint64_t first_beat = 0, last_beat = 0, events = 0, idle = 0, stalls = 0;
+  uint64_t cycles() const { return last_beat - first_beat + 1; }
+  double cycles_per_event() const { return double(cycles() - idle) / double(events); }
+};
+
+EventWindow measure_events(Env& env, uint64_t cycles) {
+  EventWindow window;
+  bool started = false, open = false;
+  uint64_t idle = 0;
+  env.on_evt_cycle = [&](uint64_t cycle, bool valid, bool ready, bool last) {
+    if (valid && !ready) ++window.stalls;
+    if (!valid && started) ++idle;
+    if (!valid || !ready) return;
+
+    if (!last) {
+      if (!started) window.first_beat = cycle;
+      started = open = true;
+    } else if (open) {
+      open = false;
+      ++window.events;
+      window.last_beat = cycle;
+      window.idle = idle;
+    }
+  };
+  env.run(cycles);
+  env.on_evt_cycle = nullptr;
+  if (!window.events) throw Fail(format("no whole event accepted in %" PRIu64 " cycles", cycles));
+  return window;
+}
+
 // Full-rate traffic at 0, 25, 50 and 100 % amends after a fill. With the
 // scrubber on, each phase is twice as long so that several rounds finish.
 void event_rate_phases(Env& env, bool scrub) {
+  const double limit = 2.0;
   start(env, 10000);
   if (scrub) {
     env.write(MG_GTD_SCRUB_INTERVAL, 0);
@@ -84,22 +121,26 @@ void event_rate_phases(Env& env, bool scrub) {
     mix.resting_target = 6000;
     env.mix = mix;
     uint64_t cur_before = env.read_cur_tick();
-    uint64_t events_before = env.model.events_seen();
     uint64_t requests_before = env.requests_sent;
     uint32_t lists_before = scrub ? env.read(MG_GTD_CNT_SCRUB_LISTS) : 0;
-    uint64_t cycle_before = env.cycle();
-    env.run(scrub ? 48000 : 24000);
-    uint64_t cycles = env.cycle() - cycle_before;
-    uint64_t events = env.model.events_seen() - events_before;
+    EventWindow window = measure_events(env, scrub ? 48000 : 24000);
     uint64_t cur_after = env.read_cur_tick();
     env.metric(format(scrub ? "event_cycles_scrub_amend%u" : "event_cycles_amend%u", share),
-               double(cycles) / double(events), 2.02);
+               window.cycles_per_event(), limit);
+    env.info(format("amend %u%%: %" PRIu64 " events from the first beat at cycle %" PRIu64
+                    " to the last beat at cycle %" PRIu64 ", (%" PRIu64 " cycles - %" PRIu64
+                    " idle) / events = %.4f, limit %.2f, %" PRIu64
+                    " cycles with s_evt_tvalid high and s_evt_tready low in the run",
+                    share, window.events, window.first_beat, window.last_beat, window.cycles(), window.idle,
+                    window.cycles_per_event(), limit, window.stalls));
     if (scrub)
-      env.info(format("amend %u%%: %" PRIu64 " events, %u scrub lists", share, events,
-                      env.read(MG_GTD_CNT_SCRUB_LISTS) - lists_before));
+      env.info(format("amend %u%%: %u scrub lists", share, env.read(MG_GTD_CNT_SCRUB_LISTS) - lists_before));
     else
-      env.info(format("amend %u%%: %" PRIu64 " events, %" PRIu64 " requests, %" PRIu64 " ticks processed", share,
-                      events, env.requests_sent - requests_before, cur_after - cur_before));
+      env.info(format("amend %u%%: %" PRIu64 " requests, %" PRIu64 " ticks processed", share,
+                      env.requests_sent - requests_before, cur_after - cur_before));
+    if (window.stalls)
+      throw Fail(format("s_evt_tready low in %" PRIu64 " cycles with s_evt_tvalid high at %u %% amends",
+                        window.stalls, share));
     env.drain_errlog();
   }
   env.traffic(false);
