@@ -45,8 +45,49 @@ UNITS := convert regs storage list tick emitter session
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on each shipped build
-lint:
+# Lint: Verible's format and rules on the RTL, then Verilator -Wall and slang
+# on each shipped build
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_LINT ?= verible-verilog-lint
+VERIBLE_FORMAT_FLAGS := rtl/verible_format.flags
+VERIBLE_LINT_RULES := rtl/verible_lint.rules
+RTL_FILES := $(sort $(wildcard rtl/*.v rtl/include/*.vh) $(shell find rtl/ram -name '*.v'))
+LINT_BUILD := $(BUILD)/lint
+
+.PHONY: lint-format lint-rules lint-builds
+
+lint: lint-format lint-rules lint-builds
+	@echo "lint: clean"
+
+# The formatter exits 0 and prints its input unchanged on a syntax error
+# unless failsafe_success is off.
+lint-format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "FAIL lint-format: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@[ -n "$(RTL_FILES)" ] || { echo "FAIL lint-format: no RTL files"; exit 1; }
+	@mkdir -p $(LINT_BUILD)
+	@status=0; \
+	for file in $(RTL_FILES); do \
+	  if ! $(VERIBLE_FORMAT) --flagfile=$(VERIBLE_FORMAT_FLAGS) --failsafe_success=false $$file \
+	    >$(LINT_BUILD)/formatted.v 2>$(LINT_BUILD)/format.log; then \
+	    echo "FAIL lint-format: Verible cannot format $$file"; cat $(LINT_BUILD)/format.log; status=1; \
+	  elif ! cmp -s $$file $(LINT_BUILD)/formatted.v; then \
+	    echo "FAIL lint-format: $$file is not in Verible's format"; \
+	    diff -u --label $$file --label formatted $$file $(LINT_BUILD)/formatted.v | head -n 40; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -ne 0 ]; then \
+	  echo "To reformat a file: $(VERIBLE_FORMAT) --flagfile=$(VERIBLE_FORMAT_FLAGS) --inplace FILE"; exit 1; \
+	fi; \
+	echo "lint-format: $(words $(RTL_FILES)) files in Verible's format"
+
+lint-rules:
+	@command -v $(VERIBLE_LINT) >/dev/null || { echo "FAIL lint-rules: $(VERIBLE_LINT) not found"; exit 1; }
+	@[ -n "$(RTL_FILES)" ] || { echo "FAIL lint-rules: no RTL files"; exit 1; }
+	@$(VERIBLE_LINT) --rules_config=$(VERIBLE_LINT_RULES) --parse_fatal --lint_fatal $(RTL_FILES) \
+	  || { echo "FAIL lint-rules: see the findings above"; exit 1; }
+	@echo "lint-rules: $(words $(RTL_FILES)) files clean under $(VERIBLE_LINT_RULES)"
+
+lint-builds:
 	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SIM_F) --top-module mg_sweeper
 	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SIM_F) --top-module mg_sweeper $(SMALL_PARAMS)
 	$(VERILATOR) --lint-only -Wall $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top-module mg_sweeper
@@ -59,7 +100,6 @@ lint:
 	$(SLANG) -q $(INCLUDE) -f $(SYN_F) -f $(MACRO_F) --top mg_sweeper $(subst -G,-G ,$(LAYOUT_PARAMS))
 	$(SLANG) -q $(INCLUDE) -f $(SYN_F) --top mg_frontend $(subst -G,-G ,$(FRONTEND_LAYOUT_PARAMS))
 	$(SLANG) -q $(INCLUDE) -f $(SIM_F) -f $(CHECK_F) --top mg_sweeper
-	@echo "lint: clean"
 
 # Unit testbenches, then the top-level tests against the reference model
 ABS_BUILD := $(abspath $(BUILD))
