@@ -6,6 +6,7 @@ BUILD ?= build
 FLOW_HOME ?= /opt/orfs/flow
 STA ?= sta
 OPENROAD ?= openroad
+YOSYS ?= yosys
 
 # NODE_AW override, empty for the full-size design
 SYNTH_NODE_AW ?=
@@ -31,11 +32,13 @@ PNR_DIR = $(abspath $(BUILD))/pnr
 ORFS_PNR = $(ORFS) WORK_HOME=$(PNR_DIR)
 PNR_UNITS = $$($(ORFS_PNR) PNR_UNIT= print-MG_UNITS | sed -n 's/^MG_UNITS: //p')
 PNR_REPORT_DIR = $(abspath $(BUILD))/pnr-report
+UNIT_PORTS = python3 $(SYN_HOME)/unit_ports.py --build $(abspath $(BUILD))/pnr-ports \
+  --units "$(PNR_UNITS)" --yosys $(YOSYS)
 
 SYNTH_LIBS = $$($(ORFS_SYNTH) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 SYNTH_DONT_USE = $$($(ORFS_SYNTH) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')
 
-.PHONY: synth synth-netlist synth-sta synth-buffered pnr pnr-report pnr-clean
+.PHONY: synth synth-netlist synth-sta synth-buffered pnr pnr-ports pnr-ports-check pnr-report pnr-clean
 
 synth: synth-sta synth-buffered
 
@@ -66,9 +69,10 @@ pnr:
 	  all) units="$(PNR_UNITS)";; \
 	  *) units="$(PNR_UNIT)";; \
 	esac; \
+	$(MAKE) --no-print-directory pnr-ports-check || exit 1; \
 	status=0; \
 	rm -rf $(PNR_DIR)/failed-$(PNR_UNIT) && mkdir -p $(PNR_DIR)/failed-$(PNR_UNIT); \
-	$(MAKE) --no-print-directory -j $(PNR_JOBS) $$(printf 'pnr-queue-%s ' $$units) || status=1; \
+	$(MAKE) --no-print-directory -j $(PNR_JOBS) PNR_PORTS_CHECKED=1 $$(printf 'pnr-queue-%s ' $$units) || status=1; \
 	failed=$$(ls $(PNR_DIR)/failed-$(PNR_UNIT)); \
 	[ -z "$$failed" ] || { echo "pnr: FAIL the flow of" $$failed; status=1; }; \
 	$(MAKE) --no-print-directory pnr-report PNR_UNIT=$(PNR_UNIT) || status=1; \
@@ -84,13 +88,15 @@ ifeq ($(PNR_UNIT),all)
 pnr-queue-emitter: pnr-queue-frontend
 endif
 
-# The tree is recorded before the flow starts. A run left by another tree is
-# removed first, because the flow would keep the steps it has made. The flow
-# itself runs serially and stops at its first error, whatever the flags of
-# this make, because some of its SDC files are written as a side effect of
-# another step and a parallel make looks for them too early.
+# The flop port lists of the SDC are checked against the RTL first, once for
+# every make pnr. The tree is recorded before the flow starts. A run left by
+# another tree is removed first, because the flow would keep the steps it has
+# made. The flow itself runs serially and stops at its first error, whatever
+# the flags of this make, because some of its SDC files are written as a side
+# effect of another step and a parallel make looks for them too early.
 pnr-unit-%:
-	@logs=$$($(ORFS_PNR) PNR_UNIT=$* print-LOG_DIR | sed -n 's/^LOG_DIR: //p'); \
+	@[ -n "$(PNR_PORTS_CHECKED)" ] || $(MAKE) --no-print-directory pnr-ports-check || exit 1; \
+	logs=$$($(ORFS_PNR) PNR_UNIT=$* print-LOG_DIR | sed -n 's/^LOG_DIR: //p'); \
 	[ -n "$$logs" ] || { echo "pnr: $* has no LOG_DIR"; exit 1; }; \
 	tree=$$(git -C $(SYN_HOME) rev-parse --short HEAD)$$([ -z "$$(git -C $(SYN_HOME) status --porcelain)" ] || echo -dirty); \
 	if [ -f $$logs/tree.txt ] && [ "$$(cat $$logs/tree.txt)" != "$$tree" ]; then \
@@ -108,6 +114,13 @@ pnr-unit-%:
 	if [ $$status -ne 0 ]; then tail -n 20 $$logs/flow.log; grep -m 10 -E '^make.*\*\*\*|ERROR' $$logs/flow.log; fi; \
 	echo "pnr: $* $$([ $$status -eq 0 ] && echo finished || echo FAILED) after $$wall, peak $$((peak / 1024)) MB"; \
 	exit $$status
+
+# The flop port lists of the SDC, read off the whole block, and their check
+pnr-ports:
+	@$(UNIT_PORTS)
+
+pnr-ports-check:
+	@$(UNIT_PORTS) --check $(SYN_HOME)/constraints.sdc
 
 pnr-clean:
 	@[ -n "$(PNR_UNIT)" ] && [ "$(PNR_UNIT)" != all ] || { echo "pnr-clean: set PNR_UNIT to one unit"; exit 1; }
