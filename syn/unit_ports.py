@@ -23,6 +23,7 @@ MACRO_PREFIX = "fakeregfile_"
 
 LIST_NAMES = {"inputs": "flop_inputs", "outputs": "flop_outputs"}
 LIST_PATTERN = re.compile(r"^set (flop_inputs|flop_outputs)\((\w+)\) \{([^}]*)\}", re.M)
+LIST_WRITE = re.compile(r"^\s*(set|lappend|append|unset|array)\s.*\bflop_(inputs|outputs)\b", re.M)
 LINE_WIDTH = 80
 
 
@@ -34,8 +35,8 @@ def read_list(path):
 def run_yosys(yosys, build):
     os.makedirs(build, exist_ok=True)
     netlist = os.path.join(build, "netlist.json")
-    rtl = " ".join(os.path.join(ROOT, f) for f in read_list("rtl/mg_syn.f"))
-    macros = " ".join(os.path.join(ROOT, f) for f in read_list("rtl/ram/asap7/models.f"))
+    rtl = " ".join(os.path.join(ROOT, path) for path in read_list("rtl/mg_syn.f"))
+    macros = " ".join(os.path.join(ROOT, path) for path in read_list("rtl/ram/asap7/models.f"))
     script = os.path.join(build, "netlist.ys")
 
     # The units keep their boundaries and everything below them is flattened.
@@ -131,9 +132,7 @@ def flop_ports(design, units):
     modules = design["modules"]
     top = modules["mg_sweeper"]
 
-    instances = {}
-    for name, cell in top["cells"].items():
-        instances[name] = cell
+    instances = top["cells"]
     for unit in units:
         cell = instances.get(f"u_{unit}")
         if cell is None or module_of(cell["type"]) != f"mg_{unit}":
@@ -239,8 +238,13 @@ def format_lists(result, units):
 def read_sdc(path):
     with open(path) as handle:
         text = handle.read()
+    # A list written in any other form would be applied by the SDC but missed
+    # here, so it stops the check.
+    found = LIST_PATTERN.findall(text)
+    if len(LIST_WRITE.findall(text)) != len(found):
+        sys.exit(f"unit_ports: {path} sets a flop list in a form this check cannot read")
     lists = {}
-    for name, unit, body in LIST_PATTERN.findall(text):
+    for name, unit, body in found:
         direction = "inputs" if name == "flop_inputs" else "outputs"
         if direction in lists.get(unit, {}):
             sys.exit(f"unit_ports: {path} sets {name}({unit}) twice")
