@@ -93,12 +93,9 @@ module mg_list_engine (
     le_kill_amend,
     le_ns_rd_en,
     le_ns_rd_node,
-    ns_raw_next,
-    ns_next,
-    ns_prev,
-    ns_info,
-    ns_sbe,
-    ns_dbe,
+    ns_next_code,
+    ns_prev_code,
+    ns_info_code,
     le_ns_next_we,
     le_ns_next_addr,
     le_ns_next_data,
@@ -253,12 +250,9 @@ module mg_list_engine (
   // node store
   output le_ns_rd_en;
   output [NODE_AW-1:0] le_ns_rd_node;
-  input [NODE_AW-1:0] ns_raw_next;
-  input [NODE_AW-1:0] ns_next;
-  input [NODE_AW-1:0] ns_prev;
-  input [INFO_W-1:0] ns_info;
-  input [2:0] ns_sbe;
-  input [2:0] ns_dbe;
+  input [PTR_CODE_W-1:0] ns_next_code;
+  input [PTR_CODE_W-1:0] ns_prev_code;
+  input [INFO_CODE_W-1:0] ns_info_code;
   output le_ns_next_we;
   output [NODE_AW-1:0] le_ns_next_addr;
   output [NODE_AW-1:0] le_ns_next_data;
@@ -454,12 +448,9 @@ module mg_list_engine (
       .le_kill_amend(le_kill_amend),
       .le_ns_rd_en(le_ns_rd_en),
       .le_ns_rd_node(le_ns_rd_node),
-      .ns_raw_next(ns_raw_next),
-      .ns_next(ns_next),
-      .ns_prev(ns_prev),
-      .ns_info(ns_info),
-      .ns_sbe(ns_sbe),
-      .ns_dbe(ns_dbe),
+      .ns_next_code(ns_next_code),
+      .ns_prev_code(ns_prev_code),
+      .ns_info_code(ns_info_code),
       .le_ns_next_we(le_ns_next_we),
       .le_ns_next_addr(le_ns_next_addr),
       .le_ns_next_data(le_ns_next_data),

@@ -33,7 +33,7 @@ module mg_list_issue (
     le_valid_s2,
     le_src_s2,
     le_code_s2,
-    ns_raw_next,
+    le_raw_next_s2,
     le_valid_s0,
     le_src_s0,
     le_code_s0,
@@ -94,7 +94,7 @@ module mg_list_issue (
   input le_valid_s2;
   input [SRC_W-1:0] le_src_s2;
   input [LOP_W-1:0] le_code_s2;
-  input [NODE_AW-1:0] ns_raw_next;
+  input [NODE_AW-1:0] le_raw_next_s2;
 
   // S0 fields
   output le_valid_s0;
@@ -116,8 +116,8 @@ module mg_list_issue (
   wire le_drain_s2 = le_valid_s2 & ((le_code_s2 == LOP_POP) | (le_code_s2 == LOP_MOVE));
   wire le_cascade_drain_s2 = le_drain_s2 & (le_src_s2 == SRC_TE);
   wire le_emit_drain_s2 = le_drain_s2 & (le_src_s2 == SRC_EM);
-  wire [NODE_AW-1:0] le_cascade_head = le_cascade_drain_s2 ? ns_raw_next : le_cascade_chain;
-  wire [NODE_AW-1:0] le_emit_head = le_emit_drain_s2 ? ns_raw_next : le_emit_chain;
+  wire [NODE_AW-1:0] le_cascade_head = le_cascade_drain_s2 ? le_raw_next_s2 : le_cascade_chain;
+  wire [NODE_AW-1:0] le_emit_head = le_emit_drain_s2 ? le_raw_next_s2 : le_emit_chain;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,10 +125,10 @@ module mg_list_issue (
       le_emit_chain <= {NODE_AW{1'b0}};
     end else begin
       if (le_cascade_drain_s2) begin
-        le_cascade_chain <= ns_raw_next;
+        le_cascade_chain <= le_raw_next_s2;
       end
       if (le_emit_drain_s2) begin
-        le_emit_chain <= ns_raw_next;
+        le_emit_chain <= le_raw_next_s2;
       end
     end
   end

@@ -1,16 +1,15 @@
 // Node-word correction, S2 to S4.
-// The node words read at S1 are corrected at S2 with the retired record and
-// the S6 write, and again with the S6 write at S3 and S4. The list whose
-// entry S3 reads, the MOVE destination among them, is chosen here as well.
+// The code words read at S1 are SECDED decoded at S2, then corrected with the
+// retired record and the S6 write, and again with the S6 write at S3 and S4.
+// The list whose entry S3 reads, the MOVE destination among them, is chosen
+// here as well.
 module mg_list_node_correct (
     le_code_s2,
     le_node_s2,
     le_list_s2,
-    ns_next,
-    ns_prev,
-    ns_info,
-    ns_sbe,
-    ns_dbe,
+    ns_next_code,
+    ns_prev_code,
+    ns_info_code,
     le_code_s3,
     le_node_s3,
     le_next_s3,
@@ -91,11 +90,9 @@ module mg_list_node_correct (
   input [LOP_W-1:0] le_code_s2;
   input [NODE_AW-1:0] le_node_s2;
   input [LIST_W-1:0] le_list_s2;
-  input [NODE_AW-1:0] ns_next;
-  input [NODE_AW-1:0] ns_prev;
-  input [INFO_W-1:0] ns_info;
-  input [2:0] ns_sbe;
-  input [2:0] ns_dbe;
+  input [PTR_CODE_W-1:0] ns_next_code;
+  input [PTR_CODE_W-1:0] ns_prev_code;
+  input [INFO_CODE_W-1:0] ns_info_code;
 
   // S3 stage
   input [LOP_W-1:0] le_code_s3;
@@ -166,6 +163,41 @@ module mg_list_node_correct (
   output [2:0] le_hit_fwd_s4;
   output [LIST_W-1:0] le_entry_list_fwd_s4;
 
+  // S2 decode
+
+  wire [NODE_AW-1:0] le_next_dec_s2;
+  wire [NODE_AW-1:0] le_prev_dec_s2;
+  wire [INFO_W-1:0] le_info_dec_s2;
+  wire [2:0] le_sbe_dec_s2;
+  wire [2:0] le_dbe_dec_s2;
+
+  mg_secded_dec #(
+      .DATA_W(NODE_AW)
+  ) u_next_dec (
+      .code(ns_next_code),
+      .data(le_next_dec_s2),
+      .single_err(le_sbe_dec_s2[NS_NEXT]),
+      .double_err(le_dbe_dec_s2[NS_NEXT])
+  );
+
+  mg_secded_dec #(
+      .DATA_W(NODE_AW)
+  ) u_prev_dec (
+      .code(ns_prev_code),
+      .data(le_prev_dec_s2),
+      .single_err(le_sbe_dec_s2[NS_PREV]),
+      .double_err(le_dbe_dec_s2[NS_PREV])
+  );
+
+  mg_secded_dec #(
+      .DATA_W(INFO_W)
+  ) u_info_dec (
+      .code(ns_info_code),
+      .data(le_info_dec_s2),
+      .single_err(le_sbe_dec_s2[NS_INFO]),
+      .double_err(le_dbe_dec_s2[NS_INFO])
+  );
+
   // S2 node words
 
   wire [NODE_AW-1:0] le_next_retired_s2;
@@ -187,11 +219,11 @@ module mg_list_node_correct (
       .WIN_BITS (WIN_BITS)
   ) u_node_retired_s2 (
       .le_node(le_node_s2),
-      .le_next_in(ns_next),
-      .le_prev_in(ns_prev),
-      .le_info_in(ns_info),
-      .le_sbe_in(ns_sbe),
-      .le_dbe_in(ns_dbe),
+      .le_next_in(le_next_dec_s2),
+      .le_prev_in(le_prev_dec_s2),
+      .le_info_in(le_info_dec_s2),
+      .le_sbe_in(le_sbe_dec_s2),
+      .le_dbe_in(le_dbe_dec_s2),
       .le_wr_next_we(le_next_we_s7),
       .le_wr_next_addr(le_next_addr_s7),
       .le_wr_next_data(le_next_data_s7),

@@ -82,12 +82,9 @@ module mg_list_pipe (
     le_kill_amend,
     le_ns_rd_en,
     le_ns_rd_node,
-    ns_raw_next,
-    ns_next,
-    ns_prev,
-    ns_info,
-    ns_sbe,
-    ns_dbe,
+    ns_next_code,
+    ns_prev_code,
+    ns_info_code,
     le_ns_next_we,
     le_ns_next_addr,
     le_ns_next_data,
@@ -225,12 +222,9 @@ module mg_list_pipe (
   // node store
   output le_ns_rd_en;
   output [NODE_AW-1:0] le_ns_rd_node;
-  input [NODE_AW-1:0] ns_raw_next;
-  input [NODE_AW-1:0] ns_next;
-  input [NODE_AW-1:0] ns_prev;
-  input [INFO_W-1:0] ns_info;
-  input [2:0] ns_sbe;
-  input [2:0] ns_dbe;
+  input [PTR_CODE_W-1:0] ns_next_code;
+  input [PTR_CODE_W-1:0] ns_prev_code;
+  input [INFO_CODE_W-1:0] ns_info_code;
   output le_ns_next_we;
   output [NODE_AW-1:0] le_ns_next_addr;
   output [NODE_AW-1:0] le_ns_next_data;
@@ -373,6 +367,10 @@ module mg_list_pipe (
   wire le_pair_s0;
   wire le_amend_s0;
 
+  // Chained heads take the data bits of the next code word undecoded, which
+  // keeps the SECDED decode off the path into S0.
+  wire [NODE_AW-1:0] le_raw_next_s2 = ns_next_code[NODE_AW-1:0];
+
   mg_list_issue #(
       .NODE_AW  (NODE_AW),
       .L0_BITS  (L0_BITS),
@@ -414,7 +412,7 @@ module mg_list_pipe (
       .le_valid_s2(le_valid_s2),
       .le_src_s2(le_src_s2),
       .le_code_s2(le_code_s2),
-      .ns_raw_next(ns_raw_next),
+      .le_raw_next_s2(le_raw_next_s2),
       .le_valid_s0(le_valid_s0),
       .le_src_s0(le_src_s0),
       .le_code_s0(le_code_s0),
@@ -477,11 +475,9 @@ module mg_list_pipe (
       .le_code_s2(le_code_s2),
       .le_node_s2(le_node_s2),
       .le_list_s2(le_list_s2),
-      .ns_next(ns_next),
-      .ns_prev(ns_prev),
-      .ns_info(ns_info),
-      .ns_sbe(ns_sbe),
-      .ns_dbe(ns_dbe),
+      .ns_next_code(ns_next_code),
+      .ns_prev_code(ns_prev_code),
+      .ns_info_code(ns_info_code),
       .le_code_s3(le_code_s3),
       .le_node_s3(le_node_s3),
       .le_next_s3(le_next_s3),

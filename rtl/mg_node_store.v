@@ -1,18 +1,15 @@
 // Next, prev and info words of every node, each array in its own 1R1W RAM
 // with SECDED. Writes are encoded at S6 on three independent ports. A read
-// issued at S1 gives corrected words and error flags in S2, plus the raw next
-// bits so that a chained POP can take its address without a decoder.
+// issued at S1 gives the three stored code words in S2 straight from the RAM
+// outputs, and the list engine decodes them there.
 module mg_node_store (
     clk,
     rst_n,
     le_ns_rd_en,
     le_ns_rd_node,
-    ns_raw_next,
-    ns_next,
-    ns_prev,
-    ns_info,
-    ns_sbe,
-    ns_dbe,
+    ns_next_code,
+    ns_prev_code,
+    ns_info_code,
     le_ns_next_we,
     le_ns_next_addr,
     le_ns_next_data,
@@ -44,15 +41,12 @@ module mg_node_store (
   input rst_n;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // read, address at S1, words at S2
+  // read, address at S1, code words at S2
   input le_ns_rd_en;
   input [NODE_AW-1:0] le_ns_rd_node;
-  output [NODE_AW-1:0] ns_raw_next;
-  output [NODE_AW-1:0] ns_next;
-  output [NODE_AW-1:0] ns_prev;
-  output [INFO_W-1:0] ns_info;
-  output [2:0] ns_sbe;
-  output [2:0] ns_dbe;
+  output [PTR_CODE_W-1:0] ns_next_code;
+  output [PTR_CODE_W-1:0] ns_prev_code;
+  output [INFO_CODE_W-1:0] ns_info_code;
 
   // writes at S6
   input le_ns_next_we;
@@ -68,9 +62,6 @@ module mg_node_store (
   wire [ PTR_CODE_W-1:0] ns_next_wr_code;
   wire [ PTR_CODE_W-1:0] ns_prev_wr_code;
   wire [INFO_CODE_W-1:0] ns_info_wr_code;
-  wire [ PTR_CODE_W-1:0] ns_next_rd_code;
-  wire [ PTR_CODE_W-1:0] ns_prev_rd_code;
-  wire [INFO_CODE_W-1:0] ns_info_rd_code;
 
   // next array
   mg_secded_enc #(
@@ -87,22 +78,11 @@ module mg_node_store (
       .clk(clk),
       .rd_en(le_ns_rd_en),
       .rd_addr(le_ns_rd_node),
-      .rd_data(ns_next_rd_code),
+      .rd_data(ns_next_code),
       .wr_en(le_ns_next_we),
       .wr_addr(le_ns_next_addr),
       .wr_data(ns_next_wr_code)
   );
-
-  mg_secded_dec #(
-      .DATA_W(NODE_AW)
-  ) u_next_dec (
-      .code(ns_next_rd_code),
-      .data(ns_next),
-      .single_err(ns_sbe[NS_NEXT]),
-      .double_err(ns_dbe[NS_NEXT])
-  );
-
-  assign ns_raw_next = ns_next_rd_code[NODE_AW-1:0];
 
   // prev array
   mg_secded_enc #(
@@ -119,19 +99,10 @@ module mg_node_store (
       .clk(clk),
       .rd_en(le_ns_rd_en),
       .rd_addr(le_ns_rd_node),
-      .rd_data(ns_prev_rd_code),
+      .rd_data(ns_prev_code),
       .wr_en(le_ns_prev_we),
       .wr_addr(le_ns_prev_addr),
       .wr_data(ns_prev_wr_code)
-  );
-
-  mg_secded_dec #(
-      .DATA_W(NODE_AW)
-  ) u_prev_dec (
-      .code(ns_prev_rd_code),
-      .data(ns_prev),
-      .single_err(ns_sbe[NS_PREV]),
-      .double_err(ns_dbe[NS_PREV])
   );
 
   // info array
@@ -149,19 +120,10 @@ module mg_node_store (
       .clk(clk),
       .rd_en(le_ns_rd_en),
       .rd_addr(le_ns_rd_node),
-      .rd_data(ns_info_rd_code),
+      .rd_data(ns_info_code),
       .wr_en(le_ns_info_we),
       .wr_addr(le_ns_info_addr),
       .wr_data(ns_info_wr_code)
-  );
-
-  mg_secded_dec #(
-      .DATA_W(INFO_W)
-  ) u_info_dec (
-      .code(ns_info_rd_code),
-      .data(ns_info),
-      .single_err(ns_sbe[NS_INFO]),
-      .double_err(ns_dbe[NS_INFO])
   );
 
 endmodule

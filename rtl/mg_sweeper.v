@@ -277,12 +277,9 @@ module mg_sweeper (
   wire le_idle;
 
   // node store
-  wire [NODE_AW-1:0] ns_raw_next;
-  wire [NODE_AW-1:0] ns_next;
-  wire [NODE_AW-1:0] ns_prev;
-  wire [INFO_W-1:0] ns_info;
-  wire [2:0] ns_sbe;
-  wire [2:0] ns_dbe;
+  wire [PTR_CODE_W-1:0] ns_next_code;
+  wire [PTR_CODE_W-1:0] ns_prev_code;
+  wire [INFO_CODE_W-1:0] ns_info_code;
 
   // slot table
   wire [ENTRY_W-1:0] st_entry;
@@ -731,12 +728,9 @@ module mg_sweeper (
       .le_kill_amend      (le_kill_amend),
       .le_ns_rd_en        (le_ns_rd_en),
       .le_ns_rd_node      (le_ns_rd_node),
-      .ns_raw_next        (ns_raw_next),
-      .ns_next            (ns_next),
-      .ns_prev            (ns_prev),
-      .ns_info            (ns_info),
-      .ns_sbe             (ns_sbe),
-      .ns_dbe             (ns_dbe),
+      .ns_next_code       (ns_next_code),
+      .ns_prev_code       (ns_prev_code),
+      .ns_info_code       (ns_info_code),
       .le_ns_next_we      (le_ns_next_we),
       .le_ns_next_addr    (le_ns_next_addr),
       .le_ns_next_data    (le_ns_next_data),
@@ -782,12 +776,9 @@ module mg_sweeper (
       .rst_n          (sync_rst_n),
       .le_ns_rd_en    (le_ns_rd_en),
       .le_ns_rd_node  (le_ns_rd_node),
-      .ns_raw_next    (ns_raw_next),
-      .ns_next        (ns_next),
-      .ns_prev        (ns_prev),
-      .ns_info        (ns_info),
-      .ns_sbe         (ns_sbe),
-      .ns_dbe         (ns_dbe),
+      .ns_next_code   (ns_next_code),
+      .ns_prev_code   (ns_prev_code),
+      .ns_info_code   (ns_info_code),
       .le_ns_next_we  (le_ns_next_we),
       .le_ns_next_addr(le_ns_next_addr),
       .le_ns_next_data(le_ns_next_data),

@@ -73,7 +73,10 @@ module mg_list_checker #(
     stage_node,
     src_p1,
     src_p2,
-    ns_raw_next,
+    raw_next_p2,
+    next_dec_p2,
+    sbe_dec_p2,
+    dbe_dec_p2,
     list_p5,
     class_p5,
     code_p2,
@@ -162,7 +165,10 @@ module mg_list_checker #(
   input logic [5*NODE_AW-1:0] stage_node;
   input logic [1:0] src_p1;
   input logic [1:0] src_p2;
-  input logic [NODE_AW-1:0] ns_raw_next;
+  input logic [NODE_AW-1:0] raw_next_p2;
+  input logic [NODE_AW-1:0] next_dec_p2;
+  input logic [2:0] sbe_dec_p2;
+  input logic [2:0] dbe_dec_p2;
   input logic [LIST_W-1:0] list_p5;
   input logic [CLASS_W-1:0] class_p5;
   input logic [3:0] code_p2;
@@ -303,6 +309,13 @@ module mg_list_checker #(
       moves_placement
   ) && any_ready |-> grants != 4'b0000);
 
+  // S2 node decode
+  a_flags_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) (sbe_dec_p2 & dbe_dec_p2) == 3'b000);
+  a_raw_next_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !sbe_dec_p2[NS_NEXT] && !dbe_dec_p2[NS_NEXT] |-> raw_next_p2 == next_dec_p2);
+
   // Requestor chain rule
   wire [3:0] code_p1 = stage_code[0+:4];
   wire drain_p1 = stage_valid[1] && (code_p1 inside {LOP_POP, LOP_MOVE});
@@ -316,11 +329,11 @@ module mg_list_checker #(
   logic [NODE_AW-1:0] chain_te;
   logic [NODE_AW-1:0] chain_em;
   always_ff @(posedge clk) begin
-    if (drain_p2 && src_p2 == SRC_TE) chain_te <= ns_raw_next;
-    if (drain_p2 && src_p2 == SRC_EM) chain_em <= ns_raw_next;
+    if (drain_p2 && src_p2 == SRC_TE) chain_te <= raw_next_p2;
+    if (drain_p2 && src_p2 == SRC_EM) chain_em <= raw_next_p2;
   end
-  wire [NODE_AW-1:0] expect_te = (drain_p2 && src_p2 == SRC_TE) ? ns_raw_next : chain_te;
-  wire [NODE_AW-1:0] expect_em = (drain_p2 && src_p2 == SRC_EM) ? ns_raw_next : chain_em;
+  wire [NODE_AW-1:0] expect_te = (drain_p2 && src_p2 == SRC_TE) ? raw_next_p2 : chain_te;
+  wire [NODE_AW-1:0] expect_em = (drain_p2 && src_p2 == SRC_EM) ? raw_next_p2 : chain_em;
   wire [NODE_AW-1:0] node_p1 = stage_node[0+:NODE_AW];
 
   a_chain_te_node :
@@ -658,7 +671,10 @@ bind mg_list_engine mg_list_checker #(
     .stage_node({u_pipe.le_node_s5, u_pipe.le_node_s4, u_pipe.le_node_s3, u_pipe.le_node_s2, u_pipe.le_node_s1}),
     .src_p1(u_pipe.u_stage_regs.le_src_s1),
     .src_p2(u_pipe.le_src_s2),
-    .ns_raw_next(ns_raw_next),
+    .raw_next_p2(ns_next_code[NODE_AW-1:0]),
+    .next_dec_p2(u_pipe.u_node_correct.le_next_dec_s2),
+    .sbe_dec_p2(u_pipe.u_node_correct.le_sbe_dec_s2),
+    .dbe_dec_p2(u_pipe.u_node_correct.le_dbe_dec_s2),
     .list_p5(u_pipe.le_list_s5),
     .class_p5(u_pipe.le_class_s5),
     .code_p2(u_pipe.le_code_s2),

@@ -53,12 +53,9 @@ module mg_node_store_checker (
     clk,
     rst_n,
     le_ns_rd_en,
-    ns_raw_next,
-    ns_next,
-    ns_prev,
-    ns_info,
-    ns_sbe,
-    ns_dbe
+    ns_next_code,
+    ns_prev_code,
+    ns_info_code
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -78,12 +75,9 @@ module mg_node_store_checker (
   input logic clk;
   input logic rst_n;
   input logic le_ns_rd_en;
-  input logic [NODE_AW-1:0] ns_raw_next;
-  input logic [NODE_AW-1:0] ns_next;
-  input logic [NODE_AW-1:0] ns_prev;
-  input logic [INFO_W-1:0] ns_info;
-  input logic [2:0] ns_sbe;
-  input logic [2:0] ns_dbe;
+  input logic [PTR_CODE_W-1:0] ns_next_code;
+  input logic [PTR_CODE_W-1:0] ns_prev_code;
+  input logic [INFO_CODE_W-1:0] ns_info_code;
 
   logic past_valid;
 
@@ -92,16 +86,9 @@ module mg_node_store_checker (
     else past_valid <= 1'b1;
   end
 
-  a_flags_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) (ns_sbe & ns_dbe) == 3'b000);
-
-  a_raw_next_clean :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !ns_sbe[NS_NEXT] && !ns_dbe[NS_NEXT] |-> ns_raw_next == ns_next);
-
   a_words_hold :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && !le_ns_rd_en |=> $stable(
-      {ns_raw_next, ns_next, ns_prev, ns_info, ns_sbe, ns_dbe}
+      {ns_next_code, ns_prev_code, ns_info_code}
   ));
 endmodule
 
@@ -418,12 +405,9 @@ bind mg_node_store mg_node_store_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .le_ns_rd_en(le_ns_rd_en),
-    .ns_raw_next(ns_raw_next),
-    .ns_next(ns_next),
-    .ns_prev(ns_prev),
-    .ns_info(ns_info),
-    .ns_sbe(ns_sbe),
-    .ns_dbe(ns_dbe)
+    .ns_next_code(ns_next_code),
+    .ns_prev_code(ns_prev_code),
+    .ns_info_code(ns_info_code)
 );
 
 bind mg_slot_table mg_slot_table_checker #(

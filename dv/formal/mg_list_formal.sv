@@ -80,12 +80,9 @@ module mg_list_formal (
   wire le_kill_amend;
   wire le_ns_rd_en;
   wire [NODE_AW-1:0] le_ns_rd_node;
-  wire [NODE_AW-1:0] ns_raw_next;
-  wire [NODE_AW-1:0] ns_next;
-  wire [NODE_AW-1:0] ns_prev;
-  wire [INFO_W-1:0] ns_info;
-  wire [2:0] ns_sbe;
-  wire [2:0] ns_dbe;
+  wire [PTR_CODE_W-1:0] ns_next_code;
+  wire [PTR_CODE_W-1:0] ns_prev_code;
+  wire [INFO_CODE_W-1:0] ns_info_code;
   wire le_ns_next_we;
   wire [NODE_AW-1:0] le_ns_next_addr;
   wire [NODE_AW-1:0] le_ns_next_data;
@@ -219,12 +216,9 @@ module mg_list_formal (
       .le_kill_amend   (le_kill_amend),
       .le_ns_rd_en     (le_ns_rd_en),
       .le_ns_rd_node   (le_ns_rd_node),
-      .ns_raw_next     (ns_raw_next),
-      .ns_next         (ns_next),
-      .ns_prev         (ns_prev),
-      .ns_info         (ns_info),
-      .ns_sbe          (ns_sbe),
-      .ns_dbe          (ns_dbe),
+      .ns_next_code    (ns_next_code),
+      .ns_prev_code    (ns_prev_code),
+      .ns_info_code    (ns_info_code),
       .le_ns_next_we   (le_ns_next_we),
       .le_ns_next_addr (le_ns_next_addr),
       .le_ns_next_data (le_ns_next_data),
@@ -270,12 +264,9 @@ module mg_list_formal (
       .rst_n          (rst_n),
       .le_ns_rd_en    (le_ns_rd_en),
       .le_ns_rd_node  (le_ns_rd_node),
-      .ns_raw_next    (ns_raw_next),
-      .ns_next        (ns_next),
-      .ns_prev        (ns_prev),
-      .ns_info        (ns_info),
-      .ns_sbe         (ns_sbe),
-      .ns_dbe         (ns_dbe),
+      .ns_next_code   (ns_next_code),
+      .ns_prev_code   (ns_prev_code),
+      .ns_info_code   (ns_info_code),
       .le_ns_next_we  (le_ns_next_we),
       .le_ns_next_addr(le_ns_next_addr),
       .le_ns_next_data(le_ns_next_data),

@@ -459,14 +459,23 @@ void test_node_store() {
     }
     tick();
     for (int z = 0; z < 2; z++) {
+      const Size& size = sizes[z];
       NodeModel& m = model[z];
       if (!m.out_known) continue;
-      traffic[z].expect(top->ns_next[z] == m.out[0] && top->ns_raw_next[z] == m.out[0] &&
-                            top->ns_prev[z] == m.out[1] && top->ns_info[z] == m.out[2],
-                        "cycle %d: next %x raw %x prev %x info %llx, expected %llx %llx %llx",
-                        cycle, top->ns_next[z], top->ns_raw_next[z], top->ns_prev[z],
-                        (unsigned long long)top->ns_info[z], (unsigned long long)m.out[0],
-                        (unsigned long long)m.out[1], (unsigned long long)m.out[2]);
+      uint64_t code[3] = {top->ns_next_code[z], top->ns_prev_code[z], top->ns_info_code[z]};
+      uint64_t expected[3] = {ref_encode(m.out[0], size.node_aw), ref_encode(m.out[1], size.node_aw),
+                              ref_encode(m.out[2], size.info_w)};
+      traffic[z].expect(code[0] == expected[0] && code[1] == expected[1] && code[2] == expected[2],
+                        "cycle %d: codes %llx %llx %llx, expected %llx %llx %llx", cycle,
+                        (unsigned long long)code[0], (unsigned long long)code[1],
+                        (unsigned long long)code[2], (unsigned long long)expected[0],
+                        (unsigned long long)expected[1], (unsigned long long)expected[2]);
+      traffic[z].expect(top->ns_next[z] == m.out[0] && top->ns_prev[z] == m.out[1] &&
+                            top->ns_info[z] == m.out[2],
+                        "cycle %d: next %x prev %x info %llx, expected %llx %llx %llx", cycle,
+                        top->ns_next[z], top->ns_prev[z], (unsigned long long)top->ns_info[z],
+                        (unsigned long long)m.out[0], (unsigned long long)m.out[1],
+                        (unsigned long long)m.out[2]);
       traffic[z].expect(top->ns_sbe[z] == 0 && top->ns_dbe[z] == 0, "cycle %d: flags %x %x", cycle,
                         top->ns_sbe[z], top->ns_dbe[z]);
     }
@@ -508,23 +517,23 @@ void test_node_store() {
             tick();
             top->ns_rd_en[z] = 0;
             uint64_t got[3] = {top->ns_next[z], top->ns_prev[z], top->ns_info[z]};
+            uint64_t code[3] = {top->ns_next_code[z], top->ns_prev_code[z],
+                                top->ns_info_code[z]};
             int sbe = top->ns_sbe[z];
             int dbe = top->ns_dbe[z];
-            uint64_t raw_expected = (a == MEM_NEXT) ? ((clean ^ flips) & mask64(size.node_aw))
-                                                    : value[0];
             bool others = true;
             for (int o = 0; o < 3; o++)
-              if (o != a) others = others && got[o] == value[o];
+              if (o != a)
+                others = others && got[o] == value[o] && code[o] == ref_encode(value[o], widths[o]);
             if (first == second) {
               single.expect(got[a] == value[a] && sbe == (1 << a) && dbe == 0 && others &&
-                                top->ns_raw_next[z] == raw_expected,
-                            "node %d bit %d: got %llx sbe %x dbe %x raw %x", node, first,
-                            (unsigned long long)got[a], sbe, dbe, top->ns_raw_next[z]);
+                                code[a] == (clean ^ flips),
+                            "node %d bit %d: got %llx sbe %x dbe %x code %llx", node, first,
+                            (unsigned long long)got[a], sbe, dbe, (unsigned long long)code[a]);
             } else {
-              twice.expect(sbe == 0 && dbe == (1 << a) && others &&
-                               top->ns_raw_next[z] == raw_expected,
-                           "node %d bits %d %d: sbe %x dbe %x raw %x", node, first, second, sbe,
-                           dbe, top->ns_raw_next[z]);
+              twice.expect(sbe == 0 && dbe == (1 << a) && others && code[a] == (clean ^ flips),
+                           "node %d bits %d %d: sbe %x dbe %x code %llx", node, first, second, sbe,
+                           dbe, (unsigned long long)code[a]);
             }
           }
         }

@@ -16,7 +16,9 @@ module tb_storage_size #(
     // node store
     input logic ns_rd_en,
     input logic [15:0] ns_rd_node,
-    output logic [15:0] ns_raw_next,
+    output logic [31:0] ns_next_code,
+    output logic [31:0] ns_prev_code,
+    output logic [63:0] ns_info_code,
     output logic [15:0] ns_next,
     output logic [15:0] ns_prev,
     output logic [63:0] ns_info,
@@ -97,12 +99,9 @@ module tb_storage_size #(
       .rst_n(rst_n),
       .le_ns_rd_en(ns_rd_en),
       .le_ns_rd_node(ns_rd_node[NODE_AW-1:0]),
-      .ns_raw_next(ns_raw_next[NODE_AW-1:0]),
-      .ns_next(ns_next[NODE_AW-1:0]),
-      .ns_prev(ns_prev[NODE_AW-1:0]),
-      .ns_info(ns_info[INFO_W-1:0]),
-      .ns_sbe(ns_sbe),
-      .ns_dbe(ns_dbe),
+      .ns_next_code(ns_next_code[PTR_CODE_W-1:0]),
+      .ns_prev_code(ns_prev_code[PTR_CODE_W-1:0]),
+      .ns_info_code(ns_info_code[INFO_CODE_W-1:0]),
       .le_ns_next_we(ns_next_we),
       .le_ns_next_addr(ns_next_addr[NODE_AW-1:0]),
       .le_ns_next_data(ns_next_data[NODE_AW-1:0]),
@@ -114,8 +113,40 @@ module tb_storage_size #(
       .le_ns_info_data(ns_info_data[INFO_W-1:0])
   );
 
+  assign ns_next_code[31:PTR_CODE_W]  = '0;
+  assign ns_prev_code[31:PTR_CODE_W]  = '0;
+  assign ns_info_code[63:INFO_CODE_W] = '0;
+
+  // The node store gives code words, so the harness decodes them the way S2
+  // of the list engine does.
+  mg_secded_dec #(
+      .DATA_W(NODE_AW)
+  ) u_next_dec (
+      .code(ns_next_code[PTR_CODE_W-1:0]),
+      .data(ns_next[NODE_AW-1:0]),
+      .single_err(ns_sbe[NS_NEXT]),
+      .double_err(ns_dbe[NS_NEXT])
+  );
+
+  mg_secded_dec #(
+      .DATA_W(NODE_AW)
+  ) u_prev_dec (
+      .code(ns_prev_code[PTR_CODE_W-1:0]),
+      .data(ns_prev[NODE_AW-1:0]),
+      .single_err(ns_sbe[NS_PREV]),
+      .double_err(ns_dbe[NS_PREV])
+  );
+
+  mg_secded_dec #(
+      .DATA_W(INFO_W)
+  ) u_info_dec (
+      .code(ns_info_code[INFO_CODE_W-1:0]),
+      .data(ns_info[INFO_W-1:0]),
+      .single_err(ns_sbe[NS_INFO]),
+      .double_err(ns_dbe[NS_INFO])
+  );
+
   if (NODE_AW < 16) begin : g_node_pad
-    assign ns_raw_next[15:NODE_AW] = '0;
     assign ns_next[15:NODE_AW] = '0;
     assign ns_prev[15:NODE_AW] = '0;
   end
