@@ -36,8 +36,8 @@ mg_frontend         input register, framing, tick conversion, 16-event
                     settle pulses
 mg_regs             APB registers, counters, error log, interrupt
 mg_list_engine      arbiter, in-flight link scoreboard, seven-stage list
-                    pipeline with forwarding
-mg_node_store       next, prev and info arrays with SECDED
+                    pipeline with the node-word decode and forwarding
+mg_node_store       next, prev and info arrays with their SECDED encoders
 mg_slot_table       head, tail and count of every list with SECDED, the two
                     checked-out list registers, occupancy bitmaps,
                     find-next-set
@@ -119,6 +119,15 @@ bit whose position has bit j set. The overall parity covers the data and the
 check bits. The field positions of the info word and the list entry are the
 INFO_*_LSB and ENTRY_*_LSB localparams in rtl/include/mg_defs.vh.
 
+The node store encodes on write but does not decode. Its read outputs are RAM
+outputs, decoded and forwarded at S2 of the list engine, and they carry the
+whole code words (ns_next_code and ns_prev_code of PTR_CODE_W bits,
+ns_info_code of INFO_CODE_W bits). The decoders sit in mg_list_node_correct,
+beside the forwarding they feed, because a macro read through a decoder to a
+node store port was the worst path of the node store's layout. No unit
+boundary now falls inside a decode. The slot table still decodes its own entry
+before its output.
+
 List pipeline
 -------------
 
@@ -130,7 +139,8 @@ Stage  Name              Work
 =====  ================  ======================================================
 S0     issue             arbitration, range check against the scoreboard
 S1     node read         next, prev and info of the operation's node
-S2     node correct      SECDED, forwarding, MOVE destination from the key
+S2     node correct      SECDED decode, forwarding, MOVE destination from the
+                         key
 S3     slot read         the operation's list entry
 S4     slot correct      SECDED, forwarding, checked-out register of the source
 S5     execute           neighbour and entry updates, expected-head check,
@@ -142,12 +152,12 @@ S6     write             node words and list entry written
 The stages are spread over seven modules. mg_list_issue holds the issue mux
 and the chain heads of S0, mg_list_pipe the valid bits and the wiring between
 the others, mg_list_stage_regs the data registers of S1 to S5,
-mg_list_node_correct the node-word forwarding of S2 to S4 and the choice of
-the entry to read, mg_list_entry_correct the entry forwarding of S4 and the
-final values of S5, mg_list_execute the decision at S5, and
-mg_list_write_record the S6 write and the retired record behind it. A stage
-register carries its stage in its name, so the node of the operation at S4 is
-le_node_s4.
+mg_list_node_correct the decode of the node words at S2, their forwarding
+from S2 to S4 and the choice of the entry to read, mg_list_entry_correct the
+entry forwarding of S4 and the final values of S5, mg_list_execute the
+decision at S5, and mg_list_write_record the S6 write and the retired record
+behind it. A stage register carries its stage in its name, so the node of the
+operation at S4 is le_node_s4.
 
 ==========  ================================  =================================  ======================
 Operation   Requested by                      Node words written                 Entry written
@@ -238,12 +248,13 @@ Expected heads
 ~~~~~~~~~~~~~~
 
 Two POPs or two MOVEs on one list issue two cycles apart. The second one takes
-its node from the first one's raw next pointer at S2, straight from the RAM
-output with no decoder in front of the next RAM address. Every POP and MOVE
-carries the head it expects, and at S5 compares it with the list's forwarded
-head. On a mismatch (a cancel or amend of the head in between, or a corrected
-bit in the pointer) it writes nothing and reports the real head, and its
-sequencer waits for its operations in flight and continues from that head.
+its node from the first one's raw next pointer at S2 (the data bits of
+ns_next_code), straight from the RAM output with no decoder in front of the
+next RAM address. Every POP and MOVE carries the head it expects, and at S5
+compares it with the list's forwarded head. On a mismatch (a cancel or amend
+of the head in between, or a corrected bit in the pointer) it writes nothing
+and reports the real head, and its sequencer waits for its operations in
+flight and continues from that head.
 
 A few rules decide the corner cases, and the unit testbench checks them:
 
