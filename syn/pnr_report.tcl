@@ -1,11 +1,4 @@
-# Figures of one finished ORFS run, in openroad, for syn/pnr_table.tcl
-
-proc need {name} {
-  if {![info exists ::env($name)] || $::env($name) eq ""} {
-    error "$name is not set"
-  }
-  return $::env($name)
-}
+# Layout table of the units in MG_UNITS, in tclsh, timed in openroad
 
 proc need_file {path} {
   if {![file readable $path]} {
@@ -14,185 +7,232 @@ proc need_file {path} {
   return $path
 }
 
-# Detailed router DRC
-# Every violation in the report has a type line, a source line and one box.
-proc drc_count {report} {
-  set count 0
-  set expect type
+# Timing of one corner, when openroad runs this script
+if {[info commands ord::get_db_block] ne ""} {
+  if {[catch {
+    foreach file $::env(MG_LIB_FILES) {
+      read_liberty $file
+    }
+    read_db $::env(MG_RESULTS)/6_final.odb
+    read_sdc $::env(MG_RESULTS)/1_2_yosys.sdc
+    set_propagated_clock [all_clocks]
+    read_spef $::env(MG_RESULTS)/6_final.spef
+
+    # OpenSTA leaves recovery and removal out unless told. We time them
+    # wherever the SDC leaves a path to an asynchronous pin.
+    set ::sta_recovery_removal_checks_enabled 1
+
+    # Taps, fillers and decaps have no signal pins and are not counted.
+    set block [ord::get_db_block]
+    set cells 0
+    foreach inst [$block getInsts] {
+      set master [$inst getMaster]
+      if {[$master getType] ne "BLOCK"} {
+        foreach mterm [$master getMTerms] {
+          if {[$mterm getSigType] ni {POWER GROUND}} {
+            incr cells
+            break
+          }
+        }
+      }
+    }
+    puts "pnr: cells $cells"
+
+    set nets 0
+    set routed 0
+    foreach net [$block getNets] {
+      if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}
+          || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+        continue
+      }
+      incr nets
+      if {[$net getWire] ne "NULL"} {
+        incr routed
+      }
+    }
+    puts "pnr: nets $routed $nets"
+
+    # Ports without external delay, registers without a clock
+    foreach problem [sta::check_timing_cmd 1 1 0 1 0 0 0] {
+      puts "pnr: problem [lindex $problem 0]"
+    }
+
+    foreach {check delay} {setup max hold min} {
+      set slack [sta::worst_slack_cmd $delay]
+      if {$slack > 1e29} {
+        error "no $check paths"
+      }
+      puts "pnr: $check [sta::format_time $slack 1] [sta::endpoint_violation_count $delay]"
+    }
+  } message]} {
+    puts "pnr: error $message"
+    exit 1
+  }
+  exit 0
+}
+
+set corners {WC BC}
+set failures {}
+
+proc fail {unit message} {
+  lappend ::failures "$unit: $message"
+}
+
+proc grouped {number} {
+  regsub -all {\d(?=(\d{3})+$)} $number {&,} number
+  return $number
+}
+
+proc flow_vars {unit names} {
+  set output [exec -ignorestderr {*}$::env(MG_ORFS) PNR_UNIT=$unit \
+    {*}[lmap name $names {string cat print- $name}]]
+  foreach name $names {
+    if {![regexp -line "^$name: ?(.*)\$" $output -> value]} {
+      error "the flow prints no $name"
+    }
+    dict set vars $name [string trim $value]
+  }
+  return $vars
+}
+
+# Violations in the detailed router's DRC report, checked against the last
+# count in its log
+proc drc_count {report log} {
+  set types 0
+  set boxes 0
   set channel [open [need_file $report]]
-  while {[gets $channel line] >= 0} {
-    if {[string trim $line] eq ""} {
-      continue
-    }
+  foreach line [split [read $channel] "\n"] {
     if {[regexp {^\s*violation type:} $line]} {
-      if {$expect ne "type"} {
-        error "$report: violation without a box before: $line"
-      }
-      incr count
-      set expect box
-    } elseif {[regexp {^\s*(srcs|comment):} $line]} {
-      if {$expect ne "box"} {
-        error "$report: unexpected line: $line"
-      }
+      incr types
     } elseif {[regexp {^\s*bbox = \(.*\) - \(.*\) on Layer \S+\s*$} $line]} {
-      if {$expect ne "box"} {
-        error "$report: box without a violation type: $line"
-      }
-      set expect type
-    } else {
-      error "$report: cannot parse: $line"
+      incr boxes
+    } elseif {![regexp {^\s*((srcs|comment):.*)?$} $line]} {
+      error "cannot parse $report: $line"
     }
   }
   close $channel
-  if {$expect ne "type"} {
-    error "$report: last violation has no box"
+  if {$types != $boxes} {
+    error "$report has $types violation types and $boxes boxes"
   }
-  return $count
-}
 
-# The last count the router printed, to cross-check the report
-proc route_log_count {log} {
-  set count ""
   set channel [open [need_file $log]]
-  while {[gets $channel line] >= 0} {
-    regexp {Number of violations = (\d+)\.?\s*$} $line -> count
-  }
+  set counts [regexp -all -inline -line {Number of violations = (\d+)\.?\s*$} [read $channel]]
   close $channel
-  if {$count eq ""} {
-    error "$log: no violation count from the detailed router"
+  if {$counts eq ""} {
+    error "$log has no violation count"
   }
-  return $count
+  if {[lindex $counts end] != $types} {
+    error "$report lists $types violations, $log [lindex $counts end]"
+  }
+  return $types
 }
 
-# Cells, macros, routing and DRC
-# A cell without signal pins (tap, filler, decap) is not counted.
-proc report_route {} {
-  set block [ord::get_db_block]
-  set cells 0
-  set macros 0
-  foreach inst [$block getInsts] {
-    set master [$inst getMaster]
-    if {[$master getType] eq "BLOCK"} {
-      incr macros
-      continue
+# One openroad run of this script at one corner. Every line that starts with
+# pnr: must parse.
+proc time_corner {unit corner results libraries} {
+  set log $::env(MG_REPORT_DIR)/$unit/$corner.log
+  file mkdir [file dirname $log]
+  set status [catch {
+    exec env MG_RESULTS=$results MG_LIB_FILES=$libraries \
+      $::env(MG_OPENROAD) -no_splash -exit [info script] >$log 2>@1
+  }]
+
+  set channel [open $log]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  set figures {}
+  foreach line $lines {
+    if {[regexp {^pnr: (error|problem) (.*)$} $line -> key text]} {
+      fail $unit "$corner $key: $text"
+    } elseif {[regexp {^pnr: (cells) (\d+)$} $line -> key value]
+              || [regexp {^pnr: (nets) (\d+ \d+)$} $line -> key value]
+              || [regexp {^pnr: (setup|hold) (-?\d+\.\d) (\d+)$} $line -> key value]} {
+      dict set figures $key $value
+    } elseif {[string match pnr:* $line]} {
+      fail $unit "$corner: cannot parse $line"
     }
-    foreach mterm [$master getMTerms] {
-      if {[$mterm getSigType] ni {POWER GROUND}} {
-        incr cells
-        break
+  }
+  if {$status} {
+    error "$corner: openroad failed, see $log"
+  }
+  foreach key {cells nets setup hold} {
+    if {![dict exists $figures $key]} {
+      error "$corner: no $key figure in $log"
+    }
+  }
+  return $figures
+}
+
+set header {Unit Size Tree SDC Cells {Nets routed} DRC {Setup WC / BC} {Hold WC / BC} Result}
+puts "| [join $header { | }] |"
+puts "|[string repeat ---| [llength $header]]"
+
+set git [list git -C [file dirname [info script]]]
+foreach unit $::env(MG_UNITS) {
+  set row [dict create Unit mg_$unit]
+  set slacks {setup {} hold {}}
+  set failed [llength $failures]
+  if {[catch {
+    set vars [flow_vars $unit \
+      [list RESULTS_DIR REPORTS_DIR LOG_DIR CORNERS MG_REDUCED_$unit {*}[lmap corner $corners {string cat $corner _LIB_FILES}]]]
+    dict with vars {}
+    if {$CORNERS ne $corners} {
+      error "the flow has the corners $CORNERS, the table $corners"
+    }
+    set size [join [lmap {name value} [set MG_REDUCED_$unit] {string cat $name = $value}] ", "]
+    dict set row Size [expr {$size eq "" ? "full" : $size}]
+
+    # The run must be on a clean tree whose SDC is the one synthesis copied.
+    set channel [open [need_file $LOG_DIR/tree.txt]]
+    set tree [string trim [read $channel]]
+    close $channel
+    dict set row Tree $tree
+    if {[string match *-dirty $tree]} {
+      error "run on a dirty tree"
+    }
+    set sdc [exec {*}$git rev-parse $tree:syn/constraints.sdc]
+    if {[exec {*}$git hash-object [need_file $RESULTS_DIR/1_2_yosys.sdc]] ne $sdc} {
+      error "1_2_yosys.sdc is not syn/constraints.sdc of $tree"
+    }
+    dict set row SDC [exec {*}$git rev-parse --short $sdc]
+
+    need_file $RESULTS_DIR/6_final.odb
+    need_file $RESULTS_DIR/6_final.spef
+    set drc [drc_count $REPORTS_DIR/5_route_drc.rpt $LOG_DIR/5_2_route.log]
+    dict set row DRC [grouped $drc]
+    if {$drc != 0} {
+      fail $unit "$drc DRC violations"
+    }
+
+    foreach corner $corners {
+      set figures [time_corner $unit $corner $RESULTS_DIR [set ${corner}_LIB_FILES]]
+      foreach check {setup hold} {
+        lassign [dict get $figures $check] slack count
+        dict lappend slacks $check [format %+.1f $slack]
+        if {$slack < 0} {
+          fail $unit "$corner $check $slack ps at [grouped $count] endpoints"
+        }
       }
     }
-  }
-  puts "pnr: cells $cells"
-  puts "pnr: macros $macros"
-
-  set nets 0
-  set routed 0
-  foreach net [$block getNets] {
-    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
-      continue
+    lassign [dict get $figures nets] routed nets
+    dict set row Cells [grouped [dict get $figures cells]]
+    dict set row {Nets routed} "[grouped $routed] of [grouped $nets]"
+    if {$routed != $nets} {
+      fail $unit "[grouped [expr {$nets - $routed}]] nets unrouted"
     }
-    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
-      continue
-    }
-    incr nets
-    if {[$net getWire] ne "NULL"} {
-      incr routed
-    }
+    dict set row {Setup WC / BC} [join [dict get $slacks setup] " / "]
+    dict set row {Hold WC / BC} [join [dict get $slacks hold] " / "]
+  } message]} {
+    fail $unit $message
   }
-  if {$nets == 0} {
-    error "no signal nets in the design"
-  }
-  puts "pnr: nets $routed $nets"
-
-  set drc [drc_count [need MG_REPORTS]/5_route_drc.rpt]
-  set logged [route_log_count [need MG_LOGS]/5_2_route.log]
-  if {$drc != $logged} {
-    error "5_route_drc.rpt lists $drc violations, the router log $logged"
-  }
-  puts "pnr: drc $drc"
+  dict set row Result [expr {[llength $failures] > $failed ? "fail" : "pass"}]
+  puts "| [join [lmap column $header {expr {[dict exists $row $column] ? [dict get $row $column] : "-"}}] { | }] |"
 }
 
-proc slack_figures {paths} {
-  set worst ""
-  set total 0.0
-  foreach path $paths {
-    set slack [get_property $path slack]
-    if {$worst eq "" || $slack < $worst} {
-      set worst $slack
-    }
-    if {$slack < 0} {
-      set total [expr {$total + $slack}]
-    }
-  }
-  return [list $worst $total [llength $paths]]
+foreach failure $failures {
+  puts "pnr: FAIL $failure"
 }
-
-# Timing at one corner
-proc report_corner {} {
-  foreach file [need MG_LIB_FILES] {
-    read_liberty [need_file $file]
-  }
-  read_sdc [need_file [need MG_SDC]]
-  set_propagated_clock [all_clocks]
-  read_spef [need_file [need MG_RESULTS]/6_final.spef]
-
-  # OpenSTA leaves recovery and removal off unless told. After CTS the reset
-  # net is buffered, so we time them wherever the SDC leaves a path to them.
-  set ::sta_recovery_removal_checks_enabled 1
-
-  set clocks [all_clocks]
-  if {[llength $clocks] == 0} {
-    error "no clock defined by [need MG_SDC]"
-  }
-  foreach clock $clocks {
-    puts "pnr: clock [get_property $clock name] [get_property $clock period]"
-  }
-
-  # Every port must carry an external delay and every register a clock.
-  set problems [sta::check_timing_cmd 1 1 0 1 0 0 0]
-  foreach problem $problems {
-    puts "pnr: problem [lindex $problem 0]"
-  }
-  puts "pnr: constraints [llength $problems]"
-
-  foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -group_path_count 1000000 -endpoint_path_count 1]
-    lassign [slack_figures $paths] worst total count
-    if {$count == 0} {
-      error "no $check paths"
-    }
-    puts [format "pnr: %s %.1f %.1f %d" $check $worst $total $count]
-  }
-
-  # The SDC makes rst_n a false path, so a unit has no recovery paths. The
-  # whole block has them from its reset synchronizer.
-  set async_pins [all_registers -async_pins]
-  set checked 0
-  if {[llength $async_pins] > 0} {
-    foreach {check delay} {recovery max removal min} {
-      set paths [find_timing_paths -to $async_pins -path_delay $delay \
-        -group_path_count 1000000 -endpoint_path_count 1]
-      lassign [slack_figures $paths] worst total count
-      if {$count > 0} {
-        puts [format "pnr: %s %.1f %.1f %d" $check $worst $total $count]
-        set checked $count
-      }
-    }
-  }
-  puts "pnr: async [llength $async_pins] $checked"
-}
-
-# MG_CORNER picks timing at that corner, otherwise routing and DRC
-if {[catch {
-  read_db [need_file [need MG_RESULTS]/6_final.odb]
-  if {[info exists ::env(MG_CORNER)] && $::env(MG_CORNER) ne ""} {
-    report_corner
-  } else {
-    report_route
-  }
-} message]} {
-  puts "pnr: error $message"
+if {$failures ne ""} {
   exit 1
 }
-exit 0
+puts "pnr: pass"

@@ -116,12 +116,11 @@ pnr-clean:
 	  [ -n "$$path" ] && rm -rf $$path; \
 	done
 
-# One table of every unit asked for. Each unit's routing and each corner get
-# an openroad run of their own, because one run with both corners drops the
-# arcs that the BC libraries do not share with the WC ones.
+# One table of every unit asked for. Each corner gets an openroad run of its
+# own, because one run with both corners drops the arcs that the BC libraries
+# do not share with the WC ones.
 pnr-report:
 	@mkdir -p $(PNR_REPORT_DIR)
 	@MG_UNITS="$(if $(filter-out all,$(PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))" \
-	  MG_ORFS="$(ORFS_PNR)" MG_REPORT_DIR=$(PNR_REPORT_DIR) \
-	  MG_SDC=$(SYN_HOME)/constraints.sdc MG_OPENROAD=$(OPENROAD) MG_WORKER=$(SYN_HOME)/pnr_report.tcl \
-	  tclsh $(SYN_HOME)/pnr_table.tcl
+	  MG_ORFS="$(ORFS_PNR)" MG_REPORT_DIR=$(PNR_REPORT_DIR) MG_OPENROAD=$(OPENROAD) \
+	  tclsh $(SYN_HOME)/pnr_report.tcl
