@@ -9,64 +9,61 @@ proc need_file {path} {
 
 # Timing of one corner, when openroad runs this script
 if {[info commands ord::get_db_block] ne ""} {
-  if {[catch {
-    foreach file $::env(MG_LIB_FILES) {
-      read_liberty $file
-    }
-    read_db $::env(MG_RESULTS)/6_final.odb
-    read_sdc $::env(MG_RESULTS)/1_2_yosys.sdc
-    set_propagated_clock [all_clocks]
-    read_spef $::env(MG_RESULTS)/6_final.spef
+  foreach file $::env(MG_LIB_FILES) {
+    read_liberty $file
+  }
+  read_db $::env(MG_RESULTS)/6_final.odb
+  read_sdc $::env(MG_RESULTS)/1_2_yosys.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(MG_RESULTS)/6_final.spef
 
-    # OpenSTA leaves recovery and removal out unless told. We time them
-    # wherever the SDC leaves a path to an asynchronous pin.
-    set ::sta_recovery_removal_checks_enabled 1
+  # OpenSTA leaves recovery and removal out unless told. We time them
+  # wherever the SDC leaves a path to an asynchronous pin.
+  set ::sta_recovery_removal_checks_enabled 1
 
-    # Taps, fillers and decaps have no signal pins and are not counted.
-    set block [ord::get_db_block]
-    set cells 0
-    foreach inst [$block getInsts] {
-      set master [$inst getMaster]
-      if {[$master getType] ne "BLOCK"} {
-        foreach mterm [$master getMTerms] {
-          if {[$mterm getSigType] ni {POWER GROUND}} {
-            incr cells
-            break
-          }
+  # Macros and cells without signal pins (taps, fillers, decaps) are left out.
+  set block [ord::get_db_block]
+  set cells 0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master getType] ne "BLOCK"} {
+      foreach mterm [$master getMTerms] {
+        if {[$mterm getSigType] ni {POWER GROUND}} {
+          incr cells
+          break
         }
       }
     }
-    puts "pnr: cells $cells"
+  }
+  puts "pnr: cells $cells"
 
-    set nets 0
-    set routed 0
-    foreach net [$block getNets] {
-      if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}
-          || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
-        continue
-      }
-      incr nets
-      if {[$net getWire] ne "NULL"} {
-        incr routed
-      }
+  # Signal nets of two or more pins
+  set nets 0
+  set routed 0
+  foreach net [$block getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}
+        || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
     }
-    puts "pnr: nets $routed $nets"
+    incr nets
+    if {[$net getWire] ne "NULL"} {
+      incr routed
+    }
+  }
+  puts "pnr: nets $routed $nets"
 
-    # Ports without external delay, registers without a clock
-    foreach problem [sta::check_timing_cmd 1 1 0 1 0 0 0] {
-      puts "pnr: problem [lindex $problem 0]"
-    }
+  # Ports without external delay, registers without a clock
+  foreach problem [sta::check_timing_cmd 1 1 0 1 0 0 0] {
+    puts "pnr: problem [lindex $problem 0]"
+  }
 
-    foreach {check delay} {setup max hold min} {
-      set slack [sta::worst_slack_cmd $delay]
-      if {$slack > 1e29} {
-        error "no $check paths"
-      }
-      puts "pnr: $check [sta::format_time $slack 1] [sta::endpoint_violation_count $delay]"
+  # OpenSTA gives a slack of 1e30 when nothing is timed.
+  foreach {check delay} {setup max hold min} {
+    set slack [sta::worst_slack_cmd $delay]
+    if {$slack > 1e29} {
+      error "no $check paths"
     }
-  } message]} {
-    puts "pnr: error $message"
-    exit 1
+    puts "pnr: $check [sta::format_time $slack 1] [sta::endpoint_violation_count $delay]"
   }
   exit 0
 }
@@ -75,7 +72,7 @@ set corners {WC BC}
 set failures {}
 
 proc fail {unit message} {
-  lappend ::failures "$unit: $message"
+  lappend ::failures "mg_$unit: $message"
 }
 
 proc grouped {number} {
@@ -84,8 +81,8 @@ proc grouped {number} {
 }
 
 proc flow_vars {unit names} {
-  set output [exec -ignorestderr {*}$::env(MG_ORFS) PNR_UNIT=$unit \
-    {*}[lmap name $names {string cat print- $name}]]
+  set output [exec {*}$::env(MG_ORFS) PNR_UNIT=$unit \
+    {*}[lmap name $names {string cat print- $name}] 2>@1]
   foreach name $names {
     if {![regexp -line "^$name: ?(.*)\$" $output -> value]} {
       error "the flow prints no $name"
@@ -142,18 +139,22 @@ proc time_corner {unit corner results libraries} {
   close $channel
   set figures {}
   foreach line $lines {
-    if {[regexp {^pnr: (error|problem) (.*)$} $line -> key text]} {
-      fail $unit "$corner $key: $text"
+    if {[regexp {^pnr: problem (.*)$} $line -> text]} {
+      fail $unit "$corner: $text"
     } elseif {[regexp {^pnr: (cells) (\d+)$} $line -> key value]
               || [regexp {^pnr: (nets) (\d+ \d+)$} $line -> key value]
-              || [regexp {^pnr: (setup|hold) (-?\d+\.\d) (\d+)$} $line -> key value]} {
+              || [regexp {^pnr: (setup|hold) (-?\d+\.\d \d+)$} $line -> key value]} {
       dict set figures $key $value
     } elseif {[string match pnr:* $line]} {
       fail $unit "$corner: cannot parse $line"
     }
   }
   if {$status} {
-    error "$corner: openroad failed, see $log"
+    set reason [lsearch -inline -regexp $lines {^(\[ERROR |Error: )}]
+    if {$reason eq ""} {
+      set reason "openroad failed"
+    }
+    error "$corner: $reason, see $log"
   }
   foreach key {cells nets setup hold} {
     if {![dict exists $figures $key]} {
@@ -173,14 +174,18 @@ foreach unit $::env(MG_UNITS) {
   set slacks {setup {} hold {}}
   set failed [llength $failures]
   if {[catch {
-    set vars [flow_vars $unit \
-      [list RESULTS_DIR REPORTS_DIR LOG_DIR CORNERS MG_REDUCED_$unit {*}[lmap corner $corners {string cat $corner _LIB_FILES}]]]
+    set vars [flow_vars $unit [list RESULTS_DIR REPORTS_DIR LOG_DIR CORNERS \
+      MG_REDUCED_$unit {*}[lmap corner $corners {string cat $corner _LIB_FILES}]]]
     dict with vars {}
     if {$CORNERS ne $corners} {
       error "the flow has the corners $CORNERS, the table $corners"
     }
-    set size [join [lmap {name value} [set MG_REDUCED_$unit] {string cat $name = $value}] ", "]
-    dict set row Size [expr {$size eq "" ? "full" : $size}]
+    set reduced [dict get $vars MG_REDUCED_$unit]
+    if {$reduced eq ""} {
+      dict set row Size full
+    } else {
+      dict set row Size [join [lmap {name value} $reduced {string cat $name = $value}] ", "]
+    }
 
     # The run must be on a clean tree whose SDC is the one synthesis copied.
     set channel [open [need_file $LOG_DIR/tree.txt]]
@@ -190,7 +195,9 @@ foreach unit $::env(MG_UNITS) {
     if {[string match *-dirty $tree]} {
       error "run on a dirty tree"
     }
-    set sdc [exec {*}$git rev-parse $tree:syn/constraints.sdc]
+    if {[catch {exec {*}$git rev-parse --verify --quiet $tree:syn/constraints.sdc} sdc]} {
+      error "no syn/constraints.sdc at $tree in this repository"
+    }
     if {[exec {*}$git hash-object [need_file $RESULTS_DIR/1_2_yosys.sdc]] ne $sdc} {
       error "1_2_yosys.sdc is not syn/constraints.sdc of $tree"
     }
@@ -205,7 +212,7 @@ foreach unit $::env(MG_UNITS) {
     }
 
     foreach corner $corners {
-      set figures [time_corner $unit $corner $RESULTS_DIR [set ${corner}_LIB_FILES]]
+      set figures [time_corner $unit $corner $RESULTS_DIR [dict get $vars ${corner}_LIB_FILES]]
       foreach check {setup hold} {
         lassign [dict get $figures $check] slack count
         dict lappend slacks $check [format %+.1f $slack]
@@ -226,7 +233,11 @@ foreach unit $::env(MG_UNITS) {
     fail $unit $message
   }
   dict set row Result [expr {[llength $failures] > $failed ? "fail" : "pass"}]
-  puts "| [join [lmap column $header {expr {[dict exists $row $column] ? [dict get $row $column] : "-"}}] { | }] |"
+  # Not through expr, which would read a tree such as 128e693 as a number
+  set texts [lmap column $header {
+    if {[dict exists $row $column]} {dict get $row $column} else {string cat -}
+  }]
+  puts "| [join $texts { | }] |"
 }
 
 foreach failure $failures {
