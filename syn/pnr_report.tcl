@@ -63,7 +63,7 @@ if {[info commands ord::get_db_block] ne ""} {
     if {$slack > 1e29} {
       error "no $check paths"
     }
-    puts "pnr: $check [sta::format_time $slack 1] [sta::endpoint_violation_count $delay]"
+    puts "pnr: $check [sta::format_time $slack 3] [sta::endpoint_violation_count $delay]"
   }
   exit 0
 }
@@ -143,7 +143,7 @@ proc time_corner {unit corner results libraries} {
       fail $unit "$corner: $text"
     } elseif {[regexp {^pnr: (cells) (\d+)$} $line -> key value]
               || [regexp {^pnr: (nets) (\d+ \d+)$} $line -> key value]
-              || [regexp {^pnr: (setup|hold) (-?\d+\.\d \d+)$} $line -> key value]} {
+              || [regexp {^pnr: (setup|hold) (-?\d+\.\d+ \d+)$} $line -> key value]} {
       dict set figures $key $value
     } elseif {[string match pnr:* $line]} {
       fail $unit "$corner: cannot parse $line"
@@ -216,7 +216,7 @@ foreach unit $::env(MG_UNITS) {
       foreach check {setup hold} {
         lassign [dict get $figures $check] slack count
         dict lappend slacks $check [format %+.1f $slack]
-        if {$slack < 0} {
+        if {$slack < 0 || $count > 0} {
           fail $unit "$corner $check $slack ps at [grouped $count] endpoints"
         }
       }
@@ -233,6 +233,7 @@ foreach unit $::env(MG_UNITS) {
     fail $unit $message
   }
   dict set row Result [expr {[llength $failures] > $failed ? "fail" : "pass"}]
+
   # Not through expr, which would read a tree such as 128e693 as a number
   set texts [lmap column $header {
     if {[dict exists $row $column]} {dict get $row $column} else {string cat -}
