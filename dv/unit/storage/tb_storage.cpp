@@ -463,21 +463,24 @@ void test_node_store() {
       NodeModel& m = model[z];
       if (!m.out_known) continue;
       uint64_t code[3] = {top->ns_next_code[z], top->ns_prev_code[z], top->ns_info_code[z]};
-      uint64_t expected[3] = {ref_encode(m.out[0], size.node_aw), ref_encode(m.out[1], size.node_aw),
+      uint64_t expected[3] = {ref_encode(m.out[0], size.node_aw),
+                              ref_encode(m.out[1], size.node_aw),
                               ref_encode(m.out[2], size.info_w)};
       traffic[z].expect(code[0] == expected[0] && code[1] == expected[1] && code[2] == expected[2],
                         "cycle %d: codes %llx %llx %llx, expected %llx %llx %llx", cycle,
                         (unsigned long long)code[0], (unsigned long long)code[1],
                         (unsigned long long)code[2], (unsigned long long)expected[0],
                         (unsigned long long)expected[1], (unsigned long long)expected[2]);
-      traffic[z].expect(top->ns_next[z] == m.out[0] && top->ns_prev[z] == m.out[1] &&
-                            top->ns_info[z] == m.out[2],
+      traffic[z].expect(top->ns_decoded_next[z] == m.out[0] &&
+                            top->ns_decoded_prev[z] == m.out[1] &&
+                            top->ns_decoded_info[z] == m.out[2],
                         "cycle %d: next %x prev %x info %llx, expected %llx %llx %llx", cycle,
-                        top->ns_next[z], top->ns_prev[z], (unsigned long long)top->ns_info[z],
-                        (unsigned long long)m.out[0], (unsigned long long)m.out[1],
-                        (unsigned long long)m.out[2]);
-      traffic[z].expect(top->ns_sbe[z] == 0 && top->ns_dbe[z] == 0, "cycle %d: flags %x %x", cycle,
-                        top->ns_sbe[z], top->ns_dbe[z]);
+                        top->ns_decoded_next[z], top->ns_decoded_prev[z],
+                        (unsigned long long)top->ns_decoded_info[z], (unsigned long long)m.out[0],
+                        (unsigned long long)m.out[1], (unsigned long long)m.out[2]);
+      traffic[z].expect(top->ns_decoded_sbe[z] == 0 && top->ns_decoded_dbe[z] == 0,
+                        "cycle %d: flags %x %x", cycle, top->ns_decoded_sbe[z],
+                        top->ns_decoded_dbe[z]);
     }
   }
   clear_inputs();
@@ -516,11 +519,12 @@ void test_node_store() {
             top->ns_rd_node[z] = node;
             tick();
             top->ns_rd_en[z] = 0;
-            uint64_t got[3] = {top->ns_next[z], top->ns_prev[z], top->ns_info[z]};
+            uint64_t got[3] = {top->ns_decoded_next[z], top->ns_decoded_prev[z],
+                               top->ns_decoded_info[z]};
             uint64_t code[3] = {top->ns_next_code[z], top->ns_prev_code[z],
                                 top->ns_info_code[z]};
-            int sbe = top->ns_sbe[z];
-            int dbe = top->ns_dbe[z];
+            int sbe = top->ns_decoded_sbe[z];
+            int dbe = top->ns_decoded_dbe[z];
             bool others = true;
             for (int o = 0; o < 3; o++)
               if (o != a)

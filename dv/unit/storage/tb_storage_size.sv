@@ -19,11 +19,11 @@ module tb_storage_size #(
     output logic [31:0] ns_next_code,
     output logic [31:0] ns_prev_code,
     output logic [63:0] ns_info_code,
-    output logic [15:0] ns_next,
-    output logic [15:0] ns_prev,
-    output logic [63:0] ns_info,
-    output logic [2:0] ns_sbe,
-    output logic [2:0] ns_dbe,
+    output logic [15:0] ns_decoded_next,
+    output logic [15:0] ns_decoded_prev,
+    output logic [63:0] ns_decoded_info,
+    output logic [2:0] ns_decoded_sbe,
+    output logic [2:0] ns_decoded_dbe,
     input logic ns_next_we,
     input logic [15:0] ns_next_addr,
     input logic [15:0] ns_next_data,
@@ -123,34 +123,34 @@ module tb_storage_size #(
       .DATA_W(NODE_AW)
   ) u_next_dec (
       .code(ns_next_code[PTR_CODE_W-1:0]),
-      .data(ns_next[NODE_AW-1:0]),
-      .single_err(ns_sbe[NS_NEXT]),
-      .double_err(ns_dbe[NS_NEXT])
+      .data(ns_decoded_next[NODE_AW-1:0]),
+      .single_err(ns_decoded_sbe[NS_NEXT]),
+      .double_err(ns_decoded_dbe[NS_NEXT])
   );
 
   mg_secded_dec #(
       .DATA_W(NODE_AW)
   ) u_prev_dec (
       .code(ns_prev_code[PTR_CODE_W-1:0]),
-      .data(ns_prev[NODE_AW-1:0]),
-      .single_err(ns_sbe[NS_PREV]),
-      .double_err(ns_dbe[NS_PREV])
+      .data(ns_decoded_prev[NODE_AW-1:0]),
+      .single_err(ns_decoded_sbe[NS_PREV]),
+      .double_err(ns_decoded_dbe[NS_PREV])
   );
 
   mg_secded_dec #(
       .DATA_W(INFO_W)
   ) u_info_dec (
       .code(ns_info_code[INFO_CODE_W-1:0]),
-      .data(ns_info[INFO_W-1:0]),
-      .single_err(ns_sbe[NS_INFO]),
-      .double_err(ns_dbe[NS_INFO])
+      .data(ns_decoded_info[INFO_W-1:0]),
+      .single_err(ns_decoded_sbe[NS_INFO]),
+      .double_err(ns_decoded_dbe[NS_INFO])
   );
 
   if (NODE_AW < 16) begin : g_node_pad
-    assign ns_next[15:NODE_AW] = '0;
-    assign ns_prev[15:NODE_AW] = '0;
+    assign ns_decoded_next[15:NODE_AW] = '0;
+    assign ns_decoded_prev[15:NODE_AW] = '0;
   end
-  assign ns_info[63:INFO_W] = '0;
+  assign ns_decoded_info[63:INFO_W] = '0;
 
   wire [ CO_COUNT*LIST_W-1:0] co_list;
   wire [CO_COUNT*ENTRY_W-1:0] co_entry;
