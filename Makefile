@@ -37,6 +37,8 @@ ifeq ($(TRACE),1)
 TB_TRACE := --trace-fst
 endif
 TB_SRC := $(wildcard dv/tb/*.cpp) dv/model/mg_model.cpp
+# The localparams that the testbench reads from the model
+TB_VLT := dv/tb/tb_root.vlt
 TB_BIN := $(BUILD)/tb/Vmg_sweeper
 
 UNITS := convert regs storage list tick emitter session
@@ -77,12 +79,12 @@ model-selftest:
 
 tb: $(TB_BIN)
 
-$(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SRC) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
+$(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SRC) $(TB_VLT) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
 	@mkdir -p $(BUILD)/tb
 	$(VERILATOR) --cc --exe --build $(VFLAGS) $(TB_TRACE) $(INCLUDE) --top-module mg_sweeper \
 	  --Mdir $(BUILD)/tb -o Vmg_sweeper \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
-	  -f $(SIM_F) -f $(CHECK_F) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
+	  -f $(SIM_F) -f $(CHECK_F) $(TB_VLT) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
 # The testbench build, the unit benches and the model self-test share JOBS
 # slots, the testbench first. The top-level tests start as soon as the
@@ -223,13 +225,13 @@ NETLIST_VFLAGS := --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno
 # Time limit of each netlist test, in seconds
 NETLIST_TIMEOUT ?= 600
 
-$(NETLIST_TB_BIN): $(NETLIST) dv/netlist/standin.v dv/netlist/flops.v $(TB_SRC) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
+$(NETLIST_TB_BIN): $(NETLIST) dv/netlist/standin.v dv/netlist/flops.v $(TB_SRC) $(TB_VLT) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
 	@mkdir -p $(NETLIST_BUILD)/tb
 	$(VERILATOR) --cc --exe --build $(NETLIST_VFLAGS) -j $(JOBS) \
 	  $(INCLUDE) +define+NETLIST_NODE_AW=$(NETLIST_NODE_AW) --top-module mg_sweeper \
 	  --Mdir $(NETLIST_BUILD)/tb -o Vmg_sweeper \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
-	  $(NETLIST) $(NETLIST_VERILATOR_CELLS) $(shell cat $(MACRO_F)) dv/netlist/standin.v $(TB_SRC) \
+	  $(NETLIST) $(NETLIST_VERILATOR_CELLS) $(shell cat $(MACRO_F)) dv/netlist/standin.v $(TB_VLT) $(TB_SRC) \
 	  >$(NETLIST_BUILD)/tb/build.log 2>&1 || (tail -n 40 $(NETLIST_BUILD)/tb/build.log; exit 1)
 
 netlist-test: $(NETLIST_TB_BIN)

@@ -422,6 +422,19 @@ void Env::transfer(bool write, uint32_t addr, uint32_t value) {
   psel_ = penable_ = pwrite_ = false;
 }
 
+Env::ApbOutputs Env::drive_apb(bool select, bool enable, bool write, uint32_t addr, uint32_t data) {
+  psel_ = select;
+  penable_ = enable;
+  pwrite_ = write;
+  paddr_ = addr;
+  pwdata_ = data;
+  apply_inputs();
+  dut_->eval();
+  return {uint32_t(dut_->apb_prdata), bool(dut_->apb_pready), bool(dut_->apb_pslverr), bool(dut_->irq)};
+}
+
+void Env::release_apb() { psel_ = penable_ = pwrite_ = false; }
+
 uint32_t Env::read(uint32_t addr) {
   transfer(false, addr, 0);
   apb_history_.add(apb_access_at_, format("read  %-18s = 0x%08x%s", reg_name(addr), apb_rdata_,

@@ -94,6 +94,17 @@ class Env {
   uint64_t apb_access_cycle() const { return apb_access_at_; }
   uint64_t read_cur_tick();
 
+  // APB pins cycle by cycle. drive_apb applies the inputs and settles the
+  // design ahead of the next step(), so the outputs it returns are the ones
+  // that step samples. Such a transfer bypasses the model, and the caller
+  // releases the bus with release_apb when it is done.
+  struct ApbOutputs {
+    uint32_t prdata;
+    bool pready, pslverr, irq;
+  };
+  ApbOutputs drive_apb(bool select, bool enable, bool write, uint32_t addr, uint32_t data);
+  void release_apb();
+
   // events
   void send(const mg::Event& event);
   void send_beat(uint64_t data, bool last);
@@ -163,6 +174,9 @@ class Env {
   bool faults_injected = false;
 
  private:
+  // RAM words and checker state for tb_root.cpp
+  friend class Backdoor;
+
   struct Beat {
     uint64_t data;
     bool last;

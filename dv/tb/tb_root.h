@@ -8,7 +8,7 @@
 
 namespace tb {
 
-// Word layouts at full size, from the localparams of rtl/include/mg_defs.vh
+// Word layouts of the build, from the localparams of the model (tb_root.vlt)
 struct Layout {
   unsigned node_aw, list_count, page_shift, super_shift, hyper_shift;
   unsigned info_w, entry_w, state_w, list_w, gen_w, class_w, key_w, count_w;

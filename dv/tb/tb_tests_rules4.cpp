@@ -4,11 +4,9 @@
 #include <cinttypes>
 #include <cstdio>
 #include <map>
-#include <memory>
 #include <string>
 #include <vector>
 
-#include "Vmg_sweeper.h"
 #include "tb_root.h"
 #include "tb_steps.h"
 #include "tb_tests.h"
@@ -19,54 +17,6 @@ using mg::kNsPerTick;
 namespace tb {
 
 namespace {
-
-// Port access
-//
-// The APB test watches the ports in every cycle, which Env only does at the
-// end of a transfer. We reach its APB inputs and the design instance through
-// explicit instantiations, where access checks do not apply, as tb_root.cpp
-// does.
-template <typename Tag, typename Tag::type Member>
-struct Reach {
-  friend typename Tag::type member(Tag) { return Member; }
-};
-
-struct DutTag {
-  using type = std::unique_ptr<Vmg_sweeper> Env::*;
-  friend type member(DutTag);
-};
-struct SelectTag {
-  using type = bool Env::*;
-  friend type member(SelectTag);
-};
-struct EnableTag {
-  using type = bool Env::*;
-  friend type member(EnableTag);
-};
-struct WriteTag {
-  using type = bool Env::*;
-  friend type member(WriteTag);
-};
-struct AddressTag {
-  using type = uint32_t Env::*;
-  friend type member(AddressTag);
-};
-struct DataTag {
-  using type = uint32_t Env::*;
-  friend type member(DataTag);
-};
-struct ApplyTag {
-  using type = void (Env::*)();
-  friend type member(ApplyTag);
-};
-
-template struct Reach<DutTag, &Env::dut_>;
-template struct Reach<SelectTag, &Env::psel_>;
-template struct Reach<EnableTag, &Env::penable_>;
-template struct Reach<WriteTag, &Env::pwrite_>;
-template struct Reach<AddressTag, &Env::paddr_>;
-template struct Reach<DataTag, &Env::pwdata_>;
-template struct Reach<ApplyTag, &Env::apply_inputs>;
 
 void expect_pool(Env& env, const char* what) {
   uint32_t pool = env.read(MG_GTD_POOL);
@@ -362,7 +312,7 @@ void expect_same(const std::map<uint32_t, uint32_t>& before, const std::map<uint
 // must be ones that change nothing.
 class ApbProbe {
  public:
-  explicit ApbProbe(Env& env) : env_(env), dut_(*(env.*member(DutTag()))) {}
+  explicit ApbProbe(Env& env) : env_(env) {}
 
   void idle(unsigned cycles) {
     for (unsigned k = 0; k < cycles; ++k) {
@@ -395,9 +345,7 @@ class ApbProbe {
     if (write && p.prdata)
       throw Fail(format("apb_prdata 0x%x in the completing cycle of a write of 0x%03x at cycle %" PRIu64, p.prdata, addr,
                         p.at));
-    (env_.*member(SelectTag())) = false;
-    (env_.*member(EnableTag())) = false;
-    (env_.*member(WriteTag())) = false;
+    env_.release_apb();
     return p.prdata;
   }
 
@@ -411,25 +359,17 @@ class ApbProbe {
     bool pready, pslverr;
   };
 
-  // The inputs are applied and settled before the cycle runs, so the ports
-  // are what the cycle's own sample sees
+  // The ports are what the cycle's own sample sees
   Ports cycle(bool select, bool enable, bool write, uint32_t addr, uint32_t data) {
-    (env_.*member(SelectTag())) = select;
-    (env_.*member(EnableTag())) = enable;
-    (env_.*member(WriteTag())) = write;
-    (env_.*member(AddressTag())) = addr;
-    (env_.*member(DataTag())) = data;
-    (env_.*member(ApplyTag()))();
-    dut_.eval();
-    Ports p{env_.cycle(), uint32_t(dut_.apb_prdata), bool(dut_.apb_pready), bool(dut_.apb_pslverr)};
-    if (irq_level >= 0 && bool(dut_.irq) != bool(irq_level))
-      throw Fail(format("irq %d at cycle %" PRIu64 " with IRQ_STATUS and IRQ_ENABLE unchanged", int(dut_.irq), p.at));
+    Env::ApbOutputs out = env_.drive_apb(select, enable, write, addr, data);
+    Ports p{env_.cycle(), out.prdata, out.pready, out.pslverr};
+    if (irq_level >= 0 && out.irq != bool(irq_level))
+      throw Fail(format("irq %d at cycle %" PRIu64 " with IRQ_STATUS and IRQ_ENABLE unchanged", int(out.irq), p.at));
     env_.step();
     return p;
   }
 
   Env& env_;
-  Vmg_sweeper& dut_;
 };
 
 std::vector<uint32_t> unmapped_addresses() {
