@@ -145,6 +145,10 @@ void expect_reg(Env& env, uint32_t addr, uint32_t value, const char* what) {
   if (got != value) throw Fail(format("%s reads 0x%x, expected 0x%x", what, got, value));
 }
 
+void scrub_on(Env& env, bool on) {
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | (on ? MG_GTD_CTRL_SCRUB_EN : 0));
+}
+
 void wait_answered(Env& env, Port port, uint64_t limit) {
   env.wait_until(
       [&] {
@@ -396,6 +400,31 @@ std::string log_text(const std::vector<LogEntry>& entries) {
   std::string text;
   for (const LogEntry& e : entries) text += format(" ev#%" PRIu64 " %s", e.index, mg::error_name(e.code));
   return text;
+}
+
+std::map<uint64_t, unsigned> drain_codes(Env& env) {
+  std::map<uint64_t, unsigned> codes;
+  for (const LogEntry& entry : env.drain_errlog()) codes[entry.index] = entry.code;
+  return codes;
+}
+
+unsigned code_of(const std::map<uint64_t, unsigned>& codes, uint64_t index) {
+  auto it = codes.find(index);
+  return it == codes.end() ? 0 : it->second;
+}
+
+std::string spans(std::vector<int> values, int step) {
+  std::sort(values.begin(), values.end());
+  std::string text;
+  for (size_t i = 0; i < values.size();) {
+    size_t j = i;
+    while (j + 1 < values.size() && values[j + 1] == values[j] + step) ++j;
+    if (!text.empty()) text += ", ";
+    text += std::to_string(values[i]);
+    if (j > i) text += " to " + std::to_string(values[j]);
+    i = j + 1;
+  }
+  return text.empty() ? "none" : text;
 }
 
 uint64_t newest(Env& env) {

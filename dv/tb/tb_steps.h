@@ -91,6 +91,9 @@ void step_to(Env& env, uint64_t tick);
 
 void expect_reg(Env& env, uint32_t addr, uint32_t value, const char* what);
 
+// CTRL with ENABLE set and SCRUB_EN as given
+void scrub_on(Env& env, bool on);
+
 // The model must take the test's own event as meant, or the checks after it
 // prove nothing
 void expect_outcome(Env& env, uint64_t index, uint8_t possible, unsigned code, const std::string& what);
@@ -101,6 +104,16 @@ std::vector<LogEntry> read_log(Env& env);
 
 // The entries as " ev#N CODE" for a message
 std::string log_text(const std::vector<LogEntry>& entries);
+
+// Empties the error log through the model and returns the code of each
+// entry by event index
+std::map<uint64_t, unsigned> drain_codes(Env& env);
+
+// The code of the entry for an event, or 0 where the log has none
+unsigned code_of(const std::map<uint64_t, unsigned>& codes, uint64_t index);
+
+// Runs of values step apart, so 0, 1, 2, 5, 7, 8 reads "0 to 2, 5, 7 to 8"
+std::string spans(std::vector<int> values, int step = 1);
 
 // Index of the newest event, once every event is sent
 uint64_t newest(Env& env);

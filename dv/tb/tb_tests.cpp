@@ -4,18 +4,28 @@ namespace tb {
 
 // tb_tests_frontend.cpp
 void test_smoke(Env& env);
-void test_registers(Env& env);
 void test_errors(Env& env);
 void test_framing(Env& env);
+void test_framing_before_enable(Env& env);
 void test_errlog_overflow(Env& env);
 void test_protocol(Env& env);
+void test_cover_window_full(Env& env);
 void test_classes(Env& env);
 void test_disable(Env& env);
-void test_framing_before_enable(Env& env);
 void test_levels_drain(Env& env);
 void test_levels_during_drain(Env& env);
-void test_cover_window_full(Env& env);
 void test_errlog_timing(Env& env);
+void test_rejected_amend_keeps_order(Env& env);
+void test_error_precedence(Env& env);
+void test_event_reserved_fields(Env& env);
+void test_errlog_entry_order(Env& env);
+void test_errlog_same_cycle(Env& env);
+
+// tb_tests_registers.cpp
+void test_registers(Env& env);
+void test_counter_clear(Env& env);
+void test_apb_unmapped_reserved(Env& env);
+void test_irq_w1c_bits(Env& env);
 void test_apb_setup_after_reset(Env& env);
 
 // tb_tests_traffic.cpp
@@ -24,8 +34,8 @@ void test_mix_half(Env& env);
 void test_mix_random(Env& env);
 void test_mix_withhold(Env& env);
 void test_mix_sessions(Env& env);
-void test_mix_errors(Env& env);
 void test_mix_close_ticks(Env& env);
+void test_mix_errors(Env& env);
 void test_reset_traffic(Env& env);
 void test_dual(Env& env);
 void test_dual_close_ticks(Env& env);
@@ -35,9 +45,9 @@ void test_random_release(Env& env);
 // tb_tests_races.cpp
 void test_race_cancel(Env& env);
 void test_amend_repop(Env& env);
+void test_cover_reply_with_cancel(Env& env);
 void test_stale_overtake(Env& env);
 void test_withdrawn_request(Env& env);
-void test_cover_reply_with_cancel(Env& env);
 void test_amend_then_stale_cancel(Env& env);
 void test_accept_amend_behind(Env& env);
 void test_accept_refiled_second(Env& env);
@@ -45,6 +55,7 @@ void test_pair_fault_hold(Env& env);
 void test_pair_fault_hold_insert(Env& env);
 void test_kill_waiting_request(Env& env);
 void test_amend_accept_amend_reuse(Env& env);
+void test_refused_insert_second_request(Env& env);
 
 // tb_tests_reuse.cpp
 void test_reuse_after_accept(Env& env);
@@ -54,10 +65,11 @@ void test_stale_reuse(Env& env);
 void test_repop_reuse_early(Env& env);
 void test_reuse_refiled_linked(Env& env);
 void test_handle_reuse_after_stale(Env& env);
+void test_accept_refiled_wrap(Env& env);
 void test_reuse_during_drain(Env& env);
 void test_reuse_race_random(Env& env);
-void test_accept_refiled_wrap(Env& env);
 void test_reuse_ahead_of_unlink(Env& env);
+void test_insert_before_accept(Env& env);
 
 // tb_tests_sessions.cpp
 void test_close_roll(Env& env);
@@ -66,34 +78,45 @@ void test_gtd_offsets(Env& env);
 void test_roll_pool(Env& env);
 void test_close_vs_tick(Env& env);
 void test_close_timing(Env& env);
-void test_session_burst(Env& env);
 void test_ninth_close(Env& env);
+void test_session_burst(Env& env);
 void test_session_inserts(Env& env);
+void test_close_past_horizon(Env& env);
+void test_roll_pool_closed(Env& env);
+void test_roll_precedence(Env& env);
+void test_roll_date_wrap(Env& env);
+void test_pool_empty_close(Env& env);
 
 // tb_tests_time.cpp
-void test_amend_cascade(Env& env);
 void test_step_l1(Env& env);
 void test_step_l2(Env& env);
 void test_horizon_empty(Env& env);
 void test_horizon_sparse(Env& env);
 void test_backward(Env& env);
 void test_near_cur(Env& env);
-void test_page_end_drain(Env& env);
-void test_skip_insert(Env& env);
-void test_level1_orders(Env& env);
 void test_cover_page_steps(Env& env);
 void test_cover_horizon_step(Env& env);
+void test_level1_orders(Env& env);
+void test_amend_cascade(Env& env);
 void test_cover_cascade_l3(Env& env);
+void test_page_end_drain(Env& env);
+void test_skip_insert(Env& env);
+void test_tick_high_bits(Env& env);
+void test_amend_l3_cascade(Env& env);
+void test_amend_near_cur(Env& env);
 
 // tb_tests_recovery.cpp
-void test_rebuild_due(Env& env);
-void test_rebuild_cascade(Env& env);
-void test_rebuild_tick(Env& env);
-void test_rebuild_events(Env& env);
-void test_rebuild_drain(Env& env);
-void test_rebuild_slot(Env& env);
 void test_ecc_single(Env& env);
 void test_ecc_double(Env& env);
+void test_cover_fault_emitter(Env& env);
+void test_cover_fault_snapshot(Env& env);
+void test_rebuild_due(Env& env);
+void test_rebuild_cascade(Env& env);
+void test_rebuild_drain(Env& env);
+void test_rebuild_slot(Env& env);
+void test_rebuild_tick(Env& env);
+void test_rebuild_events(Env& env);
+void test_rebuild_tvalid_held(Env& env);
 void test_close_in_fault(Env& env);
 void test_roll_in_fault(Env& env);
 void test_roll_before_fault(Env& env);
@@ -102,24 +125,28 @@ void test_rebuild_prefetch_time(Env& env);
 void test_fault_session_stream(Env& env);
 void test_rebuild_close_stream(Env& env);
 void test_rebuild_close_pause(Env& env);
-void test_cover_fault_emitter(Env& env);
-void test_cover_fault_snapshot(Env& env);
 void test_errlog_after_fault(Env& env);
-void test_rebuild_tvalid_held(Env& env);
+void test_reset_in_rebuild(Env& env);
+void test_not_enabled_in_fault(Env& env);
+void test_fault_info_first(Env& env);
+void test_fault_info_snapshot(Env& env);
+void test_fault_info_second(Env& env);
+void test_rebuild_req_outside_fault(Env& env);
 
 // tb_tests_snapshot.cpp
 void test_rebuild_gtd_today(Env& env);
 void test_abandoned_replies(Env& env);
 void test_abandoned_day_orders(Env& env);
+void test_overdue_pair(Env& env);
 void test_cover_snap_abandons(Env& env);
 void test_snap_misplaced(Env& env);
 void test_rebuild_overdue_key(Env& env);
-void test_overdue_pair(Env& env);
+void test_overdue_pool_return(Env& env);
+void test_snap_duplicate_overdue(Env& env);
 void test_overdue_sparse_grant(Env& env);
 void test_overdue_sparse_stretch(Env& env);
 void test_overdue_sparse_rare(Env& env);
-void test_overdue_pool_return(Env& env);
-void test_snap_duplicate_overdue(Env& env);
+void test_snap_rejects_mixed(Env& env);
 
 // tb_tests_scrub.cpp
 void test_scrub_count(Env& env);
@@ -128,61 +155,24 @@ void test_scrub_correct(Env& env);
 void test_scrub_double(Env& env);
 void test_scrub_traffic(Env& env);
 void test_scrub_long_list(Env& env);
-void test_scrub_stop(Env& env);
 void test_scrub_round_inserts(Env& env);
 void test_scrub_round_cascade(Env& env);
 void test_scrub_round_drain(Env& env);
+void test_scrub_stop(Env& env);
 void test_scrub_guarded(Env& env);
 void test_scrub_enable_in_init(Env& env);
 void test_scrub_cancel_paused(Env& env);
+void test_scrub_step_spacing(Env& env);
+void test_scrub_round_restart(Env& env);
 
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
+void test_perf_event_rate_scrub(Env& env);
 void test_perf_first_request(Env& env);
 void test_perf_drain(Env& env);
 void test_rebuild(Env& env);
 void test_perf_first_request_pages(Env& env);
 void test_perf_rebuild_close(Env& env);
-void test_perf_event_rate_scrub(Env& env);
-
-// tb_tests_rules.cpp
-void test_refused_insert_second_request(Env& env);
-void test_rejected_amend_keeps_order(Env& env);
-void test_error_precedence(Env& env);
-void test_event_reserved_fields(Env& env);
-void test_errlog_entry_order(Env& env);
-
-// tb_tests_rules2.cpp
-void test_close_past_horizon(Env& env);
-void test_roll_pool_closed(Env& env);
-void test_tick_high_bits(Env& env);
-void test_counter_clear(Env& env);
-void test_fault_info_second(Env& env);
-
-// tb_tests_corner.cpp
-void test_amend_l3_cascade(Env& env);
-
-// tb_tests_rules3.cpp
-void test_reset_in_rebuild(Env& env);
-void test_snap_rejects_mixed(Env& env);
-void test_errlog_same_cycle(Env& env);
-void test_roll_precedence(Env& env);
-void test_not_enabled_in_fault(Env& env);
-void test_fault_info_first(Env& env);
-void test_fault_info_snapshot(Env& env);
-
-// tb_tests_rules4.cpp
-void test_scrub_step_spacing(Env& env);
-void test_scrub_round_restart(Env& env);
-void test_apb_unmapped_reserved(Env& env);
-void test_irq_w1c_bits(Env& env);
-void test_roll_date_wrap(Env& env);
-void test_pool_empty_close(Env& env);
-
-// tb_tests_model.cpp
-void test_insert_before_accept(Env& env);
-void test_amend_near_cur(Env& env);
-void test_rebuild_req_outside_fault(Env& env);
 
 const std::vector<TestEntry>& test_registry() {
   static const std::vector<TestEntry> tests = {

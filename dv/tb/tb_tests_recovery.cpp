@@ -1065,4 +1065,506 @@ void test_errlog_after_fault(Env& env) {
   env.info(format("%zu rejected events, CNT_ERRLOG_LOST %u", rejected.size(), lost));
 }
 
+namespace {
+
+// Handles above the book's random traffic, free for the test's own orders
+constexpr unsigned kMixHandles = 32768;
+
+// Book traffic with orders resting, then quiet streams
+void busy_block(Env& env, uint64_t cycles) {
+  env.mix = order_mix();
+  env.mix.handle_count = kMixHandles;
+  env.book.timing = {1, 40, true};
+  env.set_grant(Grant::kRandom, 0.6);
+  run_mix(env, cycles);
+  env.set_grant(Grant::kAlways);
+  env.wait_events_sent();
+}
+
+// Live events in FAULT, built without the book so that it still rests what
+// the block holds
+Event live_event(Env& env, const std::vector<std::pair<unsigned, BookOrder>>& orders, unsigned fresh) {
+  uint64_t ahead = expiry_in(env, safe_tick(env) + 3000 + env.rng() % 500);
+  if (orders.empty() || env.rng() % 3 == 0) return Event::time_order(mg::kInsert, fresh, 1, ahead);
+  const auto& pick = orders[env.rng() % orders.size()];
+  switch (env.rng() % 3) {
+    case 0: return Event::remove(mg::kCancel, pick.first, pick.second.gen);
+    case 1: return Event::remove(mg::kFill, pick.first, pick.second.gen);
+    default: return Event::time_order(mg::kAmend, pick.first, pick.second.gen, ahead);
+  }
+}
+
+// Back out of a reset into normal operation: register values of a fresh
+// block, NOT_ENABLED before the enable, then traffic and expiries
+void after_reset(Env& env, const std::string& when, unsigned date) {
+  env.faults_injected = false;
+  env.wait_ready();
+  env.write_date(date);
+  size_t index = env.model.events_seen();
+  env.send(Event::time_order(mg::kInsert, 100, 1, expiry_in(env, safe_tick(env) + 500)));
+  env.send(Event::close(2));
+  env.wait_events_sent();
+  env.run(100);
+  for (size_t k = index; k < index + 2; ++k)
+    expect_outcome(env, k, mg::kRejected, mg::kErrNotEnabled, when + ", before the enable");
+  expect_reg(env, MG_GTD_BUCKETS, 0xFF, (when + ", BUCKETS before the enable").c_str());
+  env.drain_errlog();
+  env.enable();
+  expect_reg(env, MG_GTD_DATE, date, (when + ", DATE after the enable").c_str());
+
+  RequestLog log;
+  log.attach(env);
+  uint64_t tick = safe_tick(env) + 10;
+  std::vector<std::pair<uint64_t, unsigned>> timed;
+  for (unsigned h = 40000; h < 40012; ++h) {
+    uint64_t t = tick + env.rng() % 6;
+    insert_time(env, h, t);
+    timed.push_back({t, h});
+  }
+  env.wait_events_sent();
+  run_to_tick(env, tick + 8);
+  env.run(600);
+  std::vector<unsigned> seen;
+  for (const auto& entry : log.seen) seen.push_back(entry.second.handle);
+  expect_sequence(seen, close_order(timed, 0, {}), when + ", the first orders after reset");
+  detach(env);
+  busy_block(env, 15000);
+}
+
+// The first uncorrectable word of the FAULT, met by the emitter or by the
+// scrubber, then a CANCEL over a second bad word. Returns FAULT_INFO.
+uint32_t first_fault(Env& env, int source) {
+  env.book.timing = {2, 6, false};
+  far_orders(env, 1000, 20);
+  env.wait_events_sent();
+  if (source == kAudit) {
+    env.run(100);
+    corrupt(env, Ram::kInfo, 1005);
+    env.write(MG_GTD_SCRUB_INTERVAL, 0);
+    env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+    wait_fault(env, 200000, kReadCause | kReadCur, kAudit);
+  } else {
+    uint64_t tick = level0_tick(env);
+    for (unsigned h = 2000; h < 2006; ++h) insert_time(env, h, tick);
+    env.wait_events_sent();
+    env.run(100);
+    corrupt(env, Ram::kInfo, 2003);
+    run_to_tick(env, tick);
+    wait_fault(env, 8 * 200 * 4, kReadCause | kReadCur, kEmitter);
+  }
+  const uint32_t first = 1u | unsigned(source) << 8;
+
+  // The CANCEL is rejected, and no list operation of it may change the cause
+  corrupt(env, Ram::kInfo, 1012);
+  env.send(env.book.cancel(1012, false, env.cycle()));
+  expect_outcome(env, newest(env), mg::kRejected, mg::kErrRecovering, "CANCEL in FAULT");
+  env.run(200);
+  env.info(format("CNT_UNCORRECTABLE %u after a CANCEL in FAULT over a bad word", env.read(MG_GTD_CNT_UNCORRECTABLE)));
+  expect_reg(env, MG_GTD_FAULT_INFO, first, "FAULT_INFO after a CANCEL in FAULT over a second bad word");
+  env.drain_errlog();
+  return first;
+}
+
+void orders_after_reset(Env& env) {
+  env.reset_dut();
+  env.faults_injected = false;
+  env.wait_ready();
+  env.enable();
+  env.set_time_rate(5000);
+  uint64_t tick = safe_tick(env) + 4;
+  for (unsigned h = 0; h < 8; ++h) insert_time(env, h, tick + h);
+  run_to_tick(env, tick + 12);
+  env.run(200);
+  env.final_checks();
+}
+
+// Places a double-bit error where the given unit meets it first, and waits
+// for FAULT with FAULT_INFO naming that unit
+void fault_from(Env& env, int source, unsigned victim) {
+  switch (source) {
+    case kFrontEnd:
+      strike_known(env, victim, env.book.cancel(victim, false, env.cycle()), kFrontEnd);
+      return;
+    case kAudit:
+      env.wait_events_sent();
+      env.run(100);
+      corrupt(env, Ram::kInfo, victim);
+      env.write(MG_GTD_SCRUB_INTERVAL, 0);
+      env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+      wait_fault(env, 200000, kReadCause | kReadCur, kAudit);
+      return;
+    default: {
+      uint64_t tick = level0_tick(env);
+      for (unsigned k = 0; k < 6; ++k) insert_time(env, victim - 3 + k, tick);
+      env.wait_events_sent();
+      env.run(100);
+      corrupt(env, Ram::kInfo, victim);
+      run_to_tick(env, tick);
+      wait_fault(env, 8 * 200 * 4, kReadCause | kReadCur, kEmitter);
+      return;
+    }
+  }
+}
+
+const uint32_t kRebuildBits =
+    MG_GTD_STATUS_FAULT | MG_GTD_STATUS_CLEARING | MG_GTD_STATUS_REBUILD_READY | MG_GTD_STATUS_SNAPSHOT;
+
+// A REBUILD_REQ that must change nothing. STATUS is read for 200 cycles
+// after it and must keep the given rebuild bits, and out of FAULT also
+// INIT_DONE and ENABLED.
+void ignored_request(Env& env, uint32_t status, const char* when) {
+  env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_REBUILD_REQ);
+  uint64_t at = env.apb_access_cycle();
+  if (env.model.rebuild_request(at)) throw Fail(format("the model starts a rebuild on REBUILD_REQ %s", when));
+  uint32_t mask = kRebuildBits | (status & MG_GTD_STATUS_FAULT ? 0 : MG_GTD_STATUS_INIT_DONE | MG_GTD_STATUS_ENABLED);
+  for (int polls = 0; polls < 8; ++polls) {
+    uint32_t seen = env.read(MG_GTD_STATUS) & mask;
+    if (seen != status)
+      throw Fail(format("STATUS = 0x%x %" PRIu64 " cycles after REBUILD_REQ %s at cycle %" PRIu64 ", expected 0x%x",
+                        seen, env.cycle() - at, when, at, status));
+    env.run(22);
+  }
+  uint32_t ctrl = env.read(MG_GTD_CTRL);
+  if (ctrl != MG_GTD_CTRL_ENABLE) throw Fail(format("CTRL reads 0x%x after REBUILD_REQ %s", ctrl, when));
+}
+
+uint64_t strike(Env& env, unsigned victim) {
+  uint64_t seen = strike_order(env, victim, env.book.cancel(victim, false, env.cycle()), kReadCause | kReadCur);
+  env.drain_errlog();
+  return seen;
+}
+
+}  // namespace
+
+// rst_n asserted while the clear pass of a rebuild runs and again in the
+// middle of a snapshot, each time with orders resting and live events on
+// s_evt. The block must come out of reset like a fresh one and work
+// normally. The seed picks the point in the clear pass, from the wait for
+// list operations in flight to its last part.
+void test_reset_in_rebuild(Env& env) {
+  start(env, 5000, 100);
+  busy_block(env, 20000);
+  far_orders(env, 41000, 12);
+
+  // Reset in the clear pass
+  strike_known(env, 41005, env.book.cancel(41005, false, env.cycle()), kFrontEnd);
+  env.drain_errlog();
+  request_rebuild(env, Clearing::kUnchecked);
+  uint64_t requested = env.cycle();
+  uint64_t offset;
+  switch (env.options.seed % 3) {
+    case 0: offset = 2 + env.rng() % 10; break;
+    case 1: offset = 200 + env.rng() % 30000; break;
+    default: offset = 30000 + env.rng() % 30000; break;
+  }
+  unsigned live = 0;
+  auto resting = env.book.snapshot();
+  while (env.cycle() < requested + offset) {
+    if (env.events_queued() < 4) env.send(live_event(env, resting, 42000 + live++ % 20000));
+    env.step();
+  }
+  if (offset > 100) {
+    uint32_t status = env.read(MG_GTD_STATUS);
+    if (!(status & MG_GTD_STATUS_CLEARING))
+      throw Fail(format("STATUS = 0x%x %" PRIu64 " cycles after REBUILD_REQ, the clear pass has ended", status, offset));
+  }
+  env.info(format("reset %" PRIu64 " cycles into the clear pass, %u live events", env.cycle() - requested, live));
+  env.reset_dut(1 + unsigned(env.rng() % 8));
+  after_reset(env, "reset in the clear pass", 200);
+
+  // Reset in the snapshot
+  far_orders(env, 41000, 12);
+  strike_known(env, 41007, env.book.cancel(41007, false, env.cycle()), kFrontEnd);
+  env.drain_errlog();
+  request_rebuild(env, Clearing::kUnchecked);
+  wait_rebuild_ready(env, 120000, Clearing::kUnchecked, 8);
+  wait_answered(env, Port::kEmpty, 20000);
+  auto orders = env.book.snapshot();
+  size_t cut = orders.size() / 4 + env.rng() % (orders.size() / 2);
+  uint64_t first = env.model.events_seen();
+  env.send(Event::raw(mg::kSnapBegin));
+  for (size_t k = 0; k < orders.size(); ++k) {
+    env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
+    if (k % 5 == 4) env.send(live_event(env, orders, 42000 + live++ % 20000));
+  }
+  env.wait_until([&] { return env.model.events_seen() >= first + 1 + cut + cut / 5; }, 20000, "the records ahead of the reset");
+  uint32_t status = env.read(MG_GTD_STATUS);
+  if (!(status & MG_GTD_STATUS_SNAPSHOT)) throw Fail(format("STATUS = 0x%x in the snapshot", status));
+  env.info(format("reset after %" PRIu64 " of %zu snapshot records and live events", env.model.events_seen() - first,
+                  orders.size()));
+  env.reset_dut(1 + unsigned(env.rng() % 8));
+  after_reset(env, "reset in the snapshot", 300);
+  env.final_checks();
+}
+
+// With ENABLE clear every event is NOT_ENABLED, in FAULT, during the clear
+// pass, at REBUILD_READY and in the snapshot. INSERT, CANCEL, FILL and
+// AMEND are RECOVERING there only with ENABLE set, and a CLOSE or ROLL that
+// would take effect in FAULT changes nothing.
+void test_not_enabled_in_fault(Env& env) {
+  const unsigned today = 200;
+  start(env, 5000, today);
+  env.book.timing = {2, 6, false};
+  uint64_t tick = safe_tick(env) + 1000;
+  for (unsigned h = 100; h < 110; ++h) insert_time(env, h, tick + env.rng() % 20);
+  for (unsigned h = 200; h < 206; ++h) env.send(env.book.insert_day(h, 2, env.cycle()));
+  for (unsigned h = 300; h < 306; ++h) env.send(env.book.insert_gtd(h, today + 1, env.cycle()));
+  env.send(Event::close(5));
+  far_orders(env, 1000, 10);
+  strike_known(env, 1003, env.book.cancel(1003, false, env.cycle()), kFrontEnd);
+  env.drain_errlog();
+
+  unsigned fresh = 5000;
+  auto disabled = [&](const std::string& phase, uint32_t status_bit) {
+    env.enable(false);
+    uint32_t buckets = env.read(MG_GTD_BUCKETS);
+    auto orders = env.book.snapshot();
+    const auto& o = orders[env.rng() % orders.size()];
+    std::vector<Event> events = {
+        Event::time_order(mg::kInsert, fresh++, 1, expiry_in(env, tick + 100)),
+        Event::remove(mg::kCancel, o.first, o.second.gen),
+        Event::remove(mg::kFill, o.first, o.second.gen),
+        Event::time_order(mg::kAmend, o.first, o.second.gen, expiry_in(env, tick + 200)),
+        Event::order(mg::kInsert, fresh++, 1, 3, 0, 0, 0),
+        Event::close(3),
+        Event::roll((today + 1) & 0xFFFF, 5),
+        Event::raw(11),
+    };
+    std::shuffle(events.begin(), events.end(), env.rng);
+    uint64_t index = env.model.events_seen();
+    for (const Event& e : events) env.send(e);
+    env.wait_events_sent();
+    env.run(150);
+    for (size_t k = 0; k < events.size(); ++k)
+      expect_outcome(env, index + k, mg::kRejected, mg::kErrNotEnabled, phase + ", ENABLE clear");
+    expect_reg(env, MG_GTD_BUCKETS, buckets, (phase + ", BUCKETS after events with ENABLE clear").c_str());
+    expect_reg(env, MG_GTD_DATE, today, (phase + ", DATE after a ROLL with ENABLE clear").c_str());
+    env.enable(true);
+    env.send(Event::remove(mg::kCancel, o.first, o.second.gen));
+    expect_outcome(env, newest(env), mg::kRejected, mg::kErrRecovering, phase + ", ENABLE set");
+    uint32_t status = env.read(MG_GTD_STATUS);
+    if (!(status & status_bit)) throw Fail(format("%s: STATUS = 0x%x at the end of the round", phase.c_str(), status));
+    env.drain_errlog();
+  };
+
+  disabled("FAULT", MG_GTD_STATUS_FAULT);
+  request_rebuild(env, Clearing::kUnchecked);
+  disabled("clear pass", MG_GTD_STATUS_CLEARING);
+  wait_rebuild_ready(env, 120000, Clearing::kUnchecked, 8);
+  disabled("REBUILD_READY", MG_GTD_STATUS_REBUILD_READY);
+
+  wait_answered(env, Port::kEmpty, 20000);
+  auto orders = env.book.snapshot();
+  size_t half = orders.size() / 2;
+  env.send(Event::raw(mg::kSnapBegin));
+  for (size_t k = 0; k < half; ++k) env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
+  disabled("snapshot", MG_GTD_STATUS_SNAPSHOT);
+  for (size_t k = half; k < orders.size(); ++k) env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
+  env.send(Event::raw(mg::kSnapEnd));
+  wait_recovered(env, 400000, 8);
+  env.drain_errlog();
+
+  // The orders expire as before
+  RequestLog log;
+  log.attach(env);
+  env.set_time_rate(50000);
+  run_to_tick(env, tick + 30);
+  env.set_time_rate(5000);
+  env.send(Event::close(2));
+  env.send(Event::roll((today + 1) & 0xFFFF, 5));
+  env.send(Event::close(5));
+  env.wait_events_sent();
+  env.quiesce();
+  size_t expected = 0;
+  for (const auto& o : orders) expected += o.first < 1000;
+  size_t seen = 0;
+  for (const auto& entry : log.seen) seen += entry.second.handle < 1000;
+  if (seen != expected) throw Fail(format("%zu requests after the rebuild for %zu orders", seen, expected));
+  detach(env);
+  env.final_checks();
+}
+
+// FAULT_INFO keeps the cause of the first uncorrectable word, here from the
+// emitter or the scrubber, through the FAULT, the clear pass and
+// REBUILD_READY, and the block recovers with the rebuild.
+void test_fault_info_first(Env& env) {
+  start(env, 5000);
+  const uint32_t first = first_fault(env, env.options.seed % 2 ? kAudit : kEmitter);
+  request_rebuild(env, Clearing::kUnchecked);
+  env.run(1000 + env.rng() % 30000);
+  uint32_t status = env.read(MG_GTD_STATUS);
+  if (!(status & MG_GTD_STATUS_CLEARING)) throw Fail(format("STATUS = 0x%x, the clear pass has ended", status));
+  expect_reg(env, MG_GTD_FAULT_INFO, first, "FAULT_INFO in the clear pass");
+  wait_rebuild_ready(env, 120000, Clearing::kUnchecked, 8);
+  expect_reg(env, MG_GTD_FAULT_INFO, first, "FAULT_INFO at REBUILD_READY");
+  send_snapshot(env, Snapshot::kAfterReplies);
+  wait_recovered(env, 400000, 8);
+  env.info(format("FAULT_INFO 0x%x after SNAP_END", env.read(MG_GTD_FAULT_INFO)));
+  env.drain_errlog();
+  step_to(env, env.model.cur_lo() + 21500);
+  env.final_checks();
+  orders_after_reset(env);
+}
+
+// A second uncorrectable word met by a SNAP_ORDER. The rebuild started at
+// REBUILD_REQ, so this is a new FAULT, and FAULT_INFO names its cause (an
+// uncorrectable word met by the front end) although STATUS.FAULT never
+// dropped. The model has no notion of a snapshot cut short, so the test
+// reads the registers and starts over from reset.
+void test_fault_info_snapshot(Env& env) {
+  start(env, 5000);
+  const uint32_t first = first_fault(env, env.options.seed % 2 ? kAudit : kEmitter);
+  request_rebuild(env, Clearing::kUnchecked);
+  wait_rebuild_ready(env, 120000, Clearing::kUnchecked, 8);
+  wait_answered(env, Port::kEmpty, 20000);
+  expect_reg(env, MG_GTD_FAULT_INFO, first, "FAULT_INFO at REBUILD_READY");
+  uint32_t uncorrectable = env.read(MG_GTD_CNT_UNCORRECTABLE);
+
+  auto orders = env.book.snapshot();
+  size_t k = env.rng() % (orders.size() / 2);
+  env.send(Event::raw(mg::kSnapBegin));
+  for (size_t i = 0; i < k; ++i) env.send(env.book.snapshot_record(orders[i].first, orders[i].second));
+  env.wait_events_sent();
+  env.run(100);
+  corrupt(env, Ram::kInfo, orders[k].first);
+  env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
+  env.wait_events_sent();
+  env.run(200);
+  uint32_t count = env.read(MG_GTD_CNT_UNCORRECTABLE);
+  if (count != uncorrectable + 1)
+    throw Fail(format("CNT_UNCORRECTABLE = %u after record %zu met a double-bit error, expected %u", count, k,
+                      uncorrectable + 1));
+  uint32_t status = env.read(MG_GTD_STATUS);
+  if (!(status & MG_GTD_STATUS_FAULT)) throw Fail(format("STATUS = 0x%x after the second word", status));
+  env.info(format("STATUS 0x%x after the record over the second word", status));
+  expect_reg(env, MG_GTD_FAULT_INFO, 1u | unsigned(kFrontEnd) << 8, "FAULT_INFO after a second word met in the snapshot");
+  orders_after_reset(env);
+}
+
+// FAULT_INFO names the cause of the latest FAULT, so after a rebuild a
+// second fault from another unit must show that unit, and IRQ_STATUS.FAULT
+// must rise again after it was cleared in the first FAULT.
+void test_fault_info_second(Env& env) {
+  static const int kPairs[3][2] = {{kFrontEnd, kAudit}, {kAudit, kEmitter}, {kEmitter, kFrontEnd}};
+  const int* sources = kPairs[env.options.seed % 3];
+  start(env, 5000);
+  env.book.timing = {2, 6, false};
+  env.write(MG_GTD_IRQ_ENABLE, MG_GTD_IRQ_FAULT);
+  far_orders(env, 1000, 20);
+  env.wait_events_sent();
+
+  const unsigned victims[2] = {1005, 1013};
+  const unsigned emitter_victims[2] = {2003, 2103};
+  for (int round = 0; round < 2; ++round) {
+    int source = sources[round];
+    fault_from(env, source, source == kEmitter ? emitter_victims[round] : victims[round]);
+    uint32_t irq = env.read(MG_GTD_IRQ_STATUS);
+    if (!(irq & MG_GTD_IRQ_FAULT)) throw Fail(format("IRQ_STATUS = 0x%x in FAULT %d", irq, round + 1));
+    uint32_t info = env.read(MG_GTD_FAULT_INFO);
+    if (info != (1u | unsigned(source) << 8))
+      throw Fail(format("FAULT_INFO = 0x%x in FAULT %d, expected 0x%x", info, round + 1, 1u | unsigned(source) << 8));
+
+    // W1C in FAULT, and the bit stays clear until the next FAULT
+    env.write(MG_GTD_IRQ_STATUS, MG_GTD_IRQ_FAULT);
+    irq = env.read(MG_GTD_IRQ_STATUS);
+    if (irq & MG_GTD_IRQ_FAULT) throw Fail(format("IRQ_STATUS = 0x%x after clearing FAULT in FAULT", irq));
+    rebuild(env, Clearing::kReady);
+    irq = env.read(MG_GTD_IRQ_STATUS);
+    if (irq & MG_GTD_IRQ_FAULT) throw Fail(format("IRQ_STATUS = 0x%x after the rebuild, FAULT set again", irq));
+    env.write(MG_GTD_IRQ_STATUS, 0x7F);
+    env.info(format("FAULT_INFO 0x%x after rebuild %d", env.read(MG_GTD_FAULT_INFO), round + 1));
+    env.run(2000);
+  }
+
+  uint64_t tick = safe_tick(env) + 6;
+  for (unsigned h = 100; h < 108; ++h) insert_time(env, h, tick + h % 3);
+  run_to_tick(env, tick + 4);
+  env.run(500);
+  env.final_checks();
+}
+
+// REBUILD_REQ while the block is enabled and out of FAULT, with orders
+// resting and, on even seeds, a tick being drained. Then a rebuild without
+// it for the reference time, and one with REBUILD_REQ written again while
+// clearing, at REBUILD_READY and in the snapshot.
+void test_rebuild_req_outside_fault(Env& env) {
+  start(env, 20000);
+  bool odd = env.options.seed % 2;
+  Traffic traffic;
+  traffic.attach(env);
+  const unsigned bucket = 2;
+
+  // Orders of one tick, a few later ticks, a bucket and far ticks
+  uint64_t base = safe_tick(env) + 10;
+  for (unsigned h = 0; h < 40; ++h) insert_time(env, h, base);
+  for (unsigned h = 40; h < 60; ++h) insert_time(env, h, base + 5 + h % 7);
+  for (unsigned h = 60; h < 70; ++h) env.send(env.book.insert_day(h, bucket, env.cycle()));
+  uint64_t far = safe_tick(env) + 20000;
+  for (unsigned h = 70; h < 90; ++h) insert_time(env, h, far + h);
+  env.wait_events_sent();
+
+  if (odd) {
+    env.run(100);
+  } else {
+    env.set_grant(Grant::kHalf);
+    uint64_t sent = env.requests_sent;
+    env.wait_until([&] { return env.requests_sent >= sent + 10; }, 20000, "the drain of the first tick");
+  }
+  ignored_request(env, MG_GTD_STATUS_INIT_DONE | MG_GTD_STATUS_ENABLED, odd ? "on an idle block" : "during a drain");
+  for (unsigned h = 90; h < 100; ++h) insert_time(env, h, safe_tick(env) + 4);
+  run_to_tick(env, base + 20);
+  env.set_grant(Grant::kAlways);
+  env.send(Event::close(bucket));
+  env.wait_until([&] { return env.requests_sent >= 80; }, 20000, "the requests after REBUILD_REQ");
+  for (unsigned h = 0; h < 70; ++h)
+    if (traffic.count(h) != 1) throw Fail(format("h=%u requested %zu times after REBUILD_REQ", h, traffic.count(h)));
+  for (unsigned h = 90; h < 100; ++h)
+    if (traffic.count(h) != 1) throw Fail(format("h=%u inserted after REBUILD_REQ requested %zu times", h, traffic.count(h)));
+  env.drain_errlog();
+
+  // Reference rebuild
+  env.set_time_rate(2000);
+  strike(env, 70);
+  uint64_t asked = request_rebuild(env, Clearing::kStrict);
+  uint64_t plain = wait_rebuild_ready(env, 120000, Clearing::kStrict, 8) - asked;
+  send_snapshot(env, Snapshot::kAfterReplies);
+  wait_recovered(env, 400000, 8);
+  env.info(format("REBUILD_READY %" PRIu64 " cycles after REBUILD_REQ", plain));
+
+  // The same with REBUILD_REQ again in every step
+  strike(env, 71);
+  asked = request_rebuild(env, Clearing::kStrict);
+  uint64_t into = plain / (odd ? 2 : 4);
+  if (asked + into > env.cycle()) env.run(asked + into - env.cycle());
+  ignored_request(env, MG_GTD_STATUS_FAULT | MG_GTD_STATUS_CLEARING, 
+                  "while clearing");
+  uint64_t again = wait_rebuild_ready(env, 120000, Clearing::kStrict, 8) - asked;
+  env.info(format("REBUILD_READY %" PRIu64 " cycles after REBUILD_REQ, written again %" PRIu64 " cycles in", again, into));
+  if (again > plain + 64)
+    throw Fail(format("REBUILD_READY %" PRIu64 " cycles after REBUILD_REQ with a second one while clearing, %" PRIu64
+                      " without",
+                      again, plain));
+  if (!odd) env.run(100);
+  ignored_request(env, MG_GTD_STATUS_FAULT | MG_GTD_STATUS_REBUILD_READY,
+                  "at REBUILD_READY");
+  size_t records = env.book.resting();
+  size_t pause = odd ? 0 : records / 2;
+  send_snapshot(env, Snapshot::kAfterReplies, [&](size_t i) {
+    if (i != pause) return;
+    env.wait_events_sent();
+    env.run(80);
+    ignored_request(env, MG_GTD_STATUS_FAULT | MG_GTD_STATUS_SNAPSHOT,
+                    "in the snapshot");
+  });
+  wait_recovered(env, 400000, 8);
+  ignored_request(env, MG_GTD_STATUS_INIT_DONE | MG_GTD_STATUS_ENABLED, "after SNAP_END");
+
+  // Every far order came back from the snapshots
+  step_to(env, far + 100);
+  for (unsigned h = 72; h < 90; ++h)
+    if (traffic.count(h) != 1) throw Fail(format("far h=%u requested %zu times after the rebuilds", h, traffic.count(h)));
+  detach(env);
+  env.final_checks();
+}
+
 }  // namespace tb

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <numeric>
 #include <string>
 #include <vector>
 
@@ -1016,6 +1017,63 @@ void test_reuse_ahead_of_unlink(Env& env) {
       env.drain_errlog();
     }
   }
+  detach(env);
+  env.final_checks();
+}
+
+// A misuse stream. The book reuses a handle with an INSERT before it accepts
+// the request of the order on that handle, which its contract forbids, and
+// the accept comes 0 to 80 cycles after the INSERT's last beat. Odd seeds
+// send the INSERT from an idle queue and even ones behind 15 AMENDs.
+void test_insert_before_accept(Env& env) {
+  start_exact(env);
+  Watch watch;
+  watch.attach(env);
+  bool busy = env.options.seed % 2 == 0;
+  std::vector<unsigned> fillers;
+  if (busy) fillers = far_fillers(env, 100, 15);
+
+  std::vector<int> gaps(81);
+  std::iota(gaps.begin(), gaps.end(), 0);
+  std::shuffle(gaps.begin(), gaps.end(), env.rng);
+  std::vector<int> filed, refused;
+  unsigned handle = 2000 + unsigned(env.rng() % 1000);
+  for (int gap : gaps) {
+    unsigned h = handle++;
+    mg::Request first = held_request(env, watch, h, 20000);
+    env.book.remove(h, env.cycle());
+    uint64_t tick = safe_tick(env) + 8;
+    Event reuse = env.book.insert_time(h, expiry_in(env, tick), env.cycle());
+    uint64_t last = 0;
+    try {
+      last = queue_behind(env, fillers, {reuse});
+      env.inject_reply(reply_word(first, true), last + uint64_t(gap) - env.cycle());
+      uint64_t index = last_record(env, last, "INSERT").index;
+      env.run(uint64_t(gap) + 20);
+      if (watch.replies.size() != 1 || watch.replies[0].first != last + uint64_t(gap))
+        throw Fail(format("h=%u: accept not taken at cycle %" PRIu64, h, last + uint64_t(gap)));
+
+      run_to_tick(env, tick + 2);
+      env.run(300);
+      unsigned code = code_of(drain_codes(env), index);
+      size_t requested = watch.count(reuse.gen());
+      if (requested == 1 && code == 0) {
+        filed.push_back(gap);
+      } else if (requested == 0 && code == mg::kErrHandleLive) {
+        refused.push_back(gap);
+        env.book.remove(h, env.cycle());
+      } else {
+        throw Fail(format("h=%u g=%u requested %zu times with log code %u", h, reuse.gen(), requested, code));
+      }
+    } catch (const mg::Mismatch& e) {
+      throw mg::Mismatch(format("INSERT h=%u g=%u last beat at cycle %" PRIu64 ", accept of g=%u %d cycles later: %s",
+                                h, reuse.gen(), last, first.gen, gap, e.what()));
+    }
+  }
+  env.info(format("%s, filed with the accept %s cycles after the INSERT", busy ? "behind 15 AMENDs" : "idle queue",
+                  spans(filed).c_str()));
+  env.info(format("%s, HANDLE_LIVE with the accept %s cycles after the INSERT",
+                  busy ? "behind 15 AMENDs" : "idle queue", spans(refused).c_str()));
   detach(env);
   env.final_checks();
 }

@@ -6,6 +6,7 @@
 #include <deque>
 #include <functional>
 #include <iterator>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -1432,6 +1433,246 @@ void test_scrub_cancel_paused(Env& env) {
   env.on_request = nullptr;
   if (requested != other.size())
     throw Fail(format("%zu requests for the %zu orders of bucket %u", requested, other.size(), landmark));
+  env.final_checks();
+}
+
+namespace {
+
+// Step spacing and round starts
+
+uint64_t step_spacing(unsigned interval) { return std::max<uint64_t>(interval + 1, 7); }
+
+struct ScrubSample {
+  uint64_t cycle;
+  uint32_t count;
+};
+
+// Reads CNT_SCRUB_LISTS back to back until it reaches target
+std::vector<ScrubSample> poll_scrub(Env& env, uint32_t target, uint64_t limit, const char* what) {
+  std::vector<ScrubSample> samples;
+  uint64_t end = env.cycle() + limit;
+  for (;;) {
+    uint32_t count = scrub_lists(env);
+    samples.push_back({env.apb_access_cycle(), count});
+    if (count >= target) return samples;
+    if (env.cycle() >= end)
+      throw Fail(format("CNT_SCRUB_LISTS = %u after %" PRIu64 " cycles waiting for %s (%u)", count, limit, what, target));
+  }
+}
+
+// Every list finished between two reads was finished by a step of its own,
+// so n lists counted between reads a and b need (n - 1) step gaps inside
+// b - a - 1 cycles. We try every pair of count changes, which also holds the
+// whole round to 511 gaps.
+void check_spacing(const std::vector<ScrubSample>& samples, uint64_t spacing, const std::string& what) {
+  struct Change {
+    uint64_t before_cycle, after_cycle;
+    uint32_t before, after;
+  };
+  std::vector<Change> changes;
+  for (size_t k = 1; k < samples.size(); ++k) {
+    if (samples[k].count < samples[k - 1].count)
+      throw Fail(format("%s: CNT_SCRUB_LISTS fell from %u to %u", what.c_str(), samples[k - 1].count, samples[k].count));
+    if (samples[k].count != samples[k - 1].count)
+      changes.push_back({samples[k - 1].cycle, samples[k].cycle, samples[k - 1].count, samples[k].count});
+  }
+  for (size_t p = 0; p < changes.size(); ++p)
+    for (size_t q = p; q < changes.size(); ++q) {
+      uint64_t lists = changes[q].after - changes[p].before;
+      uint64_t window = changes[q].after_cycle - changes[p].before_cycle;
+      if ((lists - 1) * spacing > window - 1)
+        throw Fail(format("%s: %" PRIu64 " lists finished between the reads at cycles %" PRIu64 " and %" PRIu64
+                          " (CNT_SCRUB_LISTS %u to %u), steps at least %" PRIu64 " cycles apart need %" PRIu64,
+                          what.c_str(), lists, changes[p].before_cycle, changes[q].after_cycle, changes[p].before,
+                          changes[q].after, spacing, (lists - 1) * spacing + 1));
+    }
+}
+
+// Counts that stood for at least threshold cycles while CNT_SCRUB_LISTS rose
+// to until. A long list holds the count at the number of lists the round
+// finished ahead of it.
+std::vector<uint32_t> long_counts(Env& env, uint32_t until, uint64_t threshold, uint64_t limit, const char* what) {
+  std::map<uint32_t, std::pair<uint64_t, uint64_t>> seen;
+  uint64_t end = env.cycle() + limit;
+  for (;;) {
+    uint32_t count = scrub_lists(env);
+    uint64_t at = env.apb_access_cycle();
+    auto it = seen.find(count);
+    if (it == seen.end()) seen[count] = {at, at};
+    else it->second.second = at;
+    if (count >= until) break;
+    if (env.cycle() >= end)
+      throw Fail(format("CNT_SCRUB_LISTS = %u after %" PRIu64 " cycles waiting for %s (%u)", count, limit, what, until));
+    env.run(13);
+  }
+  std::vector<uint32_t> values;
+  for (const auto& entry : seen)
+    if (entry.second.second - entry.second.first >= threshold) values.push_back(entry.first);
+  return values;
+}
+
+std::string list_text(const std::vector<uint32_t>& values) {
+  std::string text;
+  for (uint32_t v : values) text += (text.empty() ? "" : " ") + std::to_string(v);
+  return text.empty() ? "none" : text;
+}
+
+}  // namespace
+
+// On an idle, empty block every list is one step, so CNT_SCRUB_LISTS shows
+// every step. Steps must keep max(SCRUB_INTERVAL + 1, 7) cycles apart, and a
+// round of 512 steps must end within 512 x (spacing + 64) cycles because
+// nothing else wants the list slots. SCRUB_INTERVAL is written with its
+// reserved bits set, which must change neither the value read nor the pace.
+// A last interval above 4,096 is measured over 40 lists only.
+void test_scrub_step_spacing(Env& env) {
+  static const unsigned kIntervals[3][3] = {{0, 6, 64}, {3, 7, 150}, {5, 8, 33}};
+  const unsigned* intervals = kIntervals[env.options.seed % 3];
+  start(env, 0);
+  for (int phase = 0; phase < 3; ++phase) {
+    const unsigned interval = intervals[phase];
+    const uint64_t spacing = step_spacing(interval);
+
+    // New interval with the scrubber paused
+    scrub_on(env, false);
+    env.run(300);
+    uint32_t junk = uint32_t(env.rng() % 0xFFFF + 1) << 16;
+    env.write(MG_GTD_SCRUB_INTERVAL, junk | interval);
+    if (env.last_slverr()) throw Fail("PSLVERR on a write of SCRUB_INTERVAL");
+    expect_reg(env, MG_GTD_SCRUB_INTERVAL, interval, "SCRUB_INTERVAL written with reserved bits set");
+    uint32_t paused = scrub_lists(env);
+    env.run(200);
+    if (scrub_lists(env) != paused) throw Fail("CNT_SCRUB_LISTS moves with SCRUB_EN clear");
+    scrub_on(env, true);
+
+    // Two whole rounds from the next round boundary
+    const uint64_t round_limit = kLists * (spacing + 64);
+    uint32_t first = (paused / kLists + 1) * kLists;
+    if (first - paused < 3) first += kLists;
+    poll_scrub(env, first, 2 * round_limit + 1000, "the next round boundary");
+    std::vector<ScrubSample> samples = poll_scrub(env, first + 2 * kLists, 2 * round_limit + 1000, "two rounds");
+    std::string what = format("SCRUB_INTERVAL %u", interval);
+    check_spacing(samples, spacing, what);
+
+    uint64_t starts[3] = {0, 0, 0};
+    for (int r = 0; r < 3; ++r)
+      starts[r] = std::find_if(samples.begin(), samples.end(),
+                               [&](const ScrubSample& s) { return s.count >= first + r * kLists; })->cycle;
+    for (int r = 0; r < 2; ++r) {
+      uint64_t cycles = starts[r + 1] - starts[r];
+      if (cycles > round_limit + 3)
+        throw Fail(format("%s: a round of an idle block took %" PRIu64 " cycles, the bound is %" PRIu64, what.c_str(),
+                          cycles, round_limit));
+      if (cycles + 3 < (kLists - 1) * spacing)
+        throw Fail(format("%s: a round of an idle block took %" PRIu64 " cycles, below %" PRIu64, what.c_str(), cycles,
+                          (kLists - 1) * spacing));
+      env.info(format("%s: round of %" PRIu64 " cycles, %.2f per step", what.c_str(), cycles, double(cycles) / kLists));
+    }
+  }
+
+  // A wide interval over part of a round, so every bit of the field counts
+  const unsigned wide = 0x1000 + unsigned(env.rng() % 0x100);
+  const uint32_t part = 40;
+  scrub_on(env, false);
+  env.run(300);
+  env.write(MG_GTD_SCRUB_INTERVAL, wide);
+  uint32_t from = scrub_lists(env) + 2;
+  scrub_on(env, true);
+  poll_scrub(env, from, 4 * (wide + 65), "the first lists at the wide interval");
+  std::vector<ScrubSample> samples = poll_scrub(env, from + part, (part + 2) * (wide + 65), "lists at the wide interval");
+  std::string what = format("SCRUB_INTERVAL %u", wide);
+  check_spacing(samples, wide + 1, what);
+  uint64_t cycles = samples.back().cycle - samples.front().cycle;
+  if (cycles > (part + 1) * (wide + 1 + 64))
+    throw Fail(format("%s: %u lists of an idle block took %" PRIu64 " cycles", what.c_str(), part, cycles));
+  env.info(format("%s: %u lists in %" PRIu64 " cycles", what.c_str(), part, cycles));
+  scrub_on(env, false);
+  env.final_checks();
+}
+
+// A DAY list of 1,200 orders holds CNT_SCRUB_LISTS still at its place in the
+// round, which gives the walk position at the ports. A COUNTER_CLEAR in
+// mid-round zeroes the count and leaves the walk where it is. After a rebuild
+// the walk starts again at list 0, so the long list comes X lists after
+// SNAP_END, where X is its place in the rounds after reset.
+void test_scrub_round_restart(Env& env) {
+  const unsigned bucket = 1 + unsigned(env.options.seed % 7);
+  const unsigned orders = 1200;
+  const uint64_t spacing = step_spacing(0);
+  const uint64_t threshold = orders * spacing / 2;
+  const uint64_t round_limit = (kLists + 2 * orders) * (spacing + 64);
+  start(env, 0);
+  far_orders(env, 2000, 8);
+  for (unsigned h = 0; h < orders; ++h) {
+    env.send(env.book.insert_day(h, bucket, env.cycle()));
+    if (env.events_queued() > 64) env.run(64);
+  }
+  env.wait_events_sent();
+  env.run(300);
+  env.write(MG_GTD_SCRUB_INTERVAL, 0);
+  scrub_on(env, true);
+
+  // Place of the long list in the first two rounds
+  std::vector<uint32_t> found = long_counts(env, 2 * kLists + 1, threshold, 3 * round_limit, "two rounds");
+  if (found.size() != 2 || found[1] != found[0] + kLists || found[0] >= kLists)
+    throw Fail(format("the %u-order list held CNT_SCRUB_LISTS at %s in the first two rounds", orders,
+                      list_text(found).c_str()));
+  const uint32_t place = found[0];
+  if (place < 3) throw Fail(format("the long list is list %u of its round, too close to list 0 for this test", place));
+  env.info(format("the long list of bucket %u is list %u of a round", bucket, place));
+
+  // Counter clear in mid-round
+  std::vector<uint32_t> candidates;
+  if (env.options.seed % 2) {
+    uint32_t target = 2 * kLists + place;
+    poll_scrub(env, target, 2 * round_limit, "the long list in round 3");
+    env.run(200);
+    uint32_t count = scrub_lists(env);
+    if (count != target) throw Fail(format("CNT_SCRUB_LISTS = %u 200 cycles into the long list, expected %u", count, target));
+    env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN | MG_GTD_CTRL_COUNTER_CLEAR);
+    candidates.push_back(0);
+    env.info("COUNTER_CLEAR while the walk is on the long list");
+  } else {
+    uint32_t position = (place + 100 + uint32_t(env.rng() % 250)) % kLists;
+    if (position >= kLists - 2 || position < 3) position = 5;
+    poll_scrub(env, 2 * kLists + position, 2 * round_limit, "the clear position in round 3");
+    uint32_t count = scrub_lists(env);
+    env.write(MG_GTD_CTRL, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN | MG_GTD_CTRL_COUNTER_CLEAR);
+    // One list can finish between the read and the clear, and one in the
+    // clear's own cycle may land on either side of it
+    for (int d = -2; d <= 1; ++d) candidates.push_back(uint32_t(int(place + 2 * kLists) - int(count) + d) % kLists);
+    env.info(format("COUNTER_CLEAR at CNT_SCRUB_LISTS %u, the walk on list %u", count, count % kLists));
+  }
+  uint32_t highest = *std::max_element(candidates.begin(), candidates.end());
+  found = long_counts(env, highest + kLists + 1, threshold, 3 * round_limit, "two rounds after COUNTER_CLEAR");
+  bool clear_ok = found.size() == 2 && found[1] == found[0] + kLists &&
+                  std::find(candidates.begin(), candidates.end(), found[0]) != candidates.end();
+  if (!clear_ok)
+    throw Fail(format("after COUNTER_CLEAR the long list held CNT_SCRUB_LISTS at %s, expected one of %s and 512 more",
+                      list_text(found).c_str(), list_text(candidates).c_str()));
+  const uint32_t stall = found[1];
+
+  // Fault while the walk is on the long list, then a rebuild
+  uint32_t target = stall + kLists;
+  poll_scrub(env, target, 2 * round_limit, "the long list before the fault");
+  strike_known(env, 2003, env.book.cancel(2003, false, env.cycle()), kFrontEnd);
+  uint32_t at_fault = scrub_lists(env);
+  if (at_fault != target)
+    throw Fail(format("CNT_SCRUB_LISTS = %u in FAULT, the walk was on the long list at %u", at_fault, target));
+  env.drain_errlog();
+  request_rebuild(env, Clearing::kReady, MG_GTD_CTRL_ENABLE | MG_GTD_CTRL_SCRUB_EN);
+  wait_rebuild_ready(env, 200000, Clearing::kReady, 8);
+  uint32_t ready = scrub_lists(env);
+  if (ready != at_fault) throw Fail(format("CNT_SCRUB_LISTS moved from %u to %u in FAULT", at_fault, ready));
+  send_snapshot(env, Snapshot::kAfterReplies);
+  wait_recovered(env, 400000, 8);
+
+  found = long_counts(env, at_fault + place + kLists + 40, threshold, 3 * round_limit, "two rounds after SNAP_END");
+  if (found.size() != 2 || found[0] != at_fault + place || found[1] != found[0] + kLists)
+    throw Fail(format("after SNAP_END at CNT_SCRUB_LISTS %u the long list held the count at %s, expected %u and %u "
+                      "(list %u of rounds from list 0)",
+                      at_fault, list_text(found).c_str(), at_fault + place, at_fault + place + kLists, place));
+  scrub_on(env, false);
   env.final_checks();
 }
 

@@ -958,4 +958,131 @@ void test_overdue_sparse_rare(Env& env) {
   overdue_case(env, {10, 0, 20, 3, 40, false, rare});
 }
 
+// SNAP_ORDER records that break CLASS, PAST_HORIZON or DATE_RANGE among
+// the records of the book's orders. Some of them carry the handle of an
+// order whose own record comes later, which must still be filed. The
+// accepted records are requested as usual, the rejected ones only logged,
+// and their fresh handles are free for an INSERT after the rebuild.
+void test_snap_rejects_mixed(Env& env) {
+  const unsigned today = 400;
+  start(env, 5000, today);
+  env.book.timing = {2, 6, false};
+  RequestLog log;
+  log.attach(env);
+
+  uint64_t tick = safe_tick(env) + 800;
+  for (unsigned h = 100; h < 120; ++h) insert_time(env, h, tick + env.rng() % 40);
+  for (unsigned h = 200; h < 212; ++h) env.send(env.book.insert_day(h, 2, env.cycle()));
+  for (unsigned h = 300; h < 312; ++h) env.send(env.book.insert_gtd(h, today + 1, env.cycle()));
+  far_orders(env, 1000, 10);
+  env.wait_events_sent();
+  strike_known(env, 1004, env.book.cancel(1004, false, env.cycle()), kFrontEnd);
+  env.drain_errlog();
+  request_rebuild(env, Clearing::kUnchecked);
+  wait_rebuild_ready(env, 120000, Clearing::kUnchecked, 8);
+  wait_answered(env, Port::kEmpty, 20000);
+  uint64_t cur = env.read_cur_tick();
+
+  // Bad records, on fresh handles and on handles whose record comes later
+  auto orders = env.book.snapshot();
+  std::vector<unsigned> later;
+  for (const auto& o : orders) later.push_back(o.first);
+  std::shuffle(later.begin(), later.end(), env.rng);
+  struct Bad {
+    Event event;
+    unsigned code;
+    std::string why;
+  };
+  std::vector<Bad> bad;
+  unsigned fresh = 5000;
+  for (unsigned k = 0; k < 12; ++k) {
+    bool on_later = k % 2;
+    unsigned h = on_later ? later[k] : fresh++;
+    unsigned gen = on_later ? env.book.find(h)->gen : 1 + unsigned(env.rng() % 200);
+    std::string where = on_later ? format("h=%u whose record follows", h) : format("fresh h=%u", h);
+    switch (k % 6) {
+      case 0:
+        bad.push_back({Event::order(mg::kSnapOrder, h, gen, 3, expiry_in(env, tick), unsigned(env.rng() % 8), today),
+                       mg::kErrClass, "class 3 record, " + where});
+        break;
+      case 1:
+        bad.push_back({Event::time_order(mg::kSnapOrder, h, gen, expiry_in(env, cur + kHorizon + 100 + env.rng() % 5000)),
+                       mg::kErrPastHorizon, "TIME record past the horizon, " + where});
+        break;
+      case 2:
+        bad.push_back({Event::order(mg::kSnapOrder, h, gen, mg::kDay, 0, 2, (today + 1 + env.rng() % 100) & 0xFFFF),
+                       mg::kErrDateRange, "DAY record dated after D, " + where});
+        break;
+      case 3:
+        bad.push_back({Event::order(mg::kSnapOrder, h, gen, mg::kGtd, 0, 2, today), mg::kErrDateRange,
+                       "GTD record for D with no ROLL since reset, " + where});
+        break;
+      case 4:
+        bad.push_back({Event::order(mg::kSnapOrder, h, gen, mg::kGtd, 0, 5, (today - 1 - env.rng() % 50) & 0xFFFF),
+                       mg::kErrDateRange, "GTD record before D with no ROLL since reset, " + where});
+        break;
+      default:
+        bad.push_back({Event::gtd_order(mg::kSnapOrder, h, gen, (today + 33 + env.rng() % 100) & 0xFFFF),
+                       mg::kErrDateRange, "GTD record past the ring, " + where});
+        break;
+    }
+  }
+
+  // Snapshot with the bad records spread in, each ahead of any record of its handle
+  std::vector<size_t> slots;
+  for (const Bad& b : bad) {
+    unsigned h = b.event.handle();
+    size_t own = orders.size();
+    for (size_t k = 0; k < orders.size(); ++k)
+      if (orders[k].first == h) own = k;
+    slots.push_back(env.rng() % (std::min(own, orders.size()) + 1));
+  }
+  std::vector<uint64_t> bad_index(bad.size());
+  env.send(Event::raw(mg::kSnapBegin));
+  for (size_t k = 0; k <= orders.size(); ++k) {
+    for (size_t b = 0; b < bad.size(); ++b)
+      if (slots[b] == k) {
+        env.send(bad[b].event);
+        bad_index[b] = newest(env);
+      }
+    if (k < orders.size()) env.send(env.book.snapshot_record(orders[k].first, orders[k].second));
+  }
+  env.send(Event::raw(mg::kSnapEnd));
+  wait_recovered(env, 400000, 8);
+  env.run(200);
+  env.drain_errlog();
+  for (size_t b = 0; b < bad.size(); ++b) expect_outcome(env, bad_index[b], mg::kRejected, bad[b].code, bad[b].why);
+  env.check_counters();
+
+  // Fresh handles of the bad records are free
+  for (unsigned h = 5000; h < fresh; ++h) {
+    insert_time(env, h, tick + 50);
+    expect_outcome(env, newest(env), mg::kEffect, 0, format("INSERT on h=%u after its rejected record", h));
+  }
+
+  // Every accepted record expires
+  env.set_time_rate(50000);
+  run_to_tick(env, tick + 60);
+  env.set_time_rate(5000);
+  env.send(Event::close(2));
+  env.send(Event::close(3));
+  env.send(Event::roll(today + 1, 3));
+  env.send(Event::close(3));
+  env.wait_events_sent();
+  env.quiesce();
+  std::vector<unsigned> expected;
+  for (const auto& o : orders)
+    if (o.first < 1000) expected.push_back(o.first);
+  for (unsigned h = 5000; h < fresh; ++h) expected.push_back(h);
+  std::vector<unsigned> seen;
+  for (const auto& entry : log.seen)
+    if (entry.second.handle < 1000 || (entry.second.handle >= 5000 && entry.second.handle < fresh))
+      seen.push_back(entry.second.handle);
+  std::sort(expected.begin(), expected.end());
+  std::sort(seen.begin(), seen.end());
+  expect_sequence(seen, expected, "orders requested after the rebuild, by handle");
+  detach(env);
+  env.final_checks();
+}
+
 }  // namespace tb
