@@ -31,6 +31,12 @@ constexpr std::size_t kNodeDepth =
 constexpr std::size_t kListDepth =
     Depth<decltype(Root::mg_sweeper__DOT__u_slot_table__DOT__u_ram__DOT__mem)>::value;
 
+// A handle or list id past the model's RAM would index outside its array
+void check_address(Ram ram, unsigned addr) {
+  std::size_t depth = ram == Ram::kSlots ? kListDepth : kNodeDepth;
+  if (addr >= depth) throw Fail(format("%s word %u is past the %zu words of the model's RAM", ram_name(ram), addr, depth));
+}
+
 // SECDED as doc/design.rst gives it: data at the bottom, Hamming bits above,
 // overall parity on top. Data bit i sits at the i-th position that is not a
 // power of two, and check bit j covers the positions with bit j set.
@@ -118,6 +124,7 @@ uint64_t with_field(uint64_t word, unsigned lsb, unsigned width, uint64_t value)
 // RAM words
 
 uint64_t ram_read(Env& env, Ram ram, unsigned addr) {
+  check_address(ram, addr);
   Root& root = Backdoor::root(env);
   switch (ram) {
     case Ram::kNext: return root.mg_sweeper__DOT__u_node_store__DOT__u_next_ram__DOT__mem[addr];
@@ -128,6 +135,7 @@ uint64_t ram_read(Env& env, Ram ram, unsigned addr) {
 }
 
 void ram_write(Env& env, Ram ram, unsigned addr, uint64_t word) {
+  check_address(ram, addr);
   Root& root = Backdoor::root(env);
   word &= mask(layout().code_width(ram));
   switch (ram) {
