@@ -38,6 +38,10 @@ gold-nomatch unit.u_write_record.le_co_entry_s7
 
 # The shown outputs, their flags and the registers that take the planted
 # value are proved in one partition, so that no flag there is a free cut point.
+# le_class_s4 and le_class_s5 go in as well. Cut free, le_class_s5 could be
+# SCRUB_NODE in the first cycle after reset, the only cycle in which
+# le_next_s5 holds the planted value, and le_res_last would then differ. The
+# pipeline holds SCRUB_START from reset in that cycle.
 [collect *]
 group le_walk_unlink le_walk_next
 group le_walk_unlink le_st_co_we
@@ -46,6 +50,8 @@ group le_walk_unlink unit.u_stage_regs.le_entry_s5
 group le_walk_unlink unit.u_stage_regs.le_source_entry_s5
 group le_walk_unlink unit.u_stage_regs.le_code_s4
 group le_walk_unlink unit.u_stage_regs.le_code_s5
+group le_walk_unlink unit.u_stage_regs.le_class_s4
+group le_walk_unlink unit.u_stage_regs.le_class_s5
 group le_walk_unlink unit.le_valid_s4
 group le_walk_unlink unit.le_valid_s5
 group le_walk_unlink unit.u_write_record.le_co_we_s6
