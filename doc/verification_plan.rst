@@ -496,6 +496,14 @@ registers are named by their hierarchical names, so every such name must
 exist in both designs, and ``make mutants`` fails the proof when eqy cannot
 find one.
 
+The list pipeline proof also keeps le_class_s4 and le_class_s5 in that
+partition, although neither takes the planted value. le_next_s5 holds the
+planted value only in the first cycle after reset, when le_class_s5 still
+holds SCRUB_START from reset, so le_res_last does not look at it. Cut free,
+le_class_s5 could be SCRUB_NODE in that cycle, and eqy then finds le_res_last
+taken from the planted next pointer. That was the only partition the proof
+failed on before these two registers were added.
+
 ====================  ======================================  ============================================
 Proof                 Condition                               Reason
 ====================  ======================================  ============================================
@@ -548,19 +556,14 @@ against it.
 Last results
 ~~~~~~~~~~~~
 
-The table has 26 kill rows, three equivalent rows and one waived row. The
-reset values of mg_regs and mg_tick_engine are proved by eqy and the
-arbiter's placement bubble by its miter. The reset value of le_next_s4 is
-waived, because its proof (mg_list_pipe_reset) compares the ports of
-mg_list_pipe and fails on one of its 403 partitions. That value reaches
-le_res_last while le_res_valid is low, and mg_audit reads le_res_last only
-with le_res_valid, so the ports of the block never see it. The mg_drain.v
-prefetch row is killed by overdue_sparse_grant, which sends overdue and
-ordinary requests through a sparse grant. In one CI run the miter failed its
-induction, because one of its front-end invariants still said that only an
-AMEND is issued as a pair, and the reusing INSERT is now allowed there. The
-figures and run time of the last ``make mutants`` are in the Measured
-results of the Mineola-GTD README.
+The table has 26 kill rows and four equivalent rows, and none is waived.
+The reset values of mg_regs, mg_tick_engine and le_next_s4 are proved by
+eqy, the last one in all 418 partitions of mg_list_pipe_reset, and the
+arbiter's placement bubble by its miter. The mg_drain.v prefetch row is
+killed by overdue_sparse_grant, which sends overdue and ordinary requests
+through a sparse grant. The miter's front-end invariants let an AMEND or a
+reusing INSERT be issued as a pair. The figures and run time of the last
+``make mutants`` are in the Measured results of the Mineola-GTD README.
 
 Status
 ------
