@@ -138,9 +138,10 @@ formal:
 
 # Coverage of the RTL over the unit benches and the top-level tests of its own
 # list, with the cover points of doc/verification_plan.rst. CI runs the tests
-# that coverage-pick chose from a run of the full list, because they hit the
-# same points in under a tenth of the test time. After a change to the RTL, the
-# testbench or the tests, run make coverage-pick and commit the new selection.
+# that coverage-pick chose from a run of the full list with verilator_coverage
+# --rank, because they hit the same points in a fraction of the test time.
+# After a change to the RTL, the testbench or the tests, run make coverage-pick
+# and commit the new selection.
 COV_BUILD := $(BUILD)/coverage
 COV_FULL := dv/coverage/tests.txt
 COV_SELECTED := dv/coverage/selected.txt
@@ -168,7 +169,7 @@ coverage:
 
 coverage-pick:
 	$(MAKE) --no-print-directory coverage COV_TESTS=$(COV_FULL)
-	python3 dv/coverage/pick_tests.py --root . --build $(COV_BUILD) --tests $(COV_FULL) --output $(COV_SELECTED)
+	dv/coverage/pick_tests.sh $(COV_BUILD) $(COV_FULL) $(COV_SELECTED)
 
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=$(MUTANT_BUILD_JOBS) MUTANT_BASE_JOBS=$(MUTANT_BASE_JOBS) \

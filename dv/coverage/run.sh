@@ -20,6 +20,12 @@ MG_VERILATOR=$(command -v "${VERILATOR:-verilator}") || {
   exit 1
 }
 export MG_VERILATOR
+for tool in verilator_coverage lcov genhtml; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "FAIL coverage: no $tool on the PATH"
+    exit 1
+  fi
+done
 wrapper="$root/dv/coverage/bin/verilator"
 build_inputs=("$root/dv/coverage/bin" "$root/dv/coverage/coverage.vlt" "$root"/dv/coverage/mg_cov_dump.*)
 
@@ -135,6 +141,58 @@ run_tests() {
   done <"$tests"
 }
 
+# Every dump becomes a tracefile of its own before lcov merges them. The
+# name of a point holds its hierarchy, so verilator_coverage would keep the
+# points of the testbench, the dual twin and each unit bench apart, and lcov
+# would count each of them as a branch of their line. lcov adds the branches
+# of one line across tracefiles in order instead. The unit benches name the
+# RTL by its absolute path, which the merge turns into the repository path.
+report() {
+  local branches=(--rc branch_coverage=1) log="$cov/lcov.log" missing=0
+  local benches=(tests) bench dump info tracefiles=()
+
+  for bench in "$root"/dv/unit/*/Makefile; do
+    benches+=("unit-$(basename "$(dirname "$bench")")")
+  done
+  for bench in "${benches[@]}"; do
+    if ! compgen -G "$cov/data/$bench/*.dat" >/dev/null; then
+      echo "FAIL coverage: no coverage data in $cov/data/$bench"
+      missing=1
+    fi
+  done
+
+  rm -rf "$cov/info" && mkdir -p "$cov/info"
+  for dump in "$cov"/data/*/*.dat; do
+    bench=$(basename "$(dirname "$dump")")
+    info="$cov/info/$bench-$(basename "$dump" .dat).info"
+    if ! verilator_coverage --write-info "$info" "$dump"; then
+      echo "FAIL coverage: verilator_coverage --write-info $dump"
+      return 1
+    fi
+    tracefiles+=(-a "$info")
+  done
+
+  # The substitution goes unused when no unit bench has run.
+  if ! {
+    lcov -q "${branches[@]}" --ignore-errors unused --substitute "s#^$root/##" "${tracefiles[@]}" -o "$cov/all.info" &&
+      lcov -q "${branches[@]}" --extract "$cov/all.info" 'rtl/*' -o "$cov/rtl.info" &&
+      lcov -q "${branches[@]}" --extract "$cov/all.info" dv/checkers/mg_cover_checker.sv -o "$cov/cover.info" &&
+      lcov "${branches[@]}" --summary "$cov/rtl.info" >"$cov/summary.txt" &&
+      lcov "${branches[@]}" --list "$cov/rtl.info" >"$cov/list.txt" &&
+      (cd "$root" && genhtml -q "${branches[@]}" -o "$cov/html" "$cov/rtl.info")
+  } >"$log" 2>&1; then
+    tail -n 20 "$log"
+    echo "FAIL coverage: lcov or genhtml, see $log"
+    return 1
+  fi
+  sed "/^Message summary/,\$d" "$cov/list.txt"
+  echo "coverage: annotated sources in $cov/html/index.html"
+
+  python3 "$root/dv/coverage/check.py" --root "$root" --summary "$cov/summary.txt" \
+    --rtl "$cov/rtl.info" --cover "$cov/cover.info" || return 1
+  return $missing
+}
+
 # stages
 case "$stage" in
   units) unit_jobs=$jobs; run_units "$@" || status=1 ;;
@@ -150,8 +208,7 @@ case "$stage" in
 esac
 
 # report
-python3 "$root/dv/coverage/report.py" --root "$root" --build "$cov" \
-  --exclusions "$root/dv/coverage/exclusions" "$cov"/data/*/ || status=1
+report || status=1
 
 [ -n "${OBJCACHE:-}" ] && [ "$stage" != report ] && ccache --print-stats | awk '/^(direct|preprocessed)_cache_hit|^cache_miss/ {printf "%s%s %s", sep, $1, $2; sep = ", "} END {print ""}' | sed 's/^/coverage: ccache /'
 
