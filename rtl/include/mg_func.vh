@@ -1,5 +1,11 @@
 // Constant functions for parameter arithmetic
 
+// These are called only in parameter expressions, so they never run in
+// simulation. Their coverage is switched off here and not in coverage.vlt,
+// because Verilator applies the file rules of a .vlt only to the first unit
+// that includes this file.
+/* verilator coverage_off */
+
 function integer mg_clog2;
   input integer value;
   integer shifted;
@@ -23,3 +29,4 @@ function integer mg_secded_checks;
     mg_secded_checks = hamming + 1;
   end
 endfunction
+/* verilator coverage_on */
