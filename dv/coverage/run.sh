@@ -146,7 +146,8 @@ run_tests() {
 # points of the testbench, the dual twin and each unit bench apart, and lcov
 # would count each of them as a branch of their line. lcov adds the branches
 # of one line across tracefiles in order instead. The unit benches name the
-# RTL by its absolute path, which the merge turns into the repository path.
+# RTL by an absolute path or one relative to their build folder, which the
+# merge turns into the path in the repository.
 report() {
   local branches=(--rc branch_coverage=1) log="$cov/lcov.log" missing=0
   local benches=(tests) bench dump info tracefiles=()
@@ -172,9 +173,9 @@ report() {
     tracefiles+=(-a "$info")
   done
 
-  # The substitution goes unused when no unit bench has run.
+  # The substitution goes unused when only the testbench has run.
   if ! {
-    lcov -q "${branches[@]}" --ignore-errors unused --substitute "s#^$root/##" "${tracefiles[@]}" -o "$cov/all.info" &&
+    lcov -q "${branches[@]}" --ignore-errors unused --substitute 's#^.*/((rtl|dv)/)#$1#' "${tracefiles[@]}" -o "$cov/all.info" &&
       lcov -q "${branches[@]}" --extract "$cov/all.info" 'rtl/*' -o "$cov/rtl.info" &&
       lcov -q "${branches[@]}" --extract "$cov/all.info" dv/checkers/mg_cover_checker.sv -o "$cov/cover.info" &&
       lcov "${branches[@]}" --summary "$cov/rtl.info" >"$cov/summary.txt" &&
