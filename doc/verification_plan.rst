@@ -196,46 +196,83 @@ Code coverage
 
 ``make coverage`` builds every unit bench and the top-level testbench with
 Verilator line, branch and cover-property coverage and with assertions on,
-runs them, and merges the data with ``verilator_coverage``. Only the RTL
-counts: the modules declared in ``rtl/``, without the ASAP7 macro models,
-the checkers or the testbench. Lines and branches are folded over instances,
-parameter sets and benches, so a module's figure is the union of what every
-bench did to it. A source line counts once and is hit when any point that
-covers it is hit. Branches count one by one, both arms of every ``if`` and
-of every conditional operator. Verilator gives case items line points, not
-branch points, so a case item missed shows as missed lines. Verilator puts
-no line points on continuous assignments or instances, so a module built of
-them alone (mg_increment) has no points, and the report lists it with "no
-points". A module whose every point is excluded (mg_sweeper, whose only
-points are in the constant functions it includes, and the SECDED encoder) is
-listed as "all excluded". A module with an ``always`` block and no points
-was never built into a bench, and the report fails on it.
+and runs them. Each model writes its counts just before it is freed, and
+``verilator_coverage --write-info`` turns every such dump into an lcov
+tracefile. lcov merges the tracefiles and keeps the files under ``rtl/``,
+its summary gives the figures, and genhtml writes the annotated sources. The
+configuration file ``dv/coverage/coverage.vlt`` turns the line and branch
+counters off in the checkers, the bench tops and the ASAP7 macro models, so
+only the RTL is measured. The cover properties of the checkers keep their
+counters.
 
-The target is 90 % of lines and 90 % of branches in total. The report prints
-both figures per module and in total, lists every missed point in
-``build/coverage/missed.txt`` and writes annotated sources to
-``build/coverage/annotated``. It fails below either target, when a bench left
-no data, when a data file holds a line it cannot parse, when a figure cannot
-be computed and when any cover point is missed. A failing or crashing unit
-bench or test fails the target as well, because its figures cannot be
-trusted, and so does a test that passed without writing its counts. The last
-line of the run is "coverage: PASS" or "coverage: FAIL".
+The figures are lcov's reading of Verilator's points:
 
-The report also reads the point names from the Cover points section below.
-It fails when a point there has no cover property in the checker, when a
-cover property is not a point of the section, and when a property left no
-count in the data. The one exception is a property that a generate
-condition leaves out of the build, such as c_err_handle_range at full size,
-which the report lists as "not built".
+- A line is any source line that a point covers, which is the line of the
+  point and every line of its statement. It is hit when any point on it is
+  hit, so the line of an ``if`` is hit when either arm runs.
+- A branch is a point on a line that holds two or more points. Both arms of
+  an ``if`` and of a conditional operator are branches of their line, and an
+  ``else`` arm counts again on its own line when that line holds another
+  point. A statement block or a case item is a branch when it shares its
+  line with another point.
+- A module built with several parameter sets in one model has a point for
+  each set on every line, and each of them counts as a branch. Tracefiles of
+  different models are merged line by line, so the testbench, the dual twin
+  and the unit benches add to the same branches.
 
-Exclusions are kept in one file, ``dv/coverage/exclusions``, one rule a line
-with its reason. A rule names a file and a source text that occurs on exactly
-one line of it, or a range from that line to a later one, so the rules follow
-the RTL as it changes. A cover point is excluded the same way, by the label
-of its cover property in the checker, and the report lists it as excluded
-with the reason. A rule that matches no point fails the report, and so does
-an excluded cover point that is hit. We exclude only what no stimulus can
-reach by design, never a point that is merely hard to reach.
+For example, a module with ``always @(posedge clk) begin`` on line 10,
+``if (a) q <= 1'b1;`` on line 11 and ``else q <= b;`` on line 12 has three
+lines and two branches (the ``if`` and ``else`` of line 11). Built at two
+parameter sets in one model, it has the same three lines and eight
+branches: two blocks on line 10, four arms on line 11 and two ``else`` arms
+on line 12.
+
+The target is 90 % of lines and 90 % of branches in total. ``check.py``
+reads both from the lcov summary and fails below either. It also fails when
+a cover point is missed, when a bench left no dumps, when an RTL file with an
+``always`` block has no line data, and on any line of the summary or of a
+tracefile it cannot read. A tool that fails, a failing or crashing unit bench
+or test, and a test that passed without writing its counts fail the target
+as well. The last line of the run is "coverage: PASS" or "coverage: FAIL".
+The run leaves these files in ``build/coverage``:
+
+====================  ============================================================
+File                  Contents
+====================  ============================================================
+``summary.txt``       lcov summary of the RTL, from which the figures are read
+``list.txt``          lines and branches of each RTL file, also printed by the run
+``html/index.html``   genhtml report with the annotated sources
+``rtl.info``          merged tracefile of the RTL
+``cover.info``        merged tracefile of ``dv/checkers/mg_cover_checker.sv``
+``info/``             one tracefile for each dump
+``lcov.log``          messages of lcov and genhtml
+====================  ============================================================
+
+Every cover property sits on one line of the checker, and Verilator counts
+it on that line. ``check.py`` reads the point names from the Cover points
+section below, finds the line of each label in the checker and takes its
+count from ``cover.info``. It fails when a point there has no cover property,
+when a cover property is not a point of the section, and when a property
+left no count. The one exception is a property that a generate condition
+leaves out of the build, such as c_err_handle_range at full size, which the
+run lists as "not built".
+
+We exclude only what no stimulus can reach by design, never a point that is
+merely hard to reach. Today these are the constant functions, which run at
+elaboration only, and the default item of the cascade state case. The
+exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each
+with a line range and a comment giving the reason. A line range does not
+follow the RTL, so ``check.py`` fails when a range no longer starts at a
+``function`` or ``default`` line and ends at its ``endfunction`` or ``end``,
+and the range must then be moved with the code. A rule of the .vlt file is
+applied only where Verilator first reads the file, which misses the later
+includes of ``rtl/include/mg_func.vh``. Its constant functions are therefore
+switched off by ``verilator coverage_off`` pragmas in the file itself.
+
+Cover points cannot be excluded either way, because ``coverage_off`` leaves
+the counter of a cover property in place. ``check.py`` therefore holds the
+three unreachable cover points with their reasons, lists them as excluded
+and fails if one is hit.
 
 The coverage build goes through ``dv/coverage/bin/verilator``, which adds the
 coverage options and a small module that writes the counts of every model
@@ -244,11 +281,15 @@ models without writing coverage themselves. It also splits the generated
 functions, because the function that registers the coverage points holds a
 call for each of several thousand points, and the C++ compiler took minutes
 over it in one piece. The dump files are named after the program, test and
-seed, and the report writes ``build/coverage/runs.txt`` with the points each
-run hits and the points that no other run hits. The configuration file
-``dv/coverage/coverage.vlt`` turns line and branch counters off in the
-checkers, the bench tops and the macro models, which are not measured anyway.
-Their cover properties keep their counters.
+seed.
+
+Every dump gets its own tracefile before the merge, because the name of a
+Verilator point holds its hierarchy. Merged by ``verilator_coverage``, the
+points of the testbench (``dut.mg_sweeper``), of the dual tests, whose two
+instances share one dump (``*.mg_sweeper``), and of each unit bench would
+stay apart, and lcov would count each of them as a branch of its line. The
+unit benches name the RTL by an absolute path or by one relative to their
+build folder, and the merge turns both into the path in the repository.
 
 The coverage run does not take ``dv/tests/list.txt``. It runs its own list,
 ``dv/coverage/tests.txt``, with each top-level test once and with the first
@@ -261,13 +302,17 @@ coverage run, so that the horizon tests and the full-size scrub test do not
 start last.
 
 CI does not run the whole coverage list. ``make coverage-pick`` runs it once,
-and ``dv/coverage/pick_tests.py`` then picks the fewest runs that, with the
-unit benches, hit every line, branch and cover point the whole list hits. It
-writes them to ``dv/coverage/selected.txt``, together with the tests it left
-out, and ``make coverage`` runs that selection. A test of
-``dv/coverage/tests.txt`` that the selection names neither way fails the run,
-so the selection must be made again after the tests change, and it should be
-made again after a change to the RTL or the testbench too.
+and ``dv/coverage/pick_tests.sh`` passes every dump of that run to
+``verilator_coverage --rank``. The rank takes the dumps greedily, each by the
+points it adds to those taken before it, and gives rank 0 to a dump that
+adds none. The tests with a ranked dump go into ``dv/coverage/selected.txt``
+in the order of ``tests.txt``, and the others go on "# left out" lines, and
+``make coverage`` runs that selection. The rank keeps points of different
+hierarchies apart, so it may keep a test for a point that the merged figures
+already have from another hierarchy, and it does not weigh run time. A test
+of ``dv/coverage/tests.txt`` that the selection names neither way fails the
+run, so the selection must be made again after the tests change, and it
+should be made again after a change to the RTL or the testbench too.
 
 The unit benches run under one ``make`` with half of ``JOBS`` job slots,
 the list bench first because it is the longest. Each bench builds its
@@ -284,7 +329,7 @@ Cover points
 
 The cover points are cover properties in ``dv/checkers/mg_cover_checker.sv``,
 bound into mg_sweeper, so they are counted in the top-level tests only. Each
-point is one condition in one cycle, and its label is its name in the report.
+point is one condition in one cycle, and its label is its name in the run.
 Events are seen at the handshake of their last beat, requests at their
 handshake and replies at theirs. We count in the checker rather than with
 covergroups, because Verilator's covergroups report no figures of their own.
@@ -430,8 +475,8 @@ From FAULT until SNAP_BEGIN the list engine grants only the CLEARs of the
 audit unit, which write and never read, and CLOSE and ROLL, which use no
 stored word. No operation can then meet an uncorrectable word, so
 c_fault_in_clear, c_fault_in_settle and c_fault_in_ready cannot be hit and
-are excluded. They stay in the checker, so that the report fails if the
-design ever lets such an operation through.
+are excluded. They stay in the checker, so that ``make coverage`` fails if
+the design ever lets such an operation through.
 
 The design review adds cases that these points cover: an INSERT at a tail
 followed at once by a CANCEL (c_link_then_unlink), a drain overtaken by a

@@ -90,8 +90,11 @@ def checker_points(root):
 def check_vlt(root, failures):
     """A line range of the .vlt must still span a function or a default item."""
     for number, line in enumerate(read(root, VLT).splitlines(), 1):
-        rule = re.match(r'\s*coverage_off\s+-file\s+"\*([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?', line)
+        if "-lines" not in line.split("//", 1)[0]:
+            continue
+        rule = re.match(r'\s*coverage_off\s+-file\s+"\*([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?\s*$', line)
         if not rule:
+            failures.append(f"{VLT}:{number}: unparsed line range: {line}")
             continue
         name, first, last = rule.group(1), int(rule.group(2)), int(rule.group(3) or rule.group(2))
         body = read(root, name).splitlines()
