@@ -216,16 +216,21 @@ The figures are lcov's reading of Verilator's points:
   point. A statement block or a case item is a branch when it shares its
   line with another point.
 - A module built with several parameter sets in one model has a point for
-  each set on every line, and each of them counts as a branch. Tracefiles of
-  different models are merged line by line, so the testbench, the dual twin
-  and the unit benches add to the same branches.
+  each set on every line, and each of them counts as a branch.
+- lcov adds up the branches of a line across tracefiles that agree on their
+  number and names, so the top-level tests and the unit benches add to the
+  same branches wherever they build a module alike. Where the tracefiles
+  disagree, as for a module that one bench builds at other sizes, the line
+  gets a further group of branches.
 
 For example, a module with ``always @(posedge clk) begin`` on line 10,
 ``if (a) q <= 1'b1;`` on line 11 and ``else q <= b;`` on line 12 has three
 lines and two branches (the ``if`` and ``else`` of line 11). Built at two
 parameter sets in one model, it has the same three lines and eight
 branches: two blocks on line 10, four arms on line 11 and two ``else`` arms
-on line 12.
+on line 12. If a unit bench then builds it at one parameter set, that
+bench's two arms of line 11 form a second group, and the module has ten
+branches.
 
 The target is 90 % of lines and 90 % of branches in total. ``check.py``
 reads both from the lcov summary and fails below either. It also fails when
@@ -621,14 +626,21 @@ Most of the time goes into the top-level tests. The testbench build took
 5 minutes on its one compile job, and the tests then took 16 minutes three
 at a time, the two horizon tests and scrub_long_list alone about 5 minutes
 each. The unit benches took 23 minutes beside them on two job slots, the
-list bench 17 minutes of it. The merge and the report take about
-10 seconds. An earlier run with the same builds and tests, with ccache
+list bench 17 minutes of it. An earlier run with the same builds and tests, with ccache
 starting from an empty cache and under a lighter load, took 19 minutes and
 49 CPU minutes, and ccache served 71 of its 202 compilations. A rerun
 from a fresh build folder with that cache kept (``MG_COV_CCACHE_DIR``)
 found every compilation in it and took 9.5 minutes and 25 CPU minutes at a
 load between 6 and 10, the tests taking 9 of them. A run at ``JOBS=8`` on an
 idle machine has not been measured.
+
+With the lcov flow and the 26 tests of the present selection, ``make
+coverage`` at ``JOBS=2`` took 19 minutes on the shared machine at a load
+between 8 and 17, with ccache serving 46 of its 103 compilations from the
+run before. The tests took 8 minutes of it. Turning the 287 dumps into
+tracefiles, merging them and checking the result takes 73 seconds at a load
+near 8. In the ``make coverage-pick`` run before it, the 150 tests of the
+whole list took 24 minutes two at a time.
 
 The bound checkers read array elements through named scalars, so the
 simulation no longer copies the node RAMs every cycle for sampled values.

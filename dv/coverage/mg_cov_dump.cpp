@@ -28,8 +28,8 @@ int used = 0;
 int dumps = 0;
 bool hooked = false;
 
-// File names carry the program and its test and seed, so that the report can
-// tell what each run added.
+// File names carry the program and its test and seed, so that coverage-pick
+// can tell which test wrote a dump.
 std::string run_name() {
   std::ifstream file("/proc/self/cmdline", std::ios::binary);
   std::string text((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());

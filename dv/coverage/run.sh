@@ -143,11 +143,11 @@ run_tests() {
 
 # Every dump becomes a tracefile of its own before lcov merges them. The
 # name of a point holds its hierarchy, so verilator_coverage would keep the
-# points of the testbench, the dual twin and each unit bench apart, and lcov
-# would count each of them as a branch of their line. lcov adds the branches
-# of one line across tracefiles in order instead. The unit benches name the
-# RTL by an absolute path or one relative to their build folder, which the
-# merge turns into the path in the repository.
+# points of the testbench, the dual tests and each unit bench apart, and lcov
+# would count each of them as a branch of their line. lcov instead adds up
+# the branches of a line across tracefiles that agree on them. The unit
+# benches name the RTL by an absolute path or one relative to their build
+# folder, which the merge turns into the path in the repository.
 report() {
   local branches=(--rc branch_coverage=1) log="$cov/lcov.log" missing=0
   local benches=(tests) bench dump info tracefiles=()
