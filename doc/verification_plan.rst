@@ -72,9 +72,10 @@ Checker                    Bound into          Main properties
 mg_frontend_checker        mg_frontend         event stream, skid queue occupancy, list engine
                                                handshake, snapshot markers and error log
 mg_list_checker            mg_list_engine      grants, pair lock, placement bubble, results,
-                                               writes, range check against the link history
-mg_storage_checker         RAM, node store,    read-during-write, SECDED flags, find-next-set
-                           slot table, FNS
+                                               writes, range check against the link history,
+                                               S2 decode flags and raw next pointer
+mg_storage_checker         RAM, node store,    read-during-write, read words held between
+                           slot table, FNS     reads, checkouts, find-next-set
 mg_tick_checker            mg_tick_engine      wheel position, frontiers, operation handshake
 mg_emitter_checker         mg_emitter          request stream, outstanding tags, due and
                                                prefetch queues, list operations
@@ -618,13 +619,13 @@ reusing INSERT be issued as a pair. The figures and run time of the last
 Status
 ------
 
-The figures of the last ``make coverage``, run as part of ``bash .ci/run``
-on a clean clone, are in the Measured results of the Mineola-GTD README. The
-runs below were made with fewer tests in ``dv/coverage/tests.txt`` and show
-where the time goes.
+The figures of the last ``make coverage`` are in the Measured results of the
+Mineola-GTD README. The runs below show where the time goes.
 
-An earlier run at ``JOBS=3`` on the shared machine, with ccache switched off,
-took 24 minutes of wall time and 51 minutes of CPU time for 97 tests.
+The first three runs were made with the coverage flow that came before lcov,
+when ``dv/coverage/tests.txt`` held 97 tests. One at ``JOBS=3`` on the shared
+machine, with ccache switched off, took 24 minutes of wall time and 51
+minutes of CPU time.
 Most of the time goes into the top-level tests. The testbench build took
 5 minutes on its one compile job, and the tests then took 16 minutes three
 at a time, the two horizon tests and scrub_long_list alone about 5 minutes
