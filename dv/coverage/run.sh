@@ -76,7 +76,7 @@ check_full() {
     }' "$1"
 }
 
-# A list written by pick_tests.py names every test of the full list once,
+# A list written by pick_tests.sh names every test of the full list once,
 # either to run or on a "# left out" line. A test added to the full list
 # therefore fails the run until the selection is made again.
 check_selection() {
