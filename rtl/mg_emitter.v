@@ -39,6 +39,7 @@ module mg_emitter (
     le_res_list,
     le_res_head,
     le_res_count,
+    le_em_order_s4,
     le_due_push,
     le_due_list,
     le_q_valid,
@@ -138,6 +139,10 @@ module mg_emitter (
   /* verilator lint_on UNUSEDSIGNAL */
   input [NODE_AW-1:0] le_res_head;
   input [COUNT_W-1:0] le_res_count;
+
+  // node and stored generation of the operation at S4, a cycle ahead of its
+  // result, for the window's gone check of a POP
+  input [GEN_W+NODE_AW-1:0] le_em_order_s4;
 
   // due lists
   input le_due_push;
@@ -710,8 +715,8 @@ module mg_emitter (
       .em_gone_valid      (em_gone_valid),
       .em_gone_node       (em_gone_node),
       .em_gone_gen        (em_gone_gen),
-      .em_win_gone_node   (le_res_node),
-      .em_win_gone_gen    (le_res_gen),
+      .em_win_gone_node_s4(le_em_order_s4[NODE_AW-1:0]),
+      .em_win_gone_gen_s4 (le_em_order_s4[GEN_W+NODE_AW-1:NODE_AW]),
       .em_win_gone_hit    (em_win_gone_hit),
       .em_win_accept      (em_win_accept),
       .em_win_stale       (em_win_stale),

@@ -64,6 +64,7 @@ module mg_list_engine (
     le_res_status,
     le_res_node,
     le_res_em_node,
+    le_em_order_s4,
     le_res_gen,
     le_res_class,
     le_res_key,
@@ -216,6 +217,7 @@ module mg_list_engine (
   output [RES_W-1:0] le_res_status;
   output [NODE_AW-1:0] le_res_node;
   output [NODE_AW-1:0] le_res_em_node;  // le_res_node for the emitter's comparators
+  output [GEN_W+NODE_AW-1:0] le_em_order_s4;  // S4 node and generation for the emitter
   output [GEN_W-1:0] le_res_gen;
   output [CLASS_W-1:0] le_res_class;
   output [KEY_W-1:0] le_res_key;
@@ -425,6 +427,7 @@ module mg_list_engine (
       .le_res_status(le_res_status),
       .le_res_node(le_res_node),
       .le_res_em_node(le_res_em_node),
+      .le_em_order_s4(le_em_order_s4),
       .le_res_gen(le_res_gen),
       .le_res_class(le_res_class),
       .le_res_key(le_res_key),

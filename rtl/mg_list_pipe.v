@@ -53,6 +53,7 @@ module mg_list_pipe (
     le_res_status,
     le_res_node,
     le_res_em_node,
+    le_em_order_s4,
     le_res_gen,
     le_res_class,
     le_res_key,
@@ -190,6 +191,7 @@ module mg_list_pipe (
   output [RES_W-1:0] le_res_status;
   output [NODE_AW-1:0] le_res_node;
   output [NODE_AW-1:0] le_res_em_node;
+  output reg [GEN_W+NODE_AW-1:0] le_em_order_s4;
   output [GEN_W-1:0] le_res_gen;
   output [CLASS_W-1:0] le_res_class;
   output [KEY_W-1:0] le_res_key;
@@ -903,6 +905,16 @@ module mg_list_pipe (
       le_em_node_s5 <= {NODE_AW{1'b0}};
     end else if (le_valid_s4 && (le_src_s4 == SRC_EM)) begin
       le_em_node_s5 <= le_node_s4;
+    end
+  end
+
+  // The emitter's copy of the S4 node and stored generation, for its gone
+  // compare a cycle ahead of the result
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      le_em_order_s4 <= {(GEN_W + NODE_AW) {1'b0}};
+    end else if (le_valid_s3) begin
+      le_em_order_s4 <= {le_info_fwd_s3[INFO_GEN_LSB+:GEN_W], le_node_s3};
     end
   end
 

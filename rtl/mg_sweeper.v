@@ -225,6 +225,7 @@ module mg_sweeper (
   wire [RES_W-1:0] le_res_status;
   wire [NODE_AW-1:0] le_res_node;
   wire [NODE_AW-1:0] le_res_em_node;
+  wire [GEN_W+NODE_AW-1:0] le_em_order_s4;
   wire [GEN_W-1:0] le_res_gen;
   wire [CLASS_W-1:0] le_res_class;
   wire [KEY_W-1:0] le_res_key;
@@ -489,6 +490,7 @@ module mg_sweeper (
       .le_res_list        (le_res_list),
       .le_res_head        (le_res_head),
       .le_res_count       (le_res_count),
+      .le_em_order_s4     (le_em_order_s4),
       .le_due_push        (le_due_push),
       .le_due_list        (le_due_list),
       .le_q_valid         (le_q_valid),
@@ -702,6 +704,7 @@ module mg_sweeper (
       .le_res_status      (le_res_status),
       .le_res_node        (le_res_node),
       .le_res_em_node     (le_res_em_node),
+      .le_em_order_s4     (le_em_order_s4),
       .le_res_gen         (le_res_gen),
       .le_res_class       (le_res_class),
       .le_res_key         (le_res_key),

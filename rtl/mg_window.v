@@ -57,8 +57,8 @@ module mg_window (
     em_gone_valid,
     em_gone_node,
     em_gone_gen,
-    em_win_gone_node,
-    em_win_gone_gen,
+    em_win_gone_node_s4,
+    em_win_gone_gen_s4,
     em_win_gone_hit,
     em_win_accept,
     em_win_stale,
@@ -152,8 +152,8 @@ module mg_window (
   output reg em_gone_valid;
   output reg [NODE_AW-1:0] em_gone_node;
   output reg [GEN_W-1:0] em_gone_gen;
-  input [NODE_AW-1:0] em_win_gone_node;
-  input [GEN_W-1:0] em_win_gone_gen;
+  input [NODE_AW-1:0] em_win_gone_node_s4;
+  input [GEN_W-1:0] em_win_gone_gen_s4;
   output em_win_gone_hit;
 
   // reply outcome and occupancy
@@ -459,8 +459,6 @@ module mg_window (
   reg [NODE_AW-1:0] em_flight_node[1:4];
   reg [GEN_W-1:0] em_flight_gen[1:4];
   reg [4:1] em_flight_valid;
-  reg [4:1] em_flight_gone_check;
-  reg [WINDOW-1:0] em_win_gone_check;
   integer f;
 
   always @(posedge clk or negedge rst_n) begin
@@ -486,18 +484,31 @@ module mg_window (
     end
   end
 
-  always @(*) begin
-    for (i = 0; i < WINDOW; i = i + 1) begin
-      em_win_gone_check[i] = em_win_unlink[i] && (em_win_node[i] == em_win_gone_node) &&
-        (em_win_gen[i] == em_win_gone_gen);
+  // Gone check of a POP result
+  // The POP result comes late in its S5 cycle, so we compare the POP at S4
+  // with every entry and with each flight stage as it will stand at S5, and
+  // register the matches. At S5 only the unlink and flight valid flags of
+  // that cycle are applied. An entry bound in between has its unlink flag
+  // cleared by the bind, so a match left from its old request never counts.
+  reg [WINDOW-1:0] em_win_gone_match;
+  reg [4:1] em_flight_gone_match;
+  integer g;
+
+  always @(posedge clk) begin
+    for (g = 0; g < WINDOW; g = g + 1) begin
+      em_win_gone_match[g] <= (em_win_node[g] == em_win_gone_node_s4) &&
+        (em_win_gen[g] == em_win_gone_gen_s4);
     end
-    for (f = 1; f <= 4; f = f + 1) begin
-      em_flight_gone_check[f] = em_flight_valid[f] && (em_flight_node[f] == em_win_gone_node) &&
-        (em_flight_gen[f] == em_win_gone_gen);
+    em_flight_gone_match[1] <= (em_unlink_take_node == em_win_gone_node_s4) &&
+      (em_unlink_take_gen == em_win_gone_gen_s4);
+    for (g = 2; g <= 4; g = g + 1) begin
+      em_flight_gone_match[g] <= (em_flight_node[g-1] == em_win_gone_node_s4) &&
+        (em_flight_gen[g-1] == em_win_gone_gen_s4);
     end
   end
 
-  assign em_win_gone_hit = |em_win_gone_check || |em_flight_gone_check;
+  assign em_win_gone_hit = |(em_win_unlink & em_win_gone_match) ||
+    |(em_flight_valid & em_flight_gone_match);
 
   // Entry data
   always @(posedge clk) begin

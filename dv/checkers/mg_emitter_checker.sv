@@ -41,7 +41,14 @@ module mg_emitter_checker (
     em_pf_write,
     em_pf_remove,
     em_pf_used,
-    em_win_level
+    em_win_level,
+    le_res_valid,
+    le_res_src,
+    le_res_code,
+    le_res_status,
+    le_res_node,
+    le_res_gen,
+    le_em_order_s4
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -100,6 +107,13 @@ module mg_emitter_checker (
   input em_pf_remove;
   input [PF_AW:0] em_pf_used;
   input [WIN_BITS:0] em_win_level;
+  input le_res_valid;
+  input [SRC_W-1:0] le_res_src;
+  input [LOP_W-1:0] le_res_code;
+  input [RES_W-1:0] le_res_status;
+  input [NODE_AW-1:0] le_res_node;
+  input [GEN_W-1:0] le_res_gen;
+  input [GEN_W+NODE_AW-1:0] le_em_order_s4;
 
   logic past_valid;
 
@@ -351,6 +365,19 @@ module mg_emitter_checker (
   end
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) le_q_valid |-> fe_grant_stage[4]);
 
+  // The window's gone check of a POP is compared at S4, so a POP that
+  // succeeds must report the node and generation it showed there.
+  logic [GEN_W+NODE_AW-1:0] order_s5;
+
+  always_ff @(posedge clk) order_s5 <= le_em_order_s4;
+
+  wire pop_ok = le_res_valid && le_res_src == SRC_EM && le_res_code == LOP_POP &&
+    le_res_status == RES_OK;
+
+  pop_order_from_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    pop_ok |-> {le_res_gen, le_res_node} == order_s5);
+
   // The reuse lookup selects its generation and slot with an OR, so at most
   // one entry waiting for its UNLINK and not yet reused holds a handle.
   reuse_lookup_one_hit :
@@ -407,5 +434,12 @@ bind mg_emitter mg_emitter_checker #(
     .em_pf_write     (em_pf_write),
     .em_pf_remove    (em_pf_remove),
     .em_pf_used      (em_pf_used),
-    .em_win_level    (em_win_level)
+    .em_win_level    (em_win_level),
+    .le_res_valid    (le_res_valid),
+    .le_res_src      (le_res_src),
+    .le_res_code     (le_res_code),
+    .le_res_status   (le_res_status),
+    .le_res_node     (le_res_node),
+    .le_res_gen      (le_res_gen),
+    .le_em_order_s4  (le_em_order_s4)
 );

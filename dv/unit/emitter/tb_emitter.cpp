@@ -131,6 +131,9 @@ class Bench {
   std::vector<Node> nodes;
   std::vector<List> lists;
   std::deque<Op> pipe;
+  // order shown at P4 for the POP that reaches P5 next
+  int s4_node = -1;
+  int s4_gen = 0;
   std::deque<Op> side;
   int pop_raw = -1;
   double mismatch_rate = 0.0;
@@ -399,6 +402,7 @@ class Bench {
     top->le_res_list = 0;
     top->le_res_head = 0;
     top->le_res_count = 0;
+    top->le_em_order_s4 = 0;
     top->le_due_push = 0;
     top->le_due_list = 0;
     top->le_q_valid = 0;
@@ -544,6 +548,8 @@ class Bench {
         }
         int node = l.head;
         Node& n = nodes[node];
+        if (node != s4_node || n.gen != s4_gen)
+          fail("POP of %d/%d at P5 showed %d/%d at P4", node, n.gen, s4_node, s4_gen);
         unlink(node);
         n.state = NODE_POPPED;
         result(op, RES_OK);
@@ -691,6 +697,18 @@ class Bench {
       Op op = pipe.front();
       pipe.pop_front();
       execute(op);
+    }
+
+    // P4 of the next POP, the list head as it will be popped
+    s4_node = -1;
+    s4_gen = 0;
+    if (!pipe.empty() && pipe.front().issue + 4 == cyc && pipe.front().code == LOP_POP) {
+      const List& l = lists[pipe.front().list];
+      if (l.count > 0) {
+        s4_node = l.head;
+        s4_gen = nodes[l.head].gen;
+        top->le_em_order_s4 = ((uint32_t)s4_gen << TB_NODE_AW) | (uint32_t)s4_node;
+      }
     }
 
     // Event beats and settles
