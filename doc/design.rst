@@ -195,13 +195,16 @@ and the arbiter never grants the front end in the cycle right after such an
 operation, so the placement it issues is always current. List contents
 change at S6.
 
-The emitter compares the node of every POP result with each window and flight
-entry and writes it into the prefetch queue, a fan-out that put le_node_s5 at
-the start of the worst path of the full-size synthesis. mg_list_pipe therefore
-keeps a second copy, le_em_node_s5, for those comparators (the port
-le_res_em_node). It loads only for an emitter operation, which is the only
-result the emitter reads it with, and because of that enable synthesis cannot
-merge it back into le_node_s5.
+The emitter writes the node of every POP result into the prefetch queue and
+compares the POP with each window and flight entry, a fan-out that put
+le_node_s5 at the start of the worst path of the full-size synthesis.
+mg_list_pipe therefore keeps two copies for the emitter. le_em_node_s5 (the
+port le_res_em_node) loads only for an emitter operation, which is the only
+result the emitter reads it with. le_em_order_s4 holds the node and stored
+generation of the operation at S4 and loads for every valid operation, and
+the window compares it a cycle ahead of the result (see Replies). Because of
+their enables synthesis cannot merge either copy back into the stage
+registers.
 
 Forwarding
 ~~~~~~~~~~
@@ -813,6 +816,26 @@ granted UNLINK frees its tag, and with every tag outstanding the next
 request is bound to that entry two cycles later, well before an older POP
 comes back. The window therefore keeps the handle and generation of each
 granted UNLINK in a record of its own that follows it down the pipeline.
+
+The POP's status and generation come late in its S5 cycle, so the window
+compares the POP a cycle earlier. It compares le_em_order_s4 with every
+entry and with each flight record as that record will stand one cycle later,
+and registers the matches. At S5 the gone mark is the OR of those matches
+ANDed with the unlink and flight valid flags of that cycle, and it goes to
+the prefetch queue's late-gone flag (em_pf_late_gone) beside the POP's
+write. An entry that is bound between S4 and S5 needs no correction, because
+the bind clears its unlink flag. For example, if h=7 waits for its UNLINK in
+entry 2 when its refiled copy is at S4, the match bit of entry 2 is set and
+the mark is raised at S5. If that UNLINK is granted in the cycle between,
+the unlink flag of entry 2 is clear at S5, and the match bit of flight
+record 1 raises the mark instead.
+
+This relies on a POP that succeeds reporting the node and generation it had
+at S4. The pipeline never stalls, so the node is the same. The generation
+could differ only if one of the two operations ahead of the POP linked the
+node anew, and a node at the head of a checked-out list is LINKED, so such a
+LINK is refused. The emitter checker asserts the rule in every simulation
+(pop_order_from_s4), and the emitter proofs assume it.
 
 The second request is allowed only while the handle has not been linked
 again, because it names an order that no longer rests in the block. A LINK
