@@ -456,8 +456,8 @@ module mg_window (
   // A granted UNLINK frees its tag, and the next request can overwrite the
   // entry before an older POP comes back. The UNLINK therefore takes its own
   // handle and generation down the pipeline instead of its slot.
-  reg [NODE_AW-1:0] em_flight_node[1:4];
-  reg [GEN_W-1:0] em_flight_gen[1:4];
+  reg [NODE_AW-1:0] em_flight_node[1:3];
+  reg [GEN_W-1:0] em_flight_gen[1:3];
   reg [4:1] em_flight_valid;
   integer f;
 
@@ -478,7 +478,7 @@ module mg_window (
     end
     em_flight_node[1] <= em_unlink_take_node;
     em_flight_gen[1]  <= em_unlink_take_gen;
-    for (f = 2; f <= 4; f = f + 1) begin
+    for (f = 2; f <= 3; f = f + 1) begin
       em_flight_node[f] <= em_flight_node[f-1];
       em_flight_gen[f]  <= em_flight_gen[f-1];
     end
@@ -487,9 +487,11 @@ module mg_window (
   // Gone check of a POP result
   // The POP result comes late in its S5 cycle, so we compare the POP at S4
   // with every entry and with each flight stage as it will stand at S5, and
-  // register the matches. At S5 only the unlink and flight valid flags of
-  // that cycle are applied. An entry bound in between has its unlink flag
-  // cleared by the bind, so a match left from its old request never counts.
+  // register the matches. The last flight stage is therefore compared while
+  // it is the third and keeps only its valid bit. At S5 only the unlink and
+  // flight valid flags of that cycle are applied. An entry bound in between
+  // has its unlink flag cleared by the bind, so a match left from its old
+  // request never counts.
   reg [WINDOW-1:0] em_win_gone_match;
   reg [4:1] em_flight_gone_match;
   integer g;
