@@ -25,6 +25,7 @@ module mg_emitter_formal #(
     le_res_status,
     le_res_node,
     le_res_gen,
+    le_em_order_s4,
     le_q_valid,
     le_q_any_gen,
     le_kill_valid,
@@ -57,6 +58,7 @@ module mg_emitter_formal #(
   input logic [RES_W-1:0] le_res_status;
   input logic [NODE_AW-1:0] le_res_node;
   input logic [GEN_W-1:0] le_res_gen;
+  input logic [GEN_W+NODE_AW-1:0] le_em_order_s4;
   input logic le_q_valid;
   input logic le_q_any_gen;
   input logic le_kill_valid;
@@ -95,6 +97,12 @@ module mg_emitter_formal #(
   wire em_result = le_res_valid && le_res_src == SRC_EM;
   wire fe_result = le_res_valid && le_res_src == SRC_FE;
 
+  logic [GEN_W+NODE_AW-1:0] order_p5;
+
+  always_ff @(posedge clk) order_p5 <= le_em_order_s4;
+
+  wire pop_ok = em_result && le_res_code == LOP_POP && le_res_status == RES_OK;
+
   // Environment
   always_comb begin
     // reset in the first cycle
@@ -113,6 +121,8 @@ module mg_emitter_formal #(
     assume (!le_kill_valid || (fe_result && le_res_code == LOP_UNLINK));
     assume (!le_q_valid || fe_result);
     assume (!le_q_valid || le_q_any_gen == (le_res_code == LOP_LINK));
+    // a POP that succeeds reports the node and generation it showed at P4
+    assume (!past_valid || !pop_ok || {le_res_gen, le_res_node} == order_p5);
   end
 
   // Watched order. The registers have no reset or initial value, so the
@@ -275,27 +285,28 @@ bind mg_emitter mg_emitter_formal #(
     .DATE_BITS(DATE_BITS),
     .WIN_BITS (WIN_BITS)
 ) u_emitter_formal (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_exp_tvalid (m_exp_tvalid),
-    .m_exp_tready (m_exp_tready),
-    .m_exp_tdata  (m_exp_tdata),
-    .em_op_valid  (em_op_valid),
-    .em_op_code   (em_op_code),
-    .le_em_grant  (le_em_grant),
-    .le_fe_grant  (le_fe_grant),
-    .le_res_valid (le_res_valid),
-    .le_res_src   (le_res_src),
-    .le_res_code  (le_res_code),
-    .le_res_status(le_res_status),
-    .le_res_node  (le_res_node),
-    .le_res_gen   (le_res_gen),
-    .le_q_valid   (le_q_valid),
-    .le_q_any_gen (le_q_any_gen),
-    .le_kill_valid(le_kill_valid),
-    .le_kill_node (le_kill_node),
-    .le_kill_gen  (le_kill_gen),
-    .le_kill_amend(le_kill_amend),
-    .au_hold      (au_hold),
-    .fe_snap_begin(fe_snap_begin)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_exp_tvalid  (m_exp_tvalid),
+    .m_exp_tready  (m_exp_tready),
+    .m_exp_tdata   (m_exp_tdata),
+    .em_op_valid   (em_op_valid),
+    .em_op_code    (em_op_code),
+    .le_em_grant   (le_em_grant),
+    .le_fe_grant   (le_fe_grant),
+    .le_res_valid  (le_res_valid),
+    .le_res_src    (le_res_src),
+    .le_res_code   (le_res_code),
+    .le_res_status (le_res_status),
+    .le_res_node   (le_res_node),
+    .le_res_gen    (le_res_gen),
+    .le_em_order_s4(le_em_order_s4),
+    .le_q_valid    (le_q_valid),
+    .le_q_any_gen  (le_q_any_gen),
+    .le_kill_valid (le_kill_valid),
+    .le_kill_node  (le_kill_node),
+    .le_kill_gen   (le_kill_gen),
+    .le_kill_amend (le_kill_amend),
+    .au_hold       (au_hold),
+    .fe_snap_begin (fe_snap_begin)
 );
