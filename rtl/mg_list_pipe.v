@@ -890,12 +890,10 @@ module mg_list_pipe (
     end
   end
 
-  // The emitter's copy of le_node_s5. The emitter compares the node of each
-  // of its POP results with every window and flight entry, and that fan-out
-  // put le_node_s5 at the start of the worst path of make synth, so those
-  // comparators get a register of their own. It loads only for an emitter
-  // operation, the only result the emitter reads it with, and that enable
-  // also keeps synthesis from merging it back into le_node_s5.
+  // The emitter's copy of le_node_s5, which it writes into the prefetch
+  // queue. It loads only for an emitter operation, the only result the
+  // emitter reads it with, and that enable also keeps synthesis from merging
+  // it back into le_node_s5.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       le_em_node_s5 <= {NODE_AW{1'b0}};
