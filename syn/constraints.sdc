@@ -42,9 +42,9 @@ set flop_outputs(frontend) {
 }
 set flop_inputs(emitter) {
   au_hold fe_evt_settled fe_op_arrived fe_reuse_node fe_reused fe_reused_slot
-  fe_snap_begin fe_snap_end le_due_list le_kill_amend le_kill_gen le_kill_node
-  le_q_gen le_q_node le_res_code le_res_node le_res_src le_res_valid
-  s_evt_tready ss_overdue_list ss_overdue_valid te_cur
+  fe_snap_begin fe_snap_end le_due_list le_em_order_s4 le_kill_amend le_kill_gen
+  le_kill_node le_q_gen le_q_node le_res_code le_res_node le_res_src
+  le_res_valid s_evt_tready ss_overdue_list ss_overdue_valid te_cur
 }
 set flop_outputs(emitter) {
   em_cnt_accept em_cnt_dropped em_cnt_request em_cnt_stale_reject em_l0_pending
