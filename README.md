@@ -82,21 +82,24 @@ packages it needs and runs `make lint`, `make test` and `make elab`, then
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size, and on the node store's and front end's layout sizes |
+| `make lint` | every RTL file against Verible's format (`rtl/verible_format.flags`) and lint rules (`rtl/verible_lint.rules`), then Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size, and on the node store's and front end's layout sizes |
 | `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on |
 | `make elab` | Yosys reads the whole design at full, small and layout size and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs and covers at the small size, see `dv/formal/README.rst` |
-| `make coverage` | line, branch and cover-point coverage over the unit benches and the tests that `make coverage-pick` chose from `dv/coverage/tests.txt` (written to `dv/coverage/selected.txt`), which hit every point the whole list hits |
+| `make coverage` | line and branch coverage of the RTL from `verilator_coverage --write-info`, summarized by lcov, and the cover points of the verification plan, over the unit benches and the tests of `dv/coverage/selected.txt`, which `make coverage-pick` chose from `dv/coverage/tests.txt` with `verilator_coverage --rank` |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs of the rows that change nothing |
 | `make model` | the Murphi models with rumur (outside CI) |
 | `make synth` | synthesis and static timing at the slow corner, full size or `SYNTH_NODE_AW=10` (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | the OpenROAD flow to GDS for one top-level unit, or every unit with `PNR_UNIT=all`, then one table of every unit's cells, nets, DRC and slack (outside CI, see `syn/README.rst`) |
+| `make pnr-ports` | prints the SDC's lists of unit ports that meet a flop straight and get 10 % of the period, read off the full-size block in Yosys; `make pnr` stops before the flow when they differ from the RTL (outside CI, see `syn/README.rst`) |
 | `make netlist-check` | the synthesized netlist at NODE_AW=10 from unknown state in Icarus, and top-level tests on it (outside CI) |
 
-Verilator 5.052, Yosys 0.69 with slang, slang 11, SymbiYosys and eqy with
-Yices and Bitwuzla are expected on the PATH. `make model` needs the Debian
-package `rumur`, `make mutants` and `make coverage` use `ccache` when it is
-installed (CI installs it), and the layout and netlist targets need
+Verilator 5.052, Verible (verible-verilog-format and verible-verilog-lint),
+Yosys 0.69 with slang, slang 11, SymbiYosys and eqy with Yices and Bitwuzla
+are expected on the PATH. `make model` needs the Debian package `rumur`,
+`make coverage` needs lcov and genhtml from the Debian package `lcov`,
+`make mutants` and `make coverage` use `ccache` when it is installed (CI
+installs both), and the layout and netlist targets need
 OpenROAD-flow-scripts in `FLOW_HOME` and Icarus Verilog.
 
 ## Measured results
