@@ -23,7 +23,8 @@ module mg_window_formal #(
     s_evt_tlast,
     fe_evt_settled,
     fe_snap_begin,
-    em_win_level
+    em_win_level,
+    le_em_order_s4
 );
   `include "mg_defs.vh"
 
@@ -43,6 +44,7 @@ module mg_window_formal #(
   input logic fe_evt_settled;
   input logic fe_snap_begin;
   input logic [WIN_BITS:0] em_win_level;
+  input logic [GEN_W+NODE_AW-1:0] le_em_order_s4;
 
   logic past_valid = 1'b0;
 
@@ -202,6 +204,37 @@ module mg_window_formal #(
     end
   end
 
+  // Gone check of a POP as S5 would make it
+  // The window compares at S4 and registers the matches, so the reference
+  // takes the S4 order a cycle late and the last flight stage from a copy
+  // of the third.
+  logic [GEN_W+NODE_AW-1:0] order_s5;
+  logic [NODE_AW-1:0] flight_node_4;
+  logic [GEN_W-1:0] flight_gen_4;
+  logic gone_hit_s5;
+
+  always_ff @(posedge clk) begin
+    order_s5 <= le_em_order_s4;
+    flight_node_4 <= mg_emitter.u_window.em_flight_node[3];
+    flight_gen_4 <= mg_emitter.u_window.em_flight_gen[3];
+  end
+
+  always_comb begin
+    gone_hit_s5 = 1'b0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if (mg_emitter.u_window.em_win_unlink[i] &&
+          {mg_emitter.u_window.em_win_gen[i], mg_emitter.u_window.em_win_node[i]} == order_s5)
+        gone_hit_s5 = 1'b1;
+    end
+    for (int f = 1; f <= 3; f++) begin
+      if (mg_emitter.u_window.em_flight_valid[f] &&
+          {mg_emitter.u_window.em_flight_gen[f], mg_emitter.u_window.em_flight_node[f]} == order_s5)
+        gone_hit_s5 = 1'b1;
+    end
+    if (mg_emitter.u_window.em_flight_valid[4] && {flight_gen_4, flight_node_4} == order_s5)
+      gone_hit_s5 = 1'b1;
+  end
+
   wire checked = past_valid && rst_n;
 
   // Request stream
@@ -230,6 +263,8 @@ module mg_window_formal #(
   assert property (@(posedge clk) !checked || em_win_level == open_count);
   a_window_bound :
   assert property (@(posedge clk) !checked || open_count <= WINDOW);
+  a_gone_hit :
+  assert property (@(posedge clk) !checked || mg_emitter.em_win_gone_hit == gone_hit_s5);
 
   // Hidden state held by both the window and the tracker
   a_send_count_tied :
@@ -292,5 +327,6 @@ bind mg_emitter mg_window_formal #(
     .s_evt_tlast   (s_evt_tlast),
     .fe_evt_settled(fe_evt_settled),
     .fe_snap_begin (fe_snap_begin),
-    .em_win_level  (em_win_level)
+    .em_win_level  (em_win_level),
+    .le_em_order_s4(le_em_order_s4)
 );
