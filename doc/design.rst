@@ -841,12 +841,20 @@ the mark is raised at S5. If that UNLINK is granted in the cycle between,
 the unlink flag of entry 2 is clear at S5, and the match bit of flight
 record 1 raises the mark instead.
 
-This relies on a POP that succeeds reporting the node and generation it had
-at S4. The pipeline never stalls, so the node is the same. The generation
-could differ only if one of the two operations ahead of the POP linked the
-node anew, and a node at the head of a checked-out list is LINKED, so such a
-LINK is refused. The emitter checker asserts the rule in every simulation
-(pop_order_from_s4), and the emitter proofs assume it.
+This relies on a POP that succeeds reporting the node and generation it had at
+S4. The pipeline never stalls, so the node is the same. The generation could
+differ only if an operation ahead of the POP linked the node anew into the
+list being popped. The list engine would not refuse such a LINK, because it
+runs before the POP and can find the node FREE or POPPED (the LINK half of an
+AMEND after its UNLINK half, for example). What rules it out is that no LINK
+is placed in a list that the emitter has checked out. A TIME order for a tick
+at or before cur is refused with ELAPSED, and the level 0 cascade and its
+ADVANCE wait while em_l0_pending is high. A DAY order is placed only in an
+open bucket, and snapshot records are linked only while au_defer holds the
+emitter back. A CLEAR pass starts only on an empty pipeline and keeps the
+emitter held, so no POP meets a CLEAR. A POP that succeeds therefore has the
+same node and generation at S4 and S5. The emitter checker asserts the rule in
+every simulation (pop_order_from_s4), and the emitter proofs assume it.
 
 The second request is allowed only while the handle has not been linked
 again, because it names an order that no longer rests in the block. A LINK
