@@ -32,7 +32,13 @@ module mg_window_order_checker #(
     input logic [(1<<WIN_BITS)-1:0] win_open,
     input logic [(1<<WIN_BITS)-1:0] win_held,
     input logic [NODE_AW-1:0] win_node[1<<WIN_BITS],
-    input logic [7:0] win_gen[1<<WIN_BITS]
+    input logic [7:0] win_gen[1<<WIN_BITS],
+    input logic [(1<<WIN_BITS)-1:0] win_unlink,
+    input logic [4:1] flight_valid,
+    input logic [NODE_AW-1:0] flight_node[1:3],
+    input logic [7:0] flight_gen[1:3],
+    input logic [8+NODE_AW-1:0] le_em_order_s4,
+    input logic em_win_gone_hit
 );
   localparam TAG_W = 5;
   localparam TAGS = 1 << TAG_W;
@@ -170,6 +176,29 @@ module mg_window_order_checker #(
     if (slot_taken != win_open) tags_tied = 1'b0;
   end
 
+  // Gone check of a POP as S5 would make it
+  logic [8+NODE_AW-1:0] order_s5;
+  logic [NODE_AW-1:0] flight_node_4;
+  logic [7:0] flight_gen_4;
+  logic gone_hit_s5 /* verilator public_flat_rd */;
+
+  always_ff @(posedge clk) begin
+    order_s5 <= le_em_order_s4;
+    flight_node_4 <= flight_node[3];
+    flight_gen_4 <= flight_gen[3];
+  end
+
+  always_comb begin
+    gone_hit_s5 = 1'b0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if (win_unlink[i] && {win_gen[i], win_node[i]} == order_s5) gone_hit_s5 = 1'b1;
+    end
+    for (int f = 1; f <= 3; f++) begin
+      if (flight_valid[f] && {flight_gen[f], flight_node[f]} == order_s5) gone_hit_s5 = 1'b1;
+    end
+    if (flight_valid[4] && {flight_gen_4, flight_node_4} == order_s5) gone_hit_s5 = 1'b1;
+  end
+
   win_exp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     past_valid && $past(m_exp_tvalid && !m_exp_tready) |-> m_exp_tvalid && $stable(m_exp_tdata));
@@ -205,6 +234,8 @@ module mg_window_order_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> !win_open[req_tag%WINDOW]);
   win_valid_full :
   assert property (@(posedge clk) disable iff (!rst_n) m_exp_tvalid |-> em_out_full);
+  win_gone_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> em_win_gone_hit == gone_hit_s5);
 
 endmodule
 
@@ -237,5 +268,11 @@ bind mg_emitter mg_window_order_checker #(
     .win_open         (u_window.em_win_open),
     .win_held         (u_window.em_win_held),
     .win_node         (u_window.em_win_node),
-    .win_gen          (u_window.em_win_gen)
+    .win_gen          (u_window.em_win_gen),
+    .win_unlink       (u_window.em_win_unlink),
+    .flight_valid     (u_window.em_flight_valid),
+    .flight_node      (u_window.em_flight_node),
+    .flight_gen       (u_window.em_flight_gen),
+    .le_em_order_s4   (le_em_order_s4),
+    .em_win_gone_hit  (em_win_gone_hit)
 );
