@@ -110,9 +110,9 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Event rate without backpressure, 0, 25, 50 and 100 % amends, scrubber off | one event every 2 cycles | one every 2 cycles at every mix (the test fails above 2.02), `s_evt_tready` never low | `make test` (perf_event_rate) |
-| Event rate without backpressure through scrubs, the same mixes with SCRUB_EN set at SCRUB_INTERVAL 0 | one event every 2 cycles | 1.9998 to 1.9999 cycles per event at every mix, `s_evt_tready` never low, 13.8 scrub rounds in the run | `make test` (perf_event_rate_scrub) |
-| Background progress in 24,000 cycles at full event rate, 0 / 25 / 50 / 100 % amends | none | 2,392 / 1,469 / 1,155 / 1 requests, 240 / 240 / 240 / 6 ticks | `make test` (perf_event_rate) |
+| Event rate without backpressure, 0, 25, 50 and 100 % amends, scrubber off | one event every 2 cycles | 2.0000 cycles per event at every mix, from the cycle that takes the first beat of the first event of each phase to the cycle that takes the last beat of its last event, less the cycles in which the book offered nothing (none here); the test fails above 2.00 and on any cycle with `s_evt_tvalid` high and `s_evt_tready` low, of which there were none | `make test` (perf_event_rate) |
+| Event rate without backpressure through scrubs, the same mixes with SCRUB_EN set at SCRUB_INTERVAL 0 | one event every 2 cycles | 2.0000 cycles per event at every mix and both seeds over the same window and with the same limit, no cycle with `s_evt_tready` low, 13.8 scrub rounds in the run | `make test` (perf_event_rate_scrub) |
+| Background progress in 24,000 cycles at full event rate, 0 / 25 / 50 / 100 % amends | none | 2,370 / 1,511 / 1,158 / 1 requests, 240 / 240 / 240 / 6 ticks | `make test` (perf_event_rate) |
 | First request after a tick edge, idle and under full-rate traffic | at most 40 cycles | 28 and 28 cycles | `make test` (perf_first_request) |
 | First request at the start of a level 0 page, a level 1 period and a level 2 period, time at the real rate, idle and under full-rate traffic | at most 40 cycles | 28 to 29 cycles | `make test` (perf_first_request_pages) |
 | Drain of 65,536 orders of one CLOSE, grant one cycle in two, replies within 56 cycles | at most 140,000 cycles | 131,107 cycles | `make test` (perf_drain) |
@@ -132,8 +132,8 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of the released RTL (dcba487), with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
-| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,540 of 2,542), 99.7 % of branches (770 of 772), 116 of 116 cover points hit and 3 excluded, from the unit benches and the 23 tests `make coverage-pick` chose from 150 | `make coverage` |
-| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), 1 waived with its reason (the le_next_s4 reset value, see Known issues), 581 s beside the formal and coverage runs | `make mutants` |
+| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,540 of 2,542) and 99.3 % of branches (1,487 of 1,498) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and the 26 tests `make coverage-pick` chose from 150, on the tree before the decode move and the S4 gone compare | `make coverage` |
+| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 4 proved equivalent (three reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), none waived, in 447 s at MUTANT_JOBS=2 with a warm ccache beside other jobs, on the tree with the decode move and before the S4 gone compare | `make mutants` |
 | CI, all six targets | about half an hour | 1,296 s for all six on a clean clone of this tree with an empty HOME on this 8-core machine, 307 top-level runs passed and none listed as known issues, formal 21 of 21; the run used 8,983 s of processor time, so about 75 minutes on a 2-core machine | `bash .ci/run` |
 
 ### Layout by unit
@@ -209,23 +209,11 @@ item). Two whole-block BMC depths also fall short of the project's own rule
   `a_next_link` and `a_prev_link` were undecided after 400 to 900 s each,
   and a 30-minute `abc pdr` run on the list group proved only the node state
   property.
-- CNT_ERRLOG_LOST is exact only when no ERRLOG_POP frees a slot inside the
-  window of an entry that can meet a full log (t+15 to t+72 after the event's
-  last beat, t+20 to t+77 for HANDLE_LIVE), because an entry waits at the
-  skid queue's head behind events that need list slots, and its cycle
-  depends on arbitration. Inside a window the specification allows either
-  count and the model takes the range. A pop count carried with each event
-  from the skid queue push would not be enough on its own. A HANDLE_LIVE
-  entry can be written after the entry of a younger event (errlog_entry_order
-  shows it), and when a pop falls between the two events' reference cycles
-  the count then depends on the order in which they were written. An exact
-  rule needs the front end to write entries in event order, for example by
-  holding queue-head entries for the five cycles between the two places an
-  error is found (about 375 flops), plus a pop count for each event in flight
-  (about 300 flops). That would take the front end past the 40,000-cell limit
-  at its layout size and needs a new front-end layout, so it is not built.
-  The latest edges of the windows are derived from the event latency bound
-  and not measured.
+- CNT_ERRLOG_LOST follows the free-order rule of the interface
+  specification (Error log). An ERRLOG_POP that frees a slot inside the check
+  window of an entry that meets a full log (t+15 to t+72 after the event's
+  last beat, t+20 to t+77 for HANDLE_LIVE) may or may not be seen by that
+  entry, and the reference model accepts either count there.
 - The scrubber hands over a list that a drain or cascade has checked out
   and counts it without a check, so a list checked out every time the walk
   reaches it (a drain the book never grants, say) is never count-checked.
@@ -291,16 +279,11 @@ item). Two whole-block BMC depths also fall short of the project's own rule
   conditions for demanding the request met, and the design sends it in all
   15 rounds.
 - `make mutants` kills 26 of the 30 drawn faults, because four drawn lines
-  change nothing at the ports. Two of them (reset values) are proved
+  change nothing at the ports. Three of them (reset values) are proved
   equivalent by eqy. The arbiter's placement bubble is proved by a
   SymbiYosys miter instead of eqy or mcy, because eqy cuts the arbiter at the
   front end's registers and drops the front-end invariants its proof needs.
-  Counted as a waiver, it would make two, still within the rule. The
-  reset value of le_next_s4 is waived: since the bounded scrubber walk, it
-  reaches mg_list_pipe's port le_res_last, but only while le_res_valid is
-  low, and mg_audit reads le_res_last only with le_res_valid, so its eqy
-  script, which compares the ports of mg_list_pipe, proves 402 of 403
-  partitions and fails on that one.
+  Counted as a waiver, it would be the only one, within the rule of two.
 - The reference model has no FAULT_INFO and no scrubber, and cannot follow a
   snapshot cut short by a second fault, so the tests of those take their
   values from the specification. It counts an empty CLOSE list as back in
@@ -310,22 +293,44 @@ item). Two whole-block BMC depths also fall short of the project's own rule
   say whether COUNTER_CLEAR clears SKID_HIGH_WATER (the design clears it) or
   whether FAULT_INFO keeps its cause after a rebuild (it does).
 - amend_l3_cascade finds when a level 3 slot cascades by reading node words
-  through the Verilator root, because the specification leaves that cycle
-  open, and apb_unmapped_reserved drives the testbench's own APB inputs.
-  Their expected values still come from the model or the specification.
-- perf_event_rate and perf_event_rate_scrub fail only above 2.02 cycles per
-  event, against the target of 2. Both measure 2.00 or just under.
+  through the testbench's backdoor into the Verilator model, because the
+  specification leaves that cycle open. Its expected values still come from
+  the model or the specification.
 - The expiry checker compares insertion sequences in 32 bits, which would
   wrap after 2^32 LINKs. No simulation comes near that.
-- The coverage selection of `make coverage` was picked on a tree whose RTL
-  differed from this one in two registers of mg_prefetch, since reverted. A
-  run of the whole coverage list on this RTL gave the same totals as the
-  selection. `make coverage` fails when a test of `dv/coverage/tests.txt` is
-  in neither part of the selection, so `make coverage-pick` must follow any
+- The coverage selection was picked by `verilator_coverage --rank` from a
+  run of all 150 tests of `dv/coverage/tests.txt`, on a tree whose RTL
+  differs from this one in the node-word decode (now in the list engine) and
+  the emitter's gone compare (now at S4). The rank weighs points rather than
+  points per second and keeps the dual tests' points apart, so it keeps 26
+  tests (724 s of test time in that run, against 290 s for the 23 of the
+  earlier selection). `make coverage` fails when a test of the list is in
+  neither part of the selection, so `make coverage-pick` must follow any
   change of the tests.
-- `dv/coverage/report.py` turns Verilator's coverage data into the figures
-  and the missed list. The points and their counts are Verilator's, but the
-  requirements' exclusion of home-made coverage tools may be read to cover
-  this script.
-- Nothing in CI checks that the RTL keeps Verible's format. Four files had
-  drifted and were formatted again.
+- The branch figure of `make coverage` is lcov's count of Verilator's points
+  on lines that hold two or more points, once per parameter set (verification
+  plan, Code coverage), so it cannot be compared with the 99.7 % (770 of 772)
+  of earlier releases. Nine of its 11 missed branches are single parameter
+  sets in the storage and tick benches. Three cover points that cannot be
+  reached are excluded in `dv/coverage/check.py` with their reasons, because
+  Verilator's `coverage_off` does not remove a cover property's counter.
+- `make lint` checks every RTL file against Verible's format and lint rules.
+  The formatter keeps a line that it cannot fit in 100 columns as written, so
+  the spacing inside the 38 longer lines is not checked, and the line-length
+  rule stays off until they are wrapped by hand. The checkers are not
+  checked, and most of them differ from Verible's format. Another Verible
+  release can break lines differently and fail the check with no change to
+  the RTL.
+- The top-level testbench builds at every size, but its tests assume the full
+  size. At the small size smoke fails on the reset value of BUCKETS, and at
+  NODE_AW=10 amend_l3_cascade uses handle 1024, past that size's node RAM.
+  `Env::peek` and `Env::poke` keep full-size word widths and depths. The
+  netlist checks at NODE_AW=10 run only the 14 tests of `NETLIST_TESTS`,
+  which fit that size.
+- Some performance tests measure a stricter or a different interval than
+  their target states. perf_first_request runs time at 2,500 ns per cycle and
+  holds its traffic case to the idle bound of 40 cycles (perf_first_request_pages
+  measures at the real rate), rebuild measures from REBUILD_REQ to the last
+  deferred TIME request rather than to SNAP_END, and perf_drain counts from
+  the CLOSE's last beat to the 65,536th request, a start the specification
+  does not state.
