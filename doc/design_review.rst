@@ -17,6 +17,12 @@ to one more reviewer, who saw only those two documents. Rows 27 to 40 are that
 review's findings. Rows 27 to 30 were shown with failing cases, and rows 31 to
 40 are points where the text allowed two different builds.
 
+Rows 41 to 43 cover the move of the emitter's gone compare from S5 to S4, which
+was reviewed from the design, the specification and the change. The review
+found no case with wrong behaviour at the ports. Row 41 was then shown by the
+list proof, whose front end is free, and rows 42 and 43 are gaps in checking
+and wording.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 30 24
@@ -431,3 +437,31 @@ through the design. Each is listed with the change that answers it.
        in the list, and starts a walk when its first step takes effect.
      - none, a change of wording in the Scrubber section of the interface
        specification
+   * - 41
+     - The front end links node n again, with a new generation, into the list
+       the emitter holds checked out, one stage ahead of the emitter's POP of
+       n. The POP takes the new generation by forwarding at S5, while the
+       register copy of S4 behind the gone compare still holds the old one.
+     - medium
+     - None in the RTL. Placement never files a LINK or MOVE into a list the
+       emitter holds checked out (Replies in the design), so the block cannot
+       issue this sequence. The rule is asserted in every top-level test and
+       assumed by the list proof of the POP order.
+     - ``pop_order_from_s4`` in the emitter checker in every top-level test,
+       ``list:pop_order``
+   * - 42
+     - No proof tied the new gone hit to the compare it stands for, and in a
+       scratch fault that tied it low only one of 18 race and reuse tests
+       failed.
+     - medium
+     - The window proof rebuilds the S5 compare from the window's own state
+       and a delayed copy of the S4 order and asserts that the gone hit
+       equals it, and the window order checker does the same in simulation.
+     - ``window`` (``a_gone_hit``), ``win_gone_hit`` in every top-level test
+   * - 43
+     - The design gave a wrong reason for the S4 rule (that the node at the
+       head of a checked-out list is LINKED, so a LINK is refused).
+     - low
+     - The Replies section now gives the placement rules that keep LINKs out
+       of a list the emitter holds checked out.
+     - none, a change of wording in the design
