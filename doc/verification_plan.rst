@@ -24,7 +24,7 @@ Bound checkers      internal contracts: handshakes, queue       ``dv/checkers``,
                     limits, pipeline ordering, ownership of     and unit build
                     lists and nodes, audit sequencing
 Formal              the same contracts at the formal size       ``dv/formal``, ``make formal``
-                    (NODE_AW=4, four-slot levels)
+                    (NODE_AW=4, four-slot levels), POP order
 Coverage            RTL line and branch coverage and the        ``dv/coverage``, ``make coverage``
                     cover points below
 Mutants             planted one-line bugs that a named test     ``dv/mutants``, ``make mutants``

@@ -12,7 +12,14 @@ module mg_list_formal (
     fe_op_pair,
     fe_op_amend,
     fe_urgent,
-    fe_near_full
+    fe_near_full,
+    em_op_valid,
+    em_op_code,
+    em_op_node,
+    em_op_gen,
+    em_op_list,
+    em_op_chain,
+    em_op_first
 );
   parameter NODE_AW = 4;
   parameter L0_BITS = 2;
@@ -33,6 +40,7 @@ module mg_list_formal (
   localparam GROUP_MEMBERS = 1;
   localparam GROUP_CHAIN = 2;
   localparam GROUP_PIPE = 3;
+  localparam GROUP_POP = 4;
 
   localparam LIST_SLOTS = 1 << LIST_W;
 
@@ -49,6 +57,13 @@ module mg_list_formal (
   input logic fe_op_amend;
   input logic fe_urgent;
   input logic fe_near_full;
+  input logic em_op_valid;
+  input logic [LOP_W-1:0] em_op_code;
+  input logic [NODE_AW-1:0] em_op_node;
+  input logic [GEN_W-1:0] em_op_gen;
+  input logic [LIST_W-1:0] em_op_list;
+  input logic em_op_chain;
+  input logic em_op_first;
 
   // Units, wired as in mg_sweeper
   wire le_fe_grant;
@@ -57,6 +72,7 @@ module mg_list_formal (
   wire [LOP_W-1:0] le_iss_code;
   wire [LIST_W-1:0] le_iss_list;
   wire [KEY_W-1:0] le_iss_key;
+  wire [GEN_W+NODE_AW-1:0] le_em_order_s4;
   wire le_res_valid;
   wire [SRC_W-1:0] le_res_src;
   wire [LOP_W-1:0] le_res_code;
@@ -153,13 +169,13 @@ module mg_list_formal (
       .te_op_chk_lo    ({LIST_W{1'b0}}),
       .te_op_chk_hi    ({LIST_W{1'b0}}),
       .le_te_grant     (le_te_grant),
-      .em_op_valid     (1'b0),
-      .em_op_code      (LOP_NOP),
-      .em_op_node      ({NODE_AW{1'b0}}),
-      .em_op_gen       ({GEN_W{1'b0}}),
-      .em_op_list      ({LIST_W{1'b0}}),
-      .em_op_chain     (1'b0),
-      .em_op_first     (1'b0),
+      .em_op_valid     (em_op_valid),
+      .em_op_code      (em_op_code),
+      .em_op_node      (em_op_node),
+      .em_op_gen       (em_op_gen),
+      .em_op_list      (em_op_list),
+      .em_op_chain     (em_op_chain),
+      .em_op_first     (em_op_first),
       .le_em_grant     (le_em_grant),
       .au_op_valid     (1'b0),
       .au_op_code      (LOP_NOP),
@@ -182,6 +198,7 @@ module mg_list_formal (
       .le_iss_list     (le_iss_list),
       .le_iss_key      (le_iss_key),
       .le_iss_class    (),
+      .le_em_order_s4  (le_em_order_s4),
       .le_res_valid    (le_res_valid),
       .le_res_src      (le_res_src),
       .le_res_code     (le_res_code),
@@ -363,6 +380,58 @@ module mg_list_formal (
       assume (!fe_op_amend || fe_op_gen == last_gen);
     end else begin
       assume (!fe_op_amend);
+    end
+  end
+
+  // Emitter: only the POP order tasks let it run, because the reference
+  // below knows no POP. As mg_drain does outside the hold, it checks out one
+  // of the four lists, pops it from the head that the CHECKOUT returned and
+  // then along the chain, and checks it in again. A POP or CHECKIN waits for
+  // the CHECKOUT result, an empty list is never popped, and the generation
+  // is free.
+  logic drain_wait;
+  logic drain_held;
+  logic drain_popped;
+  logic [LIST_W-1:0] drain_list;
+  logic [NODE_AW-1:0] drain_head;
+  logic drain_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wait <= 1'b0;
+      drain_held <= 1'b0;
+      drain_popped <= 1'b0;
+    end else begin
+      if (le_em_grant && em_op_code == LOP_CHECKOUT) drain_wait <= 1'b1;
+      if (le_em_grant && em_op_code == LOP_POP) drain_popped <= 1'b1;
+      if (le_res_valid && le_res_src == SRC_EM && le_res_code == LOP_CHECKOUT) begin
+        drain_wait <= 1'b0;
+        drain_held <= le_res_status == RES_OK;
+        drain_popped <= 1'b0;
+      end
+      if (le_em_grant && em_op_code == LOP_CHECKIN) drain_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (le_em_grant && em_op_code == LOP_CHECKOUT) drain_list <= em_op_list;
+    if (le_res_valid && le_res_src == SRC_EM && le_res_code == LOP_CHECKOUT) begin
+      drain_head  <= le_res_head;
+      drain_empty <= le_res_count == '0;
+    end
+  end
+
+  always_comb begin
+    assume (GROUP == GROUP_POP || !em_op_valid);
+    if (em_op_valid) begin
+      assume (em_op_code == LOP_CHECKOUT || em_op_code == LOP_POP || em_op_code == LOP_CHECKIN);
+      assume (em_op_list < 3 || em_op_list == LIST_POOL_BASE);
+      if (em_op_code == LOP_CHECKOUT) assume (!drain_wait && !drain_held);
+      else assume (drain_held && em_op_list == drain_list);
+      if (em_op_code == LOP_POP) begin
+        assume (drain_popped ? em_op_chain && !em_op_first :
+                !em_op_chain && em_op_first && em_op_node == drain_head && !drain_empty);
+      end
     end
   end
 
@@ -755,7 +824,8 @@ module mg_list_formal (
   localparam [PROP_COUNT-1:0] ASSERTED =
     GROUP == GROUP_MEMBERS ? MEMBER_PROPS :
     GROUP == GROUP_CHAIN ? CHAIN_PROPS :
-    GROUP == GROUP_PIPE ? PIPE_PROPS : {PROP_COUNT{1'b1}};
+    GROUP == GROUP_PIPE ? PIPE_PROPS :
+    GROUP == GROUP_POP ? {PROP_COUNT{1'b0}} : {PROP_COUNT{1'b1}};
 
   wire [PROP_COUNT-1:0] prop_ok = {
     flags_ok, entry_ok, words_ok[5], words_ok[4], words_ok[3], done_ok, lists_ok, record_ok,
@@ -776,7 +846,7 @@ module mg_list_formal (
   end
 
   always_comb begin
-    if (GROUP != GROUP_ALL) assume (&(prop_before | ASSERTED));
+    if (GROUP != GROUP_ALL && GROUP != GROUP_POP) assume (&(prop_before | ASSERTED));
   end
 
   wire [PROP_COUNT-1:0] prop_on = {PROP_COUNT{quiet}} & ASSERTED;
@@ -829,7 +899,42 @@ module mg_list_formal (
   a_stage_flags :
   assert property (@(posedge clk) !prop_on[21] || prop_ok[21]);
 
-  c_relink :
-  cover property (@(posedge clk) quiet && relink_done);
+  // POP order at S4. The emitter compares a POP against its window with
+  // le_em_order_s4, a cycle ahead of the result, so a POP that succeeds must
+  // report at S5 the node and generation that the copy held in the cycle
+  // before. The covers show such a POP whose node word was forwarded while
+  // the copy loaded at S3, and one whose word was forwarded after it.
+  logic [GEN_W+NODE_AW-1:0] em_order_s5;
+  logic info_hit_s4;
+  logic info_hit_s5;
+  logic late_hit_s5;
+
+  always_ff @(posedge clk) begin
+    em_order_s5 <= le_em_order_s4;
+    info_hit_s4 <= u_list_engine.u_pipe.le_valid_s3 &&
+      u_list_engine.u_pipe.le_hit_fwd_s3[NS_INFO];
+    info_hit_s5 <= info_hit_s4;
+    late_hit_s5 <= u_list_engine.u_pipe.le_valid_s4 &&
+      u_list_engine.u_pipe.le_hit_fwd_s4[NS_INFO];
+  end
+
+  wire pop_ok = le_res_valid && le_res_src == SRC_EM && le_res_code == LOP_POP &&
+    le_res_status == RES_OK;
+
+  a_pop_order_s4 :
+  assert property (@(posedge clk) !(GROUP == GROUP_POP && quiet && pop_ok) ||
+                   {le_res_gen, le_res_node} == em_order_s5);
+
+  generate
+    if (GROUP == GROUP_POP) begin : g_pop_covers
+      c_pop_forwarded_s3 :
+      cover property (@(posedge clk) quiet && pop_ok && info_hit_s5);
+      c_pop_forwarded_late :
+      cover property (@(posedge clk) quiet && pop_ok && late_hit_s5);
+    end else begin : g_list_covers
+      c_relink :
+      cover property (@(posedge clk) quiet && relink_done);
+    end
+  endgenerate
 
 endmodule
