@@ -435,6 +435,15 @@ module mg_list_formal (
     end
   end
 
+  // No placement into the drained list. The block never links or moves an
+  // order into a list that the emitter holds, from its CHECKOUT grant to its
+  // CHECKIN grant, and a POP result relies on it because a LINK one stage
+  // ahead changes the generation after le_em_order_s4 has loaded.
+  always_comb begin
+    assume (!(past_valid && le_fe_grant && (fe_op_code == LOP_LINK || fe_op_code == LOP_MOVE) &&
+              (drain_wait || drain_held) && fe_op_list == drain_list));
+  end
+
   // Reference of every node's list, generation and place in its list, from
   // the results. A result leaves S5 one cycle ahead of its S6 write, so the
   // reference follows it a cycle late and then agrees with the RAMs in every
