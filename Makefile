@@ -171,7 +171,7 @@ elab:
 # Formal proofs at the small configuration, two at a time unless set, the
 # longest first (dv/formal/README.rst)
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := list:chain sweeper:ticks list:members sweeper:latency sweeper:close list:pipeline emitter:cover window sweeper:ticks_cover sweeper:close_cover sweeper:latency_cover list:cover emitter:prove due_queue prefetch secded:info fns:full skid_queue secded:entry fns:small secded:pointer
+FORMAL_PROOFS := list:chain sweeper:ticks list:members sweeper:latency sweeper:close list:pipeline emitter:cover window sweeper:ticks_cover sweeper:close_cover sweeper:latency_cover list:cover emitter:prove due_queue prefetch list:pop_order secded:info fns:full skid_queue secded:entry fns:small secded:pointer
 
 .PHONY: formal
 formal:

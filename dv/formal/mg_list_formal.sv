@@ -911,8 +911,9 @@ module mg_list_formal (
   // POP order at S4. The emitter compares a POP against its window with
   // le_em_order_s4, a cycle ahead of the result, so a POP that succeeds must
   // report at S5 the node and generation that the copy held in the cycle
-  // before. The covers show such a POP whose node word was forwarded while
-  // the copy loaded at S3, and one whose word was forwarded after it.
+  // before. The covers show a successful POP, a second one of the same
+  // checkout, and such a POP whose node word was forwarded while the copy
+  // loaded at S3 or after it.
   logic [GEN_W+NODE_AW-1:0] em_order_s5;
   logic info_hit_s4;
   logic info_hit_s5;
@@ -930,12 +931,26 @@ module mg_list_formal (
   wire pop_ok = le_res_valid && le_res_src == SRC_EM && le_res_code == LOP_POP &&
     le_res_status == RES_OK;
 
+  // A second successful POP of one checkout, which chains from the first
+  logic popped_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) popped_before <= 1'b0;
+    else if (le_res_valid && le_res_src == SRC_EM && le_res_code == LOP_CHECKOUT)
+      popped_before <= 1'b0;
+    else if (pop_ok) popped_before <= 1'b1;
+  end
+
   a_pop_order_s4 :
   assert property (@(posedge clk) !(GROUP == GROUP_POP && quiet && pop_ok) ||
                    {le_res_gen, le_res_node} == em_order_s5);
 
   generate
     if (GROUP == GROUP_POP) begin : g_pop_covers
+      c_pop :
+      cover property (@(posedge clk) quiet && pop_ok);
+      c_pop_second :
+      cover property (@(posedge clk) quiet && pop_ok && popped_before);
       c_pop_forwarded_s3 :
       cover property (@(posedge clk) quiet && pop_ok && info_hit_s5);
       c_pop_forwarded_late :
