@@ -24,7 +24,7 @@ Bound checkers      internal contracts: handshakes, queue       ``dv/checkers``,
                     limits, pipeline ordering, ownership of     and unit build
                     lists and nodes, audit sequencing
 Formal              the same contracts at the formal size       ``dv/formal``, ``make formal``
-                    (NODE_AW=4, four-slot levels)
+                    (NODE_AW=4, four-slot levels), POP order
 Coverage            RTL line and branch coverage and the        ``dv/coverage``, ``make coverage``
                     cover points below
 Mutants             planted one-line bugs that a named test     ``dv/mutants``, ``make mutants``
@@ -73,7 +73,8 @@ mg_frontend_checker        mg_frontend         event stream, skid queue occupanc
                                                handshake, snapshot markers and error log
 mg_list_checker            mg_list_engine      grants, pair lock, placement bubble, results,
                                                writes, range check against the link history,
-                                               S2 decode flags and raw next pointer
+                                               S2 decode flags and raw next pointer, no LINK
+                                               or MOVE into the emitter's checked-out list
 mg_storage_checker         RAM, node store,    read-during-write, read words held between
                            slot table, FNS     reads, checkouts, find-next-set
 mg_tick_checker            mg_tick_engine      wheel position, frontiers, operation handshake
