@@ -124,9 +124,9 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Scrubber round with a CLOSE draining the walked list, SCRUB_INTERVAL 0 / 3 | the same bound | 13,634 / 13,599 cycles | `make test` (scrub_round_drain) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,572 and 2,165,708 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | missed: worst slack -5.8 ps at one endpoint of 132,002, the prefetch queue's late-gone flag, in the fourteenth run, on this RTL (ideal clocks before placement); the next endpoint has +52.5 ps, and the eleventh run, whose RTL differs only in the APB inputs of mg_regs, had +8.5 ps | `make synth` |
-| Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,406.2 ps and removal +178.4 ps on 6,687 of 6,687 reset pins (fourteenth run) | `make synth` |
-| Cells, flops and macros, full size, after buffering | none | 323,349 cells, 19,393 flops, 1,028 fakeregfile_128x64, 321,034 um2 (fourteenth run) | `make synth` |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +99.0 ps (the emitter's due-queue count), no violating endpoint of 132,074, and the prefetch queue's late-gone flag, the worst endpoint of earlier runs, outside the 100 worst (ideal clocks before placement, fifteenth run, on this RTL) | `make synth` |
+| Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,717 of 6,717 reset pins (fifteenth run) | `make synth` |
+| Cells, flops and macros, full size, after buffering | none | 317,076 cells, 19,435 flops, 1,028 fakeregfile_128x64, 320,603 um2 (fifteenth run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | five of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; mg_node_store misses after clock tree synthesis; mg_frontend and mg_emitter were not detail-routed (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of the released RTL (dcba487), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of the released RTL (dcba487), with behavioural models of the two flop cells in Verilator | `make netlist-test` |
@@ -237,22 +237,8 @@ item). Two whole-block BMC depths also fall short of the project's own rule
   takes its new value one edge early after reset release, where Icarus does
   not. The logic cells are the platform's and the macro models the
   project's, and `make netlist-reset` in Icarus uses every platform model.
-- `make synth` on this tree misses 600 MHz before placement by 5.8 ps at
-  one endpoint, the prefetch queue's late-gone flag in the emitter
-  (em_pf_late_gone), which waits on the POP result's status at S5 and on the
-  window's gone check. The same endpoint was the worst in the last runs, at
-  +36.6, +8.5 and -5.8 ps, while the RTL changed only elsewhere, so
-  synthesis moves it by tens of ps between runs. The emitter's comparators
-  have their own copy of the S5 node register (le_em_node_s5), so the
-  fan-out into them is off the path, which still starts at S5 and runs
-  through the window's compare. A second attempt registered the two terms of
-  the flag apart and combined them behind the flops. It made the flag's
-  gone term the worst endpoint at -69.2 ps, because that term is the late
-  one and its register gained an enable, so it was reverted. The fix left is
-  to take the gone compare off S5, for example from a registered copy of the
-  window's match vector, which changes when a gone copy is marked.
 - Reset release is timed only before placement. `make synth` checks
-  recovery and removal from the reset synchronizer to all 6,692 reset pins
+  recovery and removal from the reset synchronizer to all 6,717 reset pins
   after pre-placement buffering with ideal clocks (+1,425.5 and +154.6 ps),
   and a unit layout has its reset as a port with a false path, so no run
   times the reset tree of the whole block after clock tree synthesis.
