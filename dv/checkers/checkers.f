@@ -12,3 +12,4 @@ dv/checkers/mg_queue_order_checker.sv
 dv/checkers/mg_window_order_checker.sv
 dv/checkers/mg_list_integrity_checker.sv
 dv/checkers/mg_expiry_checker.sv
+dv/checkers/mg_placement_checker.sv

@@ -591,44 +591,6 @@ module mg_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     le_res_valid && le_res_code == LOP_POP |-> le_res_list == list_p5 && le_res_node == node_p5);
 
-  // Drained list closed to placement
-  // The emitter holds its list from the CHECKOUT issue to the CHECKIN issue.
-  // A failed CHECKOUT holds nothing. The fault raises au_hold in the same
-  // cycle as the emitter's defer, which drops the drain without a CHECKIN,
-  // so the hold ends it here too.
-  wire emitter_checkout = le_iss_valid && le_iss_src == SRC_EM && le_iss_code == LOP_CHECKOUT;
-  wire emitter_checkin = le_iss_valid && le_iss_src == SRC_EM && le_iss_code == LOP_CHECKIN;
-  wire emitter_refused = le_res_valid && le_res_src == SRC_EM && le_res_code == LOP_CHECKOUT &&
-    le_res_status != RES_OK;
-  logic emitter_held;
-  logic [LIST_W-1:0] emitter_list;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      emitter_held <= 1'b0;
-      emitter_list <= '0;
-    end else begin
-      if (emitter_checkout) begin
-        emitter_held <= 1'b1;
-        emitter_list <= le_iss_list;
-      end
-      if (emitter_checkin || emitter_refused || au_hold) emitter_held <= 1'b0;
-    end
-  end
-  wire past2_valid = (cycles >= 2);
-
-  a_no_link_into_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    emitter_held && le_iss_valid && le_iss_code == LOP_LINK |-> le_iss_list != emitter_list);
-  // A MOVE finds its destination at S2, so it is held against the drained
-  // list of its issue cycle.
-  a_no_move_into_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    past2_valid && stage_valid[2] && code_p2 == LOP_MOVE && $past(
-      emitter_held, 2
-  ) |-> entry_list_p2 != $past(
-      emitter_list, 2
-  ));
-
 endmodule
 
 bind mg_list_engine mg_list_checker #(
