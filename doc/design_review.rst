@@ -447,9 +447,9 @@ through the design. Each is listed with the change that answers it.
        emitter holds checked out (Replies in the design), so the block cannot
        issue this sequence. The rule is asserted in every top-level test and
        assumed by the list proof of the POP order.
-     - ``a_no_link_into_drained`` and ``a_no_move_into_drained`` in the list
-       checker and ``pop_order_from_s4`` in the emitter checker, in every
-       top-level test, ``list:pop_order``
+     - ``a_no_link_into_drained`` and ``a_no_move_into_drained`` in the
+       placement checker and ``pop_order_from_s4`` in the emitter checker, in
+       every top-level test, ``list:pop_order``
    * - 42
      - No proof tied the new gone hit to the compare it stands for, and in a
        scratch fault that tied it low only one of 18 race and reuse tests

@@ -73,8 +73,9 @@ mg_frontend_checker        mg_frontend         event stream, skid queue occupanc
                                                handshake, snapshot markers and error log
 mg_list_checker            mg_list_engine      grants, pair lock, placement bubble, results,
                                                writes, range check against the link history,
-                                               S2 decode flags and raw next pointer, no LINK
-                                               or MOVE into the emitter's checked-out list
+                                               S2 decode flags and raw next pointer
+mg_placement_checker       mg_sweeper          no LINK or MOVE into the list the emitter holds
+                                               checked out
 mg_storage_checker         RAM, node store,    read-during-write, read words held between
                            slot table, FNS     reads, checkouts, find-next-set
 mg_tick_checker            mg_tick_engine      wheel position, frontiers, operation handshake
