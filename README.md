@@ -128,8 +128,8 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,717 of 6,717 reset pins (fifteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 317,076 cells, 19,435 flops, 1,028 fakeregfile_128x64, 320,603 um2 (fifteenth run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | five of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; mg_node_store misses after clock tree synthesis; mg_frontend and mg_emitter were not detail-routed (table below) | `make pnr` |
-| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of the released RTL (dcba487), every control output known 1,524 cycles after release | `make netlist-reset` |
-| Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the netlist of the released RTL (dcba487), with behavioural models of the two flop cells in Verilator | `make netlist-test` |
+| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree dd35637, 126,665 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
+| Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,540 of 2,542) and 99.3 % of branches (1,487 of 1,498) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and the 26 tests `make coverage-pick` chose from 150, on the tree before the decode move and the S4 gone compare | `make coverage` |
@@ -141,28 +141,35 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 Each unit is laid out alone by `make pnr PNR_UNIT=<unit>` from `syn/config.mk`
 and `syn/constraints.sdc`, at full size except where the Size column says
 otherwise. Paths between units are timed only by the whole-block `make synth`.
-Each row names the commit its run recorded, and every one of those trees
-holds the released RTL of its unit, except the emitter run noted in its row.
-The front end's and the list engine's trees differ from the release in
-whitespace only, in three files that Verible formatted later.
-The runs shared the machine with up to five other layouts, and several were
-stopped to keep it from running out of memory. The tick engine and the
-session were finished from the global routes that their stopped runs of the
-same trees had saved. Slack is in ps. Cells are the count of
-`make pnr-report` for a routed unit, and otherwise the flow's count of
-standard cells, tap cells included.
+The SDC column gives the blob of `syn/constraints.sdc` in the run's tree.
+43c1639 gives every unit port 30 % of the period as external delay. 5cc78d1
+and c5365ba give 10 % to a unit port that meets a flop of the next unit
+straight and 30 % to every other port, and differ only in the emitter's new
+S4 input, which c5365ba lists. A unit that passed under 43c1639 kept its run,
+because that budget is the stricter one. Every row's tree holds the released
+RTL of its unit, apart from comment lines in `rtl/include/mg_func.vh` and a
+blank line in `mg_regs.v` that came later. Slack is in ps.
 
-| Unit | Size | Tree | Cells | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result |
-|---|---|---|---|---|---|---|---|---|
-| mg_audit | full | 379598d | 2,135 | 2,238 of 2,238 | 0 | +128.4 / +591.4 | +82.9 / +38.0 | pass |
-| mg_slot_table | full | 128e693 | 9,229 | 9,554 of 9,554 | 0 | +24.0 / +465.1 | +73.9 / +1.7 | pass |
-| mg_regs | full | f0db430 | 10,826 | 11,042 of 11,042 | 0 | +515.6 / +829.8 | +79.6 / +33.0 | pass |
-| mg_list_engine | full | 54d9f65 | 11,250 | 11,699 of 11,699 | 0 | -215.9 / +248.0 | +57.8 / +25.1 | fail on WC setup: 2,114 endpoints, all on paths from an input port to an output port through the issue mux (te_op_chk_hi to le_iss_code), while the worst path between registers has +302.9 |
-| mg_emitter | full | 54d9f65 | 36,961 after CTS | - | - | +0.1 after CTS | - | stopped in routing twice, for memory and for an RTL change that was then reverted; a run of that change (8d164d7) had -72.9 after CTS and -43.6 after global routing, and waited for memory behind three other routers until there was no time left to route it |
-| mg_node_store | NODE_AW=10 | 128e693 | 9,088 after CTS | - | - | -124.6 after CTS (macro read through the SECDED decode to the ns_dbe port) | - | stopped in routing after its first pass (1,072 violations) for memory; an earlier attempt failed placement of two clock buffers at 40 % utilization |
-| mg_tick_engine | full | 128e693 | 17,338 | 17,461 of 17,461 | 0 | +381.4 / +806.0 | +73.2 / +31.6 | pass |
-| mg_session | full | 128e693 | 14,074 | 14,055 of 14,055 | 0 | +181.4 / +840.1 | +99.7 / +46.3 | pass |
-| mg_frontend | SESS_BITS=2, DATE_BITS=4 | 54d9f65 | 41,366 after global routing | - | - | +164.8 after global routing (+235.3 after CTS) | - | detailed routing stopped in its first pass, for memory and then for time; the first attempt was stopped before CTS |
+| Unit | Size | Tree | SDC | Cells | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| mg_audit | full | 6fe91e9 | 43c1639 | 2,135 | 2,238 of 2,238 | 0 | +128.4 / +591.4 | +82.9 / +38.0 | pass |
+| mg_slot_table | full | 128e693 | 43c1639 | 9,229 | 9,554 of 9,554 | 0 | +24.0 / +465.1 | +73.9 / +1.7 | pass |
+| mg_regs | full | f0db430 | 43c1639 | 10,826 | 11,042 of 11,042 | 0 | +515.6 / +829.8 | +79.6 / +33.0 | pass |
+| mg_tick_engine | full | 128e693 | 43c1639 | 17,338 | 17,461 of 17,461 | 0 | +381.4 / +806.0 | +73.2 / +31.6 | pass |
+| mg_session | full | 128e693 | 43c1639 | 14,074 | 14,055 of 14,055 | 0 | +181.4 / +840.1 | +99.7 / +46.3 | pass |
+| mg_frontend | SESS_BITS=2, DATE_BITS=4 | 6fe91e9 | 43c1639 | 39,618 | 40,292 of 40,292 | 0 | +166.5 / +630.9 | +70.7 / +32.2 | pass |
+| mg_node_store | NODE_AW=10 | 06b7106 | 5cc78d1 | 3,869 | 4,646 of 4,646 | 0 | +292.6 / +635.7 | +66.6 / +8.5 | pass |
+| mg_list_engine | full | 8d56b9c | c5365ba | LIST_CELLS | LIST_NETS | LIST_DRC | LIST_SETUP | LIST_HOLD | LIST_RESULT |
+| mg_emitter | full | 86fa3bc | c5365ba | EM_CELLS | - | - | EM_SETUP | - | EM_RESULT |
+
+The slot table, regs, tick engine and session rows are layouts made before
+the SDC changed, with the figures that `make pnr-report` gave then and the
+SDC read from their trees. Their layout folders are not on this machine, so
+the new report script has not read them. The other rows are layouts of this
+tree's work, read by the new `make pnr-report`. The audit was laid out again
+on unchanged RTL and gave the figures of its earlier run. The front end took
+2 h 23 min with a peak of 13.2 GB, and the node store 52 min with a peak of
+7.1 GB, each beside one other layout.
 
 ## Known issues
 
