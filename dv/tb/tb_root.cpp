@@ -37,9 +37,10 @@ void check_address(Ram ram, unsigned addr) {
   if (addr >= depth) throw Fail(format("%s word %u is past the %zu words of the model's RAM", ram_name(ram), addr, depth));
 }
 
-// SECDED as doc/design.rst gives it: data at the bottom, Hamming bits above,
-// overall parity on top. Data bit i sits at the i-th position that is not a
-// power of two, and check bit j covers the positions with bit j set.
+// SECDED as the design document gives it (Lists and nodes): data at the
+// bottom, Hamming bits above, overall parity on top. Data bit i sits at the
+// i-th position that is not a power of two, and check bit j covers the
+// positions with bit j set.
 uint64_t secded_encode(Ram ram, uint64_t data) {
   unsigned width = layout().data_width(ram);
   unsigned hamming = layout().code_width(ram) - width - 1;
@@ -163,7 +164,7 @@ bool is_codeword(Ram ram, uint64_t word) {
 uint64_t clean_data(Env& env, Ram ram, unsigned addr) {
   uint64_t word = ram_read(env, ram, addr);
   if (!is_codeword(ram, word))
-    throw Fail(format("%s word %u = 0x%" PRIx64 " is not a codeword of the SECDED code of doc/design.rst",
+    throw Fail(format("%s word %u = 0x%" PRIx64 " is not a codeword of the SECDED code of the design document",
                       ram_name(ram), addr, word));
   return word & mask(layout().data_width(ram));
 }
