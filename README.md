@@ -216,6 +216,21 @@ item). Two whole-block BMC depths also fall short of the project's own rule
   `a_next_link` and `a_prev_link` were undecided after 400 to 900 s each,
   and a 30-minute `abc pdr` run on the list group proved only the node state
   property.
+- The emitter's gone check of a POP compares the order that S4 held, which
+  equals the order S5 returns because placement never files a LINK or MOVE
+  into the list the emitter holds checked out (design, Replies).
+  `mg_placement_checker` asserts that rule, and `mg_emitter_checker` the S4
+  order itself, in every top-level test, and `list:pop_order` proves the S4
+  order to depth 20 with the rule as an assumption. No proof shows the rule
+  for the block's placement, and without the assumption the list proof finds
+  a POP whose node is linked again one stage ahead of it (formal proofs
+  notes, POP order at S4).
+- `list:pop_cover` fails and is left out of `make formal`. Two of its covers,
+  a successful POP whose info word is forwarded while its S4 copy loads, are
+  not reached at depth 20 under the placement assumption, and they are
+  expected never to be reached, which has not been shown. Its covers of a
+  successful POP and of a second POP of one checkout are reached at steps 14
+  and 16.
 - CNT_ERRLOG_LOST follows the free-order rule of the interface
   specification (Error log). An ERRLOG_POP that frees a slot inside the check
   window of an entry that meets a full log (t+15 to t+72 after the event's
