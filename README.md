@@ -111,7 +111,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Event rate without backpressure, 0, 25, 50 and 100 % amends, scrubber off | one event every 2 cycles | 2.0000 cycles per event at every mix, from the cycle that takes the first beat of the first event of each phase to the cycle that takes the last beat of its last event, less the cycles in which the book offered nothing (none here); the test fails above 2.00 and on any cycle with `s_evt_tvalid` high and `s_evt_tready` low, of which there were none | `make test` (perf_event_rate) |
-| Event rate without backpressure through scrubs, the same mixes with SCRUB_EN set at SCRUB_INTERVAL 0 | one event every 2 cycles | 2.0000 cycles per event at every mix and both seeds over the same window and with the same limit, no cycle with `s_evt_tready` low, 13.8 scrub rounds in the run | `make test` (perf_event_rate_scrub) |
+| Event rate without backpressure through scrubs, the same mixes with SCRUB_EN set at SCRUB_INTERVAL 0 | one event every 2 cycles | 2.0000 cycles per event at every mix and both seeds over the same window and with the same limit, no cycle with `s_evt_tready` low, 13.8 and 13.1 scrub rounds in the two runs | `make test` (perf_event_rate_scrub) |
 | Background progress in 24,000 cycles at full event rate, 0 / 25 / 50 / 100 % amends | none | 2,370 / 1,511 / 1,158 / 1 requests, 240 / 240 / 240 / 6 ticks | `make test` (perf_event_rate) |
 | First request after a tick edge, idle and under full-rate traffic | at most 40 cycles | 28 and 28 cycles | `make test` (perf_first_request) |
 | First request at the start of a level 0 page, a level 1 period and a level 2 period, time at the real rate, idle and under full-rate traffic | at most 40 cycles | 28 to 29 cycles | `make test` (perf_first_request_pages) |
@@ -123,7 +123,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Scrubber round with a cascade checking out the walked list, SCRUB_INTERVAL 3 / 64 | the same bound | 49,373 / 191,054 cycles | `make test` (scrub_round_cascade) |
 | Scrubber round with a CLOSE draining the walked list, SCRUB_INTERVAL 0 / 3 | the same bound | 13,634 / 13,599 cycles | `make test` (scrub_round_drain) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
-| Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,572 and 2,165,708 cycles | `make test` (horizon_empty, horizon_sparse) |
+| Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,574 and 2,165,749 cycles | `make test` (horizon_empty, horizon_sparse) |
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +99.0 ps (the emitter's due-queue count), no violating endpoint of 132,074, and the prefetch queue's late-gone flag, the worst endpoint of earlier runs, outside the 100 worst (ideal clocks before placement, fifteenth run, on this RTL) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,717 of 6,717 reset pins (fifteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 317,076 cells, 19,435 flops, 1,028 fakeregfile_128x64, 320,603 um2 (fifteenth run) | `make synth` |
@@ -159,7 +159,7 @@ blank line in `mg_regs.v` that came later. Slack is in ps.
 | mg_session | full | 128e693 | 43c1639 | 14,074 | 14,055 of 14,055 | 0 | +181.4 / +840.1 | +99.7 / +46.3 | pass |
 | mg_frontend | SESS_BITS=2, DATE_BITS=4 | 6fe91e9 | 43c1639 | 39,618 | 40,292 of 40,292 | 0 | +166.5 / +630.9 | +70.7 / +32.2 | pass |
 | mg_node_store | NODE_AW=10 | 06b7106 | 5cc78d1 | 3,869 | 4,646 of 4,646 | 0 | +292.6 / +635.7 | +66.6 / +8.5 | pass |
-| mg_list_engine | full | 8d56b9c | c5365ba | LIST_CELLS | LIST_NETS | LIST_DRC | LIST_SETUP | LIST_HOLD | LIST_RESULT |
+| mg_list_engine | full | 8d56b9c | c5365ba | 11,282 | 11,735 of 11,735 | 0 | -137.6 / +347.0 | +25.3 / +24.3 | fail on WC setup: 73 endpoints, all output ports of the S5 result bus (le_res_head, le_res_count, le_res_key, le_res_gen, le_res_class, le_res_status, le_due_push) |
 | mg_emitter | full | 86fa3bc | c5365ba | EM_CELLS | - | - | EM_SETUP | - | EM_RESULT |
 
 The slot table, regs, tick engine and session rows are layouts made before
@@ -173,29 +173,38 @@ on unchanged RTL and gave the figures of its earlier run. The front end took
 
 ## Known issues
 
-Each item is a line and its reason. Release 1.0 is not claimed, because
-four of the nine unit layouts do not pass and `make synth` misses 600 MHz,
-which the requirements ask of a release (the first item and the synthesis
-item). Two whole-block BMC depths also fall short of the project's own rule
-(the second item).
+Each item is a line and its reason. Release 1.0 is not claimed, because two
+of the nine unit layouts, mg_list_engine and mg_emitter, do not pass, and the
+requirements ask every layout of a release to pass (the first item). Every
+other condition of a release holds on this tree: every feature is in the RTL
+and tested at the top level, no data corruption or hang is known, `make synth`
+has no negative slack and the netlist checks pass. The BMC depths short of the
+project's own rule and the list induction that did not close (the second and
+third items) are listed and do not hold the release back.
 
-- The unit-by-unit layout (`make pnr`) passes for five of nine units
-  (mg_audit, mg_slot_table, mg_regs, mg_tick_engine and mg_session, table
-  under Measured results). mg_list_engine is routed without DRC but fails
-  setup by 215.9 ps at WC on paths that run from an input port through the
-  issue mux to an output port. The one SDC puts 30 % of the period of
-  external delay on each end, which leaves such a path 40 % of the period,
-  while in the block these are paths between units, which the whole-block
-  `make synth` times. That was its second attempt. The node store failed
-  three attempts, the last at -124.6 ps after clock tree synthesis on a macro
-  read through the SECDED decode to an output port. The front end and the
-  emitter, about 40,000 and 37,000 cells, each need 7 to 9 GB to route, which
-  this 24 GB machine could give only one of them beside the other units, and
-  neither finished detailed routing in two attempts. Their best figures are
-  +164.8 ps after global routing for the front end and +0.1 ps after clock
-  tree synthesis for the emitter. The front end is laid out at SESS_BITS=2
-  and DATE_BITS=4, the least reduction that takes it under 40,000 cells
-  (42,531 at full size), only 119 cells under that limit.
+- Seven of nine unit layouts pass (`make pnr`, table under Measured results).
+  mg_list_engine is routed with every net and no DRC and meets hold at both
+  corners, but misses WC setup by 137.6 ps at 73 endpoints, all of them
+  output ports of the S5 result bus (le_res_head, le_res_count, le_res_key,
+  le_res_gen, le_res_class, le_res_status, le_due_push). Their paths run from
+  the S6 write record through the S5 forwarding and execute logic to the
+  port, whose 30 % output delay counts from an ideal clock edge while the
+  launching flop's clock arrives about 168 ps late after clock tree
+  synthesis. In the block the receiving flops sit behind the same kind of
+  tree, and `make synth` times the whole paths with at least +99.0 ps before
+  placement. This was its third attempt, after -215.9 ps on port-to-port
+  paths under the uniform 30 % budget. The emitter's third attempt, its first
+  on this RTL, was started when the front end had finished, because the two
+  are never laid out side by side for memory, and EMITTER_STATE. Its worst
+  path is of the same kind, from the reply register em_rsp_data through the
+  reply match to the output port em_q_live. Its earlier attempts, on older
+  RTL, stopped in routing at +0.1 ps after clock tree synthesis. The fix left
+  for both is to budget the clock insertion delay at the unit ports, for
+  example by a virtual clock with that latency for the unit's port delays,
+  or to register the result bus and em_q_live at a cycle of latency for every
+  unit that reads them. The front end passes at SESS_BITS=2 and DATE_BITS=4,
+  the least reduction that takes it under 40,000 cells (42,531 at full
+  size), with 39,618 cells.
 - The whole-block formal proofs start from three simulated states (orders
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
