@@ -127,10 +127,10 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +99.0 ps (the emitter's due-queue count), no violating endpoint of 132,074, and the prefetch queue's late-gone flag, the worst endpoint of earlier runs, outside the 100 worst (ideal clocks before placement, fifteenth run, on this RTL) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,717 of 6,717 reset pins (fifteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 317,076 cells, 19,435 flops, 1,028 fakeregfile_128x64, 320,603 um2 (fifteenth run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | five of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session); mg_list_engine is routed without DRC and misses WC setup by 215.9 ps on port-to-port paths; mg_node_store misses after clock tree synthesis; mg_frontend and mg_emitter were not detail-routed (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | seven of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session, mg_frontend, mg_node_store); mg_list_engine is routed without DRC and misses WC setup by 137.6 ps at output ports of its S5 result bus; EMITTER_ROW (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree dd35637, 126,665 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
-| Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11; the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep); SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
+| Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`, 12 s in the CI run on two cores); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,540 of 2,542) and 99.3 % of branches (1,487 of 1,498) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and the 26 tests `make coverage-pick` chose from 150, on the tree before the decode move and the S4 gone compare | `make coverage` |
 | Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 4 proved equivalent (three reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), none waived, in 447 s at MUTANT_JOBS=2 with a warm ccache beside other jobs, on the tree with the decode move and before the S4 gone compare | `make mutants` |
@@ -282,9 +282,8 @@ third items) are listed and do not hold the release back.
 - The protocol models leave out ticks and request order, and the list
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (the protocol models notes say what each leaves
-  out). The
-  request-protocol model takes its two tags as a symmetric set, which is
-  exact only with two tags.
+  out). The request-protocol model takes its two tags as a symmetric set,
+  which is exact only with two tags.
 - The reference model cannot tell from the ports whether a refiled order was
   taken off its list before the accept's removal reached it. It demands the
   second request only when the order's tick was reached, nothing was due
