@@ -127,7 +127,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +99.0 ps (the emitter's due-queue count), no violating endpoint of 132,074, and the prefetch queue's late-gone flag, the worst endpoint of earlier runs, outside the 100 worst (ideal clocks before placement, fifteenth run, on this RTL) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,717 of 6,717 reset pins (fifteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 317,076 cells, 19,435 flops, 1,028 fakeregfile_128x64, 320,603 um2 (fifteenth run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | seven of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session, mg_frontend, mg_node_store); mg_list_engine is routed without DRC and misses WC setup by 137.6 ps at output ports of its S5 result bus; EMITTER_ROW (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | seven of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session, mg_frontend, mg_node_store); mg_list_engine is routed without DRC and misses WC setup by 137.6 ps at output ports of its S5 result bus; mg_emitter was in detailed routing at -25.9 ps after global routing (table below) | `make pnr` |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree dd35637, 126,665 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`, 12 s in the CI run on two cores); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
@@ -160,7 +160,7 @@ blank line in `mg_regs.v` that came later. Slack is in ps.
 | mg_frontend | SESS_BITS=2, DATE_BITS=4 | 6fe91e9 | 43c1639 | 39,618 | 40,292 of 40,292 | 0 | +166.5 / +630.9 | +70.7 / +32.2 | pass |
 | mg_node_store | NODE_AW=10 | 06b7106 | 5cc78d1 | 3,869 | 4,646 of 4,646 | 0 | +292.6 / +635.7 | +66.6 / +8.5 | pass |
 | mg_list_engine | full | 8d56b9c | c5365ba | 11,282 | 11,735 of 11,735 | 0 | -137.6 / +347.0 | +25.3 / +24.3 | fail on WC setup: 73 endpoints, all output ports of the S5 result bus (le_res_head, le_res_count, le_res_key, le_res_gen, le_res_class, le_res_status, le_due_push) |
-| mg_emitter | full | 86fa3bc | c5365ba | EM_CELLS | - | - | EM_SETUP | - | EM_RESULT |
+| mg_emitter | full | 86fa3bc | c5365ba | 37,179 after global routing | - | - | -25.9 after global routing (-70.6 after CTS) | +30.6 after global routing | in detailed routing when this table was written; the worst path runs from the reply register em_rsp_data to the output port em_q_live |
 
 The slot table, regs, tick engine and session rows are layouts made before
 the SDC changed, with the figures that `make pnr-report` gave then and the
@@ -195,8 +195,10 @@ third items) are listed and do not hold the release back.
   placement. This was its third attempt, after -215.9 ps on port-to-port
   paths under the uniform 30 % budget. The emitter's third attempt, its first
   on this RTL, was started when the front end had finished, because the two
-  are never laid out side by side for memory, and EMITTER_STATE. Its worst
-  path is of the same kind, from the reply register em_rsp_data through the
+  are never laid out side by side for memory. It was in detailed routing
+  when this README was written, at -25.9 ps WC setup after global routing
+  and -70.6 ps after clock tree synthesis (flow metrics, standard cells
+  counted with taps). Its worst path is of the same kind, from the reply register em_rsp_data through the
   reply match to the output port em_q_live. Its earlier attempts, on older
   RTL, stopped in routing at +0.1 ps after clock tree synthesis. The fix left
   for both is to budget the clock insertion delay at the unit ports, for
