@@ -165,9 +165,10 @@ blank line in `mg_regs.v` that came later. Slack is in ps.
 The slot table, regs, tick engine and session rows are layouts made before
 the SDC changed, with the figures that `make pnr-report` gave then and the
 SDC read from their trees. Their layout folders are not on this machine, so
-the new report script has not read them. The other rows are layouts of this
-tree's work, read by the new `make pnr-report`. The audit was laid out again
-on unchanged RTL and gave the figures of its earlier run. The front end took
+the new report script has not read them. The audit, front end, node store
+and list engine rows were read by the new `make pnr-report`, and the emitter
+row gives the flow's own metrics of its unfinished run. The audit was laid
+out again on unchanged RTL and gave the figures of its earlier run. The front end took
 2 h 23 min with a peak of 13.2 GB, and the node store 52 min with a peak of
 7.1 GB, each beside one other layout.
 
