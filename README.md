@@ -132,9 +132,9 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`, 12 s in the CI run on two cores); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
-| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,540 of 2,542) and 99.3 % of branches (1,487 of 1,498) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and the 26 tests `make coverage-pick` chose from 150, on the tree before the decode move and the S4 gone compare | `make coverage` |
-| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 4 proved equivalent (three reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), none waived, in 447 s at MUTANT_JOBS=2 with a warm ccache beside other jobs, on the tree with the decode move and before the S4 gone compare | `make mutants` |
-| CI, all six targets | about half an hour | 1,296 s for all six on a clean clone of this tree with an empty HOME on this 8-core machine, 307 top-level runs passed and none listed as known issues, formal 21 of 21; the run used 8,983 s of processor time, so about 75 minutes on a 2-core machine | `bash .ci/run` |
+| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,546 of 2,548) and 99.3 % of branches (1,489 of 1,500) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and the 26 tests `make coverage-pick` chose from 150 on an earlier tree | `make coverage` |
+| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 4 proved equivalent (three reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), none waived, in 1,289 s beside the coverage run on two cores | `make mutants` |
+| CI, all six targets | about half an hour | 3,955 s (66 minutes) for all six on a clean clone with an empty HOME, on two cores of this machine (taskset, with layouts on the other six), 307 top-level runs passed and none listed as known issues, formal 22 of 22; the run used 7,827 s of processor time. Its tree (1dc8f5a) differs from this one only in the README and in a comment and a message of `dv/tb/tb_root.cpp` | `bash .ci/run` |
 
 ### Layout by unit
 
@@ -178,8 +178,8 @@ Each item is a line and its reason. Release 1.0 is not claimed, because two
 of the nine unit layouts, mg_list_engine and mg_emitter, do not pass, and the
 requirements ask every layout of a release to pass (the first item). Every
 other condition of a release holds on this tree: every feature is in the RTL
-and tested at the top level, no data corruption or hang is known, `make synth`
-has no negative slack and the netlist checks pass. The BMC depths short of the
+and tested at the top level, no data corruption or hang is known, `.ci/run`
+passes, `make synth` has no negative slack and the netlist checks pass. The BMC depths short of the
 project's own rule and the list induction that did not close (the second and
 third items) are listed and do not hold the release back.
 
@@ -257,13 +257,14 @@ third items) are listed and do not hold the release back.
   threshold. The tests cannot see F and H at the ports, so they hold each
   round to the bound with both at their largest, which is loose (about
   18.7 million cycles against a measured 165,656 in scrub_guarded).
-- CI on a 2-core machine is an estimate. The last local run of all six
-  targets took 22 minutes on eight cores, and its 8,983 s of processor time
-  would take about 75 minutes on two (the run before it, of the same RTL,
-  used 7,606 s), where `.ci/run` runs the proofs first on every core so that
-  their wall-clock time-outs do not fire. No run on two cores was made. The
-  whole-block and list BMCs (sweeper:ticks 554 s and list:chain 465 s in
-  that run) are the longest single steps.
+- CI was run on two cores only by restricting `.ci/run` to two cores of this
+  8-core machine with taskset, while layouts ran on the other six. It took
+  66 minutes of the 120 allowed, of which the lint, test and elaboration
+  phase took about 32, the proofs 12 and coverage beside the mutants 22. A
+  2-core machine with slower cores or memory would take longer, in
+  proportion to its speed. On four cores or fewer `.ci/run` runs the proofs
+  alone on every core so that their wall-clock time-outs do not fire, and
+  raises the wall-clock mutant time-out by 8 / cores, to 3,600 s on two.
 - `make netlist-test` builds the testbench on the netlist with behavioural
   models of its two flop cells (DFFHQx4 and DFFASRHQNx1, in
   `dv/netlist/flops.v`), because Verilator 5.052 gets the platform's
