@@ -13,8 +13,18 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # paths. A layout unit gets the same budget at its own ports unless they are
 # listed below.
 set io_delay [expr {$clk_period * $clk_io_pct}]
-set_input_delay $io_delay -clock clk [all_inputs -no_clocks]
-set_output_delay $io_delay -clock clk [all_outputs]
+set_input_delay -max $io_delay -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_delay -clock clk [all_outputs]
+
+# Hold at the ports
+# The driving flop of an input launches no earlier than the clock edge, so the
+# earliest arrival is 0, and its clock-to-Q (at least 33 ps at BC) is not
+# counted. The capturing flop of an output needs its hold time, at most 6 ps in
+# the platform's BC flop tables, which we round up to 10 ps.
+set io_min_in 0
+set io_min_out -10
+set_input_delay -min $io_min_in -clock clk [all_inputs -no_clocks]
+set_output_delay -min $io_min_out -clock clk [all_outputs]
 
 # In the block, rst_n only clears the two flops of mg_reset_sync, which release
 # the internal reset two edges later, so it has no timing to meet. In a unit,
@@ -104,9 +114,9 @@ set unit_name [regsub {^mg_} [current_design] {}]
 if {[info exists flop_inputs($unit_name)]} {
   set flop_delay [expr {$clk_period * $clk_flop_pct}]
   if {[llength $flop_inputs($unit_name)] > 0} {
-    set_input_delay $flop_delay -clock clk [get_ports $flop_inputs($unit_name)]
+    set_input_delay -max $flop_delay -clock clk [get_ports $flop_inputs($unit_name)]
   }
   if {[llength $flop_outputs($unit_name)] > 0} {
-    set_output_delay $flop_delay -clock clk [get_ports $flop_outputs($unit_name)]
+    set_output_delay -max $flop_delay -clock clk [get_ports $flop_outputs($unit_name)]
   }
 }
