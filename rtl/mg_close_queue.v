@@ -1,9 +1,10 @@
 // Close queue of the tick engine.
-// We keep every issued CLOSE in stream order with its bucket's list, its close
-// tick and a late flag. The head decides what the tick engine may do: no TICK
-// while the head is due, no TICK target past the head's close tick, and a PUSH
-// of the head list once it is due. Close ticks are kept to WHEEL_BITS + 1 bits,
-// which is exact because every waiting close tick lies within H of cur.
+// We keep every issued CLOSE with its bucket's list and its close tick, sorted
+// by close tick with ties in stream order, so the head is always the next
+// close to become due. A late CLOSE takes cur as its tick, which puts it behind
+// every close already due and ahead of every close still waiting. The head
+// decides what the tick engine may do: no TICK while the head is due, no TICK
+// target past its close tick, and a PUSH of its list once it is due.
 module mg_close_queue (
     clk,
     rst_n,
@@ -39,19 +40,15 @@ module mg_close_queue (
   `include "mg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // A list waits here only while it is bound to a closed bucket or unbound
+  // A list stays here only while it is bound to a closed bucket or unbound
   // after a ROLL, and the ring always holds DATES lists, so the pool bounds
-  // the number of waiting closes.
+  // the number of entries.
   localparam CLOSE_MAX = POOL_SIZE - DATES;
-  localparam CLOSE_AW = mg_clog2(CLOSE_MAX > SESSIONS + 1 ? CLOSE_MAX : SESSIONS + 1);
-  localparam CLOSE_DEPTH = 1 << CLOSE_AW;
   localparam CLOSE_T_W = WHEEL_BITS + 1;
-  localparam CLOSE_E_W = 1 + CLOSE_T_W + LIST_W;
-  localparam [CLOSE_AW:0] CLOSE_LATE_COUNT = SESSIONS;
-  localparam [CLOSE_AW:0] COUNT_ONE = 1;
-  localparam [CLOSE_AW-1:0] PTR_ONE = 1;
+  localparam CLOSE_E_W = CLOSE_T_W + LIST_W;
+  localparam CLOSES_W = CLOSE_MAX * CLOSE_E_W;
 
-  // Cycles after an enqueue or a pop until the head flags are current
+  // Cycles after a take or a pop until the head flags are current
   localparam SETTLE_W = 2;
   localparam [SETTLE_W-1:0] HEAD_SETTLE = 2'd3;
 
@@ -109,51 +106,101 @@ module mg_close_queue (
     end
   end
 
+  // Queue, entry 0 at the head
+  reg [CLOSES_W-1:0] te_entries;
+  reg [CLOSE_MAX-1:0] te_valid;
+
   // New entry
   // A CLOSE issues in a cycle without a TICK grant and the front end is never
   // granted right after it, so cur and the bucket binding still hold the
-  // values the CLOSE was placed against.
+  // values the CLOSE was placed against, and no other take is in flight.
   wire te_take = te_iss_valid_q & (te_iss_src_q == SRC_FE) & (te_iss_code_q == LOP_CLOSE);
   wire te_take_late = (te_iss_class_q != CLASS_TIME);
   wire te_take_wrap = (te_iss_key_q <= te_cur[WHEEL_BITS-1:0]);
   wire [CLOSE_T_W-1:0] te_take_tick = {te_cur[WHEEL_BITS] ^ te_take_wrap, te_iss_key_q};
   wire [LIST_W-1:0] te_take_list = ss_bucket_list[te_iss_bucket_q*LIST_W+:LIST_W];
 
-  // Queue
-  reg [CLOSE_E_W-1:0] te_entries[0:CLOSE_DEPTH-1];
-  reg [CLOSE_AW-1:0] te_head;
-  reg [CLOSE_AW-1:0] te_tail;
-  reg [CLOSE_AW:0] te_count;
+  // Entries that the new one goes ahead of. Every entry's tick lies in
+  // [cur, cur + H), and so does the tick of a waiting CLOSE, so the sign of
+  // their difference in WHEEL_BITS + 1 bits orders them and an equal tick
+  // keeps stream order. A late CLOSE takes cur as its tick and goes ahead of
+  // every entry that is not at cur. Both compares run side by side to keep
+  // the late select off the carry chain.
+  wire [CLOSE_MAX-1:0] te_ahead;
+
+  genvar index;
+  generate
+    for (index = 0; index < CLOSE_MAX; index = index + 1) begin : g_ahead
+      wire [CLOSE_T_W-1:0] te_tick = te_entries[index*CLOSE_E_W+LIST_W+:CLOSE_T_W];
+      wire te_below = te_take_tick[WHEEL_BITS] ^ te_tick[WHEEL_BITS] ^
+        (te_iss_key_q < te_tick[WHEEL_BITS-1:0]);
+      wire te_after_cur = (te_tick != te_cur[CLOSE_T_W-1:0]);
+      assign te_ahead[index] = ~te_valid[index] | (te_take_late ? te_after_cur : te_below);
+    end
+  endgenerate
+
+  // The compare vector is registered before the shift to keep the stage
+  // short. A pop in the take cycle moves it along with the entries.
+  reg te_insert_q;
+  reg [CLOSE_MAX-1:0] te_ahead_q;
+  reg [CLOSE_E_W-1:0] te_new_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_insert_q <= 1'b0;
+      te_ahead_q  <= {CLOSE_MAX{1'b0}};
+    end else begin
+      te_insert_q <= te_take;
+      if (te_take) begin
+        te_ahead_q <= te_push_grant ? {1'b1, te_ahead[CLOSE_MAX-1:1]} : te_ahead;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (te_take) begin
-      te_entries[te_tail] <= {te_take_late, te_take_tick, te_take_list};
+      te_new_q <= {te_take_late ? te_cur[CLOSE_T_W-1:0] : te_take_tick, te_take_list};
+    end
+  end
+
+  // Pop of the head, then the insert into what is left. An entry that the
+  // new one goes ahead of takes the entry in front of it, or the new one.
+  wire [CLOSES_W-1:0] te_kept = te_push_grant ?
+    {{CLOSE_E_W{1'b0}}, te_entries[CLOSES_W-1:CLOSE_E_W]} : te_entries;
+  wire [CLOSE_MAX-1:0] te_kept_ahead = te_push_grant ?
+    {1'b1, te_ahead_q[CLOSE_MAX-1:1]} : te_ahead_q;
+  wire [CLOSES_W-1:0] te_kept_front = {te_kept[CLOSES_W-CLOSE_E_W-1:0], te_new_q};
+  wire [CLOSE_MAX-1:0] te_kept_front_ahead = {te_kept_ahead[CLOSE_MAX-2:0], 1'b0};
+  wire [CLOSES_W-1:0] te_entries_next;
+
+  generate
+    for (index = 0; index < CLOSE_MAX; index = index + 1) begin : g_entry
+      wire te_moves = te_insert_q & te_kept_ahead[index];
+      wire [CLOSE_E_W-1:0] te_shifted = te_kept_front_ahead[index] ?
+        te_kept_front[index*CLOSE_E_W+:CLOSE_E_W] : te_new_q;
+      assign te_entries_next[index*CLOSE_E_W+:CLOSE_E_W] = te_moves ? te_shifted :
+        te_kept[index*CLOSE_E_W+:CLOSE_E_W];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (te_insert_q | te_push_grant) begin
+      te_entries <= te_entries_next;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      te_head  <= {CLOSE_AW{1'b0}};
-      te_tail  <= {CLOSE_AW{1'b0}};
-      te_count <= {(CLOSE_AW + 1) {1'b0}};
-    end else begin
-      if (te_take) begin
-        te_tail <= te_tail + PTR_ONE;
-      end
-      if (te_push_grant) begin
-        te_head <= te_head + PTR_ONE;
-      end
-      if (te_take & ~te_push_grant) begin
-        te_count <= te_count + COUNT_ONE;
-      end else if (te_push_grant & ~te_take) begin
-        te_count <= te_count - COUNT_ONE;
-      end
+      te_valid <= {CLOSE_MAX{1'b0}};
+    end else if (te_insert_q & ~te_push_grant) begin
+      te_valid <= {te_valid[CLOSE_MAX-2:0], 1'b1};
+    end else if (te_push_grant & ~te_insert_q) begin
+      te_valid <= {1'b0, te_valid[CLOSE_MAX-1:1]};
     end
   end
 
   // Head copy and its flags
   reg te_head_valid_q;
-  reg te_head_late_q;
   reg [CLOSE_T_W-1:0] te_head_tick_q;
   reg [LIST_W-1:0] te_head_list_q;
   reg te_due_q;
@@ -161,7 +208,7 @@ module mg_close_queue (
   reg [L0_BITS-1:0] te_slot_q;
   reg [SETTLE_W-1:0] te_settle;
 
-  wire [CLOSE_E_W-1:0] te_head_entry = te_entries[te_head];
+  wire [CLOSE_E_W-1:0] te_head_entry = te_entries[CLOSE_E_W-1:0];
   wire [CLOSE_T_W-1:0] te_head_behind = te_cur[CLOSE_T_W-1:0] - te_head_tick_q;
   wire te_head_reached = ~te_head_behind[CLOSE_T_W-1];
   wire te_head_in_page = (te_head_tick_q[CLOSE_T_W-1:PAGE_SHIFT] == te_cur_next[CLOSE_T_W-1:PAGE_SHIFT]);
@@ -169,7 +216,6 @@ module mg_close_queue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_head_valid_q <= 1'b0;
-      te_head_late_q <= 1'b0;
       te_head_tick_q <= {CLOSE_T_W{1'b0}};
       te_head_list_q <= {LIST_W{1'b0}};
       te_due_q <= 1'b0;
@@ -177,12 +223,11 @@ module mg_close_queue (
       te_slot_q <= {L0_BITS{1'b0}};
       te_settle <= {SETTLE_W{1'b0}};
     end else begin
-      te_head_valid_q <= (te_count != {(CLOSE_AW + 1) {1'b0}});
-      te_head_late_q <= te_head_entry[CLOSE_E_W-1] | (te_count > CLOSE_LATE_COUNT);
+      te_head_valid_q <= te_valid[0];
       te_head_tick_q <= te_head_entry[LIST_W+:CLOSE_T_W];
       te_head_list_q <= te_head_entry[LIST_W-1:0];
-      te_due_q <= te_head_valid_q & (te_head_late_q | te_head_reached);
-      te_clip_q <= te_head_valid_q & ~te_head_late_q & te_head_in_page;
+      te_due_q <= te_head_valid_q & te_head_reached;
+      te_clip_q <= te_head_valid_q & ~te_head_reached & te_head_in_page;
       te_slot_q <= te_head_tick_q[L0_BITS-1:0];
       if (te_take | te_push_grant) begin
         te_settle <= HEAD_SETTLE;
@@ -192,6 +237,8 @@ module mg_close_queue (
     end
   end
 
+  // The settle count covers the insert in flight, so no TICK or PUSH sees
+  // the queue half updated.
   assign te_close_take  = te_take;
   assign te_close_hold  = te_take | (te_settle != {SETTLE_W{1'b0}}) | te_due_q;
   assign te_close_ready = te_due_q & (te_settle == {SETTLE_W{1'b0}});

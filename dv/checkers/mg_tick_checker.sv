@@ -22,11 +22,13 @@ module mg_tick_checker (
     te_abandon,
     te_tick_target,
     te_close_take,
+    te_close_hold,
     close_take_late,
     close_take_key,
-    close_count,
-    close_pop,
-    close_head_entry
+    close_valid,
+    close_entries,
+    close_insert,
+    close_pop
 );
   parameter NODE_AW = 16;
   parameter L0_BITS = 8;
@@ -49,9 +51,8 @@ module mg_tick_checker (
 
   // Close queue sizes, as mg_close_queue derives them
   localparam CLOSE_MAX = POOL_SIZE - DATES;
-  localparam CLOSE_AW = mg_clog2(CLOSE_MAX > SESSIONS + 1 ? CLOSE_MAX : SESSIONS + 1);
   localparam CLOSE_T_W = WHEEL_BITS + 1;
-  localparam CLOSE_E_W = 1 + CLOSE_T_W + LIST_W;
+  localparam CLOSE_E_W = CLOSE_T_W + LIST_W;
 
   input clk;
   input rst_n;
@@ -75,11 +76,16 @@ module mg_tick_checker (
   input te_abandon;
   input [TICK_W-1:0] te_tick_target;
   input te_close_take;
+  input te_close_hold;
   input close_take_late;
   input [WHEEL_BITS-1:0] close_take_key;
-  input [CLOSE_AW:0] close_count;
+  input [CLOSE_MAX-1:0] close_valid;
+  // Only the list of the head entry is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [CLOSE_MAX*CLOSE_E_W-1:0] close_entries;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input close_insert;
   input close_pop;
-  input [CLOSE_E_W-1:0] close_head_entry;
 
   reg past_valid;
   always @(posedge clk or negedge rst_n) begin
@@ -116,15 +122,32 @@ module mg_tick_checker (
   };
 
   // Close queue head as it stands now, against cur
-  localparam [CLOSE_AW:0] CLOSE_FULL = 1 << CLOSE_AW;
-  localparam [CLOSE_AW:0] CLOSE_LATE_COUNT = SESSIONS;
   wire push_grant = le_te_grant && te_op_valid && (te_op_code == LOP_PUSH);
-  wire close_valid = (close_count != 0);
-  wire close_late = close_head_entry[CLOSE_E_W-1] | (close_count > CLOSE_LATE_COUNT);
-  wire [CLOSE_T_W-1:0] close_tick = close_head_entry[LIST_W+:CLOSE_T_W];
+  wire close_head_valid = close_valid[0];
+  wire [CLOSE_T_W-1:0] close_tick = close_entries[LIST_W+:CLOSE_T_W];
+  wire [LIST_W-1:0] close_list = close_entries[LIST_W-1:0];
   wire [CLOSE_T_W-1:0] close_behind = te_cur[CLOSE_T_W-1:0] - close_tick;
-  wire close_due = close_valid & (close_late | ~close_behind[CLOSE_T_W-1]);
-  wire close_passed = (close_behind != 0) & ~close_behind[CLOSE_T_W-1];
+  wire close_due = close_head_valid & ~close_behind[CLOSE_T_W-1];
+
+  // Every entry from cur, and each no earlier than the one in front of it
+  wire [CLOSE_MAX-1:0] close_from_cur;
+  wire [CLOSE_MAX-1:0] close_in_order;
+  genvar index;
+  generate
+    for (index = 0; index < CLOSE_MAX; index = index + 1) begin : g_close
+      wire [CLOSE_T_W-1:0] tick = close_entries[index*CLOSE_E_W+LIST_W+:CLOSE_T_W];
+      wire [CLOSE_T_W-1:0] ahead = tick - te_cur[CLOSE_T_W-1:0];
+      assign close_from_cur[index] = !close_valid[index] || !ahead[CLOSE_T_W-1];
+      if (index == 0) begin : g_head
+        assign close_in_order[index] = 1'b1;
+      end else begin : g_rest
+        wire [CLOSE_T_W-1:0] front = close_entries[(index-1)*CLOSE_E_W+LIST_W+:CLOSE_T_W];
+        wire [CLOSE_T_W-1:0] after = tick - front;
+        assign close_in_order[index] = !close_valid[index] ||
+            (close_valid[index-1] && !after[CLOSE_T_W-1]);
+      end
+    end
+  endgenerate
 
   // The properties sample rst_n through disable iff, which is the usual
   // use of an asynchronous reset in a checker.
@@ -221,11 +244,24 @@ module mg_tick_checker (
   assert property (@(posedge clk) disable iff (!rst_n) le_te_grant |-> te_op_valid);
 
   // Close queue
-  close_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) te_close_take |-> close_count < CLOSE_FULL);
+  close_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) close_insert && !close_pop |->
+      !close_valid[CLOSE_MAX-1]);
+
+  close_pop_of_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) close_pop |-> close_head_valid);
+
+  close_take_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) te_close_take |-> !close_insert);
+
+  close_held_while_inserting :
+  assert property (@(posedge clk) disable iff (!rst_n) close_insert |-> te_close_hold);
 
   close_push_only_when_due :
   assert property (@(posedge clk) disable iff (!rst_n) push_grant |-> close_due);
+
+  close_push_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n) push_grant |-> te_op_list == close_list);
 
   close_tick_ahead_of_cur :
   assert property (@(posedge clk) disable iff (!rst_n) te_close_take && !close_take_late |->
@@ -238,10 +274,11 @@ module mg_tick_checker (
       te_cur
   ));
 
-  close_cur_within_head :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
-      close_valid && !close_passed && !close_pop
-  ) |-> !close_valid || !close_passed);
+  close_entries_from_cur :
+  assert property (@(posedge clk) disable iff (!rst_n) close_from_cur == {CLOSE_MAX{1'b1}});
+
+  close_entries_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) close_in_order == {CLOSE_MAX{1'b1}});
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -280,10 +317,12 @@ bind mg_tick_engine mg_tick_checker #(
     .te_abandon      (te_abandon),
     .te_tick_target  (te_tick_target),
     .te_close_take   (te_close_take),
+    .te_close_hold   (te_close_hold),
     .close_take_late (u_close_queue.te_take_late),
     .close_take_key  (u_close_queue.te_iss_key_q),
-    .close_count     (u_close_queue.te_count),
-    .close_pop       (u_close_queue.te_push_grant),
-    .close_head_entry(u_close_queue.te_head_entry)
+    .close_valid     (u_close_queue.te_valid),
+    .close_entries   (u_close_queue.te_entries),
+    .close_insert    (u_close_queue.te_insert_q),
+    .close_pop       (u_close_queue.te_push_grant)
 );
 
