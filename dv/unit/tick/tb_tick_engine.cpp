@@ -92,12 +92,14 @@ struct Node {
   bool kept = false;
 };
 
-// A CLOSE as the tick engine must serve it
+// A CLOSE as the tick engine must serve it. A late one is due at once,
+// behind every close already due, so it is ordered as a close at cur.
 struct Close {
   uint64_t tick;
   bool late;
   int list;
   uint64_t issued;
+  uint64_t order = 0;
 };
 
 // A list pushed onto the due queue, in execute order
@@ -185,9 +187,11 @@ class Bench {
   uint64_t closes_issued = 0;
   uint64_t closes_late = 0;
   uint64_t push_grants = 0;
+  uint64_t push_after_close = 0;
   uint64_t worst_push_wait = 0;
   std::vector<Due> due_log;
   std::vector<Due> push_log;
+  std::vector<Close> close_log;
 
   Vmg_tick_engine* top() { return top_.get(); }
 
@@ -233,12 +237,15 @@ class Bench {
     }
     top_->time_ns = time_ns_;
 
-    // Arbitration. CLOSE takes effect in every audit state.
-    bool close_wanted = open_bucket() >= 0 && (!close_requests_.empty() ||
-                        (close_share > 0 && fe_rate > 0 && closes_.size() < kCloseMax &&
-                         uniform() < close_share * fe_rate));
-    bool fe_take = close_wanted || !insert_requests_.empty() ||
-                   (!held && fe_rate > 0 && uniform() < fe_rate);
+    // Arbitration. CLOSE takes effect in every audit state, and the front end
+    // is never granted in the cycle after a CLOSE.
+    bool bubble = close_cycle_ + 1 == cycle;
+    bool close_wanted = !bubble && open_bucket() >= 0 &&
+                        (!close_requests_.empty() ||
+                         (close_share > 0 && fe_rate > 0 && closes_.size() < kCloseMax &&
+                          uniform() < close_share * fe_rate));
+    bool fe_take = close_wanted || (!bubble && !insert_requests_.empty()) ||
+                   (!bubble && !held && fe_rate > 0 && uniform() < fe_rate);
     if (first_priority && top_->te_op_valid && top_->te_op_first && !held) fe_take = false;
     bool te_grant = false;
     if (top_->te_op_valid && !fe_take && !held && uniform() >= refuse_rate) {
@@ -393,11 +400,18 @@ class Bench {
     return -1;
   }
 
-  bool head_due(uint64_t cur) const {
-    if (closes_.empty()) return false;
-    const Close& head = closes_.front();
-    return head.late || closes_.size() > static_cast<size_t>(kSessions) || head.tick <= cur;
+  // The close due first: the least order tick, ties in stream order
+  size_t head_index() const {
+    size_t head = 0;
+    for (size_t index = 1; index < closes_.size(); index++) {
+      if (closes_[index].order < closes_[head].order) head = index;
+    }
+    return head;
   }
+
+  const Close& head() const { return closes_[head_index()]; }
+
+  bool head_due(uint64_t cur) const { return !closes_.empty() && head().order <= cur; }
 
   void track_due(uint64_t cur) {
     if (head_due(cur) && due_since_ == 0) due_since_ = cycle;
@@ -416,10 +430,13 @@ class Bench {
     }
     if (!close.late && close.tick <= cur) close.late = true;
     if (close.late) closes_late++;
+    close.order = close.late ? cur : close.tick;
+    close_cycle_ = cycle;
     int bucket = open_bucket();
     reopen_[bucket] = ~uint64_t{0};
     close.list = bucket_list_[bucket];
     closes_.push_back(close);
+    close_log.push_back(close);
     rebinds_.push_back({cycle + 2 + rng_() % 4, bucket});
     closes_issued++;
     top_->le_iss_valid = 1;
@@ -540,9 +557,9 @@ class Bench {
            static_cast<int>(top_->te_op_chk_hi) < final_slot - 1)) {
         error("tick skip range not checked", start, final_slot);
       }
-      if (head_due(cur)) error("TICK while a close is due", op.target, closes_.front().tick);
-      if (!closes_.empty() && op.target > closes_.front().tick) {
-        error("TICK past a waiting close tick", op.target, closes_.front().tick);
+      if (head_due(cur)) error("TICK while a close is due", op.target, head().tick);
+      if (!closes_.empty() && op.target > head().order) {
+        error("TICK past a waiting close tick", op.target, head().order);
       }
       last_tick_grant_cycle = cycle;
       last_tick_grant_target = op.target;
@@ -551,14 +568,17 @@ class Bench {
       if (closes_.empty()) {
         error("PUSH without a waiting close", op.list);
       } else {
-        if (!head_due(cur)) error("PUSH of a close not yet due", closes_.front().tick, cur);
-        if (op.list != closes_.front().list) error("PUSH of another list", op.list, closes_.front().list);
-        push_log.push_back({true, op.list, closes_.front().tick, cur});
-        closes_.pop_front();
+        size_t index = head_index();
+        const Close& close = closes_[index];
+        if (!head_due(cur)) error("PUSH of a close not yet due", close.tick, cur);
+        if (op.list != close.list) error("PUSH of another list", op.list, close.list);
+        push_log.push_back({true, op.list, close.tick, cur});
+        closes_.erase(closes_.begin() + static_cast<long>(index));
       }
       if (due_since_ != 0) worst_push_wait = std::max(worst_push_wait, cycle - due_since_);
       due_since_ = 0;
       push_grants++;
+      if (close_cycle_ + 1 == cycle) push_after_close++;
     }
     if (op.code == kLopMove) {
       int level = level_of(op.list);
@@ -775,6 +795,7 @@ class Bench {
   std::deque<std::pair<uint64_t, int>> rebinds_;
   uint64_t due_since_ = 0;
   uint64_t real_phase_ = 0;
+  uint64_t close_cycle_ = ~uint64_t{0} - 1;
 };
 
 int passed = 0;
@@ -911,66 +932,199 @@ void close_late(uint64_t seed) {
   check(bench.errors == 0, "late close model errors");
 }
 
-// Waiting closes leave in stream order, each no earlier than its close tick
+// Closes of a directed case as the tick engine must serve them: the issued
+// closes sorted by order tick, ties in stream order
+std::vector<Close> expected_closes(const Bench& bench) {
+  std::vector<Close> closes = bench.close_log;
+  std::stable_sort(closes.begin(), closes.end(),
+                   [](const Close& a, const Close& b) { return a.order < b.order; });
+  return closes;
+}
+
+// Each close pushed in the expected order, with cur at its order tick
+bool closes_in_order(const Bench& bench) {
+  std::vector<Close> closes = expected_closes(bench);
+  if (bench.push_log.size() != closes.size()) return false;
+  for (size_t index = 0; index < closes.size(); index++) {
+    if (bench.push_log[index].list != closes[index].list) return false;
+    if (bench.push_log[index].cur != closes[index].order) return false;
+  }
+  return true;
+}
+
+// Due lists in execute order, a close as its order tick plus a half so that
+// it sorts right after the slot of that tick
+std::vector<double> due_places(const Bench& bench, uint64_t base) {
+  std::vector<double> places;
+  size_t pushed = 0;
+  for (const Due& due : bench.due_log) {
+    if (due.close) {
+      uint64_t at = pushed < bench.push_log.size() ? bench.push_log[pushed].cur : 0;
+      places.push_back(static_cast<double>(at - base) + 0.5);
+      pushed++;
+    } else {
+      places.push_back(static_cast<double>(due.tick - base));
+    }
+  }
+  return places;
+}
+
+void print_places(const char* name, const std::vector<double>& places) {
+  printf("%s:", name);
+  for (double place : places) {
+    if (place != static_cast<uint64_t>(place)) {
+      printf(" close@%lu", static_cast<unsigned long>(place));
+    } else {
+      printf(" %lu", static_cast<unsigned long>(place));
+    }
+  }
+  printf("\n");
+}
+
+// Offsets of the defect cases, scaled down where the horizon is short
+constexpr uint64_t kFar = kHorizon >= 1024 ? 400 : kHorizon * 3 / 4;
+constexpr uint64_t kNear = kFar / 2;
+
+// Waiting closes leave in close tick order, and a late one at once
 void close_order(uint64_t seed) {
   Bench bench(seed);
   uint64_t cur = start_at(bench, kBaseTick + 600);
-  bench.close_at(cur + 50, false);
-  bench.close_at(cur + 20, false);
-  bench.close_at(cur - 1, true);
-  bench.close_at(cur + 60, false);
+  const uint64_t ticks[] = {cur + 50, cur + 20, cur - 1, cur + 60, cur + 20};
+  for (size_t index = 0; index < std::min<size_t>(5, kCloseMax); index++) {
+    bench.close_at(ticks[index], ticks[index] < cur);
+  }
   run(bench, 100);
-  check(bench.push_grants == 0, "a late close waits behind a waiting one");
+  check(bench.push_grants == 1 && bench.push_log[0].tick == cur - 1,
+        "a late close behind waiting ones pushes at once");
   bench.time_ns_ = (cur + 100) * kNsPerTick;
   settle(bench, 20000);
-  const uint64_t ticks[4] = {cur + 50, cur + 20, cur - 1, cur + 60};
-  const uint64_t at[4] = {cur + 50, cur + 50, cur + 50, cur + 60};
-  bool ok = bench.push_log.size() == 4;
-  for (size_t index = 0; ok && index < 4; index++) {
-    ok = bench.push_log[index].tick == ticks[index] && bench.push_log[index].cur == at[index];
-  }
-  check(ok, "close FIFO order and close ticks");
+  check(closes_in_order(bench), "closes in close tick order, ties in stream order");
+  check(bench.closes_waiting() == 0, "every close pushed");
   check(bench.errors == 0, "close order model errors");
 }
 
-// Past 2^SESS_BITS waiting closes the oldest counts as late
-void close_full(uint64_t seed) {
+// As many closes as the pool allows all wait, none is forced due early, and
+// they leave in close tick order
+void close_many(uint64_t seed) {
   Bench bench(seed);
   uint64_t cur = start_at(bench, kBaseTick + 900);
-  for (int index = 0; index < kSessions; index++) bench.close_at(cur + 1000 + index, false);
-  run(bench, 100);
-  check(bench.push_grants == 0, "2^SESS_BITS closes wait");
-  bench.close_at(cur + 2000, false);
-  run(bench, 100);
-  check(bench.push_grants == 1 && bench.push_log[0].tick == cur + 1000,
-        "one close more pushes the oldest");
-  bench.close_at(cur + 2001, false);
-  run(bench, 100);
-  check(bench.push_grants == 2 && bench.push_log[1].tick == cur + 1001,
-        "and the next one the next oldest");
-  check(bench.top()->te_cur == cur, "forced closes leave cur alone");
-  bench.time_ns_ = (cur + 2100) * kNsPerTick;
+  for (size_t index = 0; index < kCloseMax; index++) {
+    bench.close_at(cur + 40 + 3 * ((kCloseMax - index) / 2), false);
+  }
+  run(bench, 400);
+  check(bench.closes_waiting() == kCloseMax, "the queue holds every close the pool allows");
+  check(bench.push_grants == 0 && bench.top()->te_cur == cur, "no close is forced due");
+  bench.time_ns_ = (cur + 60 + 3 * kCloseMax) * kNsPerTick;
   settle(bench, 100000);
-  check(bench.closes_waiting() == 0, "every close pushed in the end");
-  check(bench.errors == 0, "close full model errors");
+  check(closes_in_order(bench), "a full queue leaves in close tick order");
+  check(bench.errors == 0, "close many model errors");
 }
 
-// Under a defer closes are still queued, and they leave in order afterwards
+// A PUSH granted in the cycle after a CLOSE issues pops the head while the
+// new entry is inserted
+void close_push_during_insert(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 1500);
+  bench.refuse_push = true;
+  bench.close_at(cur - 3, true);
+  run(bench, 40);
+  check(bench.push_grants == 0, "the late PUSH is held back");
+  bench.close_at(cur + 5, false);
+  bench.close_at(cur - 1, true);
+  bench.refuse_push = false;
+  run(bench, 100);
+  check(bench.push_after_close >= 1, "a PUSH grant meets an insert");
+  check(bench.push_grants == 2, "both late closes push at once");
+  bench.time_ns_ = (cur + 10) * kNsPerTick;
+  settle(bench, 10000);
+  check(closes_in_order(bench), "closes in order around the insert");
+  check(bench.errors == 0, "close insert model errors");
+}
+
+// Case A: a late CLOSE behind a waiting one pushes at once
+void close_late_behind_waiting(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 2000);
+  bench.insert_at(cur + 10);
+  bench.insert_at(cur + kFar - 100);
+  run(bench, 20);
+  bench.close_at(cur + kFar, false);
+  bench.close_at(0, true);
+  run(bench, 3000);
+  printf("late close behind a waiting one: due to PUSH grant %lu cycles\n",
+         static_cast<unsigned long>(bench.worst_push_wait));
+  check(bench.push_grants == 1 && bench.push_log[0].cur == cur,
+        "the late close pushes while the other waits");
+  check(bench.worst_push_wait <= 12, "the late close pushes within the usual latency");
+  bench.time_ns_ = (cur + kFar + 1) * kNsPerTick;
+  settle(bench, 50000);
+  std::vector<double> places = due_places(bench, cur);
+  print_places("case A", places);
+  const std::vector<double> expected = {0.5, 10, static_cast<double>(kFar - 100), kFar + 0.5};
+  check(places == expected, "late close, then the two slots, then the waiting close");
+  check(bench.errors == 0, "case A model errors");
+}
+
+// Case B: a waiting close with an earlier close tick goes ahead
+void close_earlier_behind_later(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 2500);
+  bench.insert_at(cur + kFar - 100);
+  run(bench, 20);
+  bench.close_at(cur + kFar, false);
+  bench.close_at(cur + 50, false);
+  run(bench, 100);
+  bench.time_ns_ = (cur + kFar + 10) * kNsPerTick;
+  settle(bench, 50000);
+  std::vector<double> places = due_places(bench, cur);
+  print_places("case B", places);
+  const std::vector<double> expected = {50.5, static_cast<double>(kFar - 100), kFar + 0.5};
+  check(places == expected, "close of the earlier tick, the slot, then the later close");
+  check(bench.errors == 0, "case B model errors");
+}
+
+// Case C: more closes wait than there are buckets, and none is forced due
+void close_more_than_buckets(uint64_t seed) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 3000);
+  bench.insert_at(cur + 10);
+  bench.insert_at(cur + kNear);
+  bench.insert_at(cur + kNear + 10);
+  run(bench, 20);
+  for (int bucket = 0; bucket < kSessions; bucket++) bench.close_at(cur + kNear, false);
+  run(bench, 20);
+  bench.close_at(cur + kNear + 20, false);
+  run(bench, 200);
+  check(bench.push_grants == 0, "no close is pushed before its close tick");
+  bench.time_ns_ = (cur + kNear + 30) * kNsPerTick;
+  settle(bench, 50000);
+  std::vector<double> places = due_places(bench, cur);
+  print_places("case C", places);
+  std::vector<double> expected = {10, static_cast<double>(kNear)};
+  for (int bucket = 0; bucket < kSessions; bucket++) expected.push_back(kNear + 0.5);
+  expected.push_back(static_cast<double>(kNear + 10));
+  expected.push_back(kNear + 20.5);
+  check(places == expected, "every close at its own close tick");
+  check(closes_in_order(bench), "equal close ticks in stream order");
+  check(bench.errors == 0, "case C model errors");
+}
+
+// Under a defer closes are still queued, and they leave by the same rule
+// afterwards
 void close_defer(uint64_t seed) {
   Bench bench(seed);
   uint64_t cur = start_at(bench, kBaseTick + 1200);
   bench.hold = true;
+  bench.close_at(cur + 8, false);
   bench.close_at(cur + 3, false);
   bench.close_at(cur - 5, true);
   bench.time_ns_ = (cur + 10) * kNsPerTick;
   run(bench, 2000);
   check(bench.push_grants == 0 && bench.top()->te_cur == cur, "nothing issues under a defer");
-  check(bench.closes_waiting() == 2, "closes are queued under a defer");
+  check(bench.closes_waiting() == 3, "closes are queued under a defer");
   bench.hold = false;
   settle(bench, 10000);
-  check(bench.push_log.size() == 2 && bench.push_log[0].tick == cur + 3 &&
-            bench.push_log[0].cur == cur + 3 && bench.push_log[1].cur == cur + 3,
-        "deferred closes leave in order at their close tick");
+  check(closes_in_order(bench), "deferred closes leave by close tick, the late one first");
   check(bench.top()->te_cur == cur + 10, "deferred ticks follow");
   check(bench.errors == 0, "close defer model errors");
 }
@@ -1221,13 +1375,17 @@ int main(int argc, char** argv) {
   }
   idle_latency(seed);
   catch_up(seed);
+  close_order(seed);
+  close_many(seed);
+  close_push_during_insert(seed);
+  close_late_behind_waiting(seed);
+  close_earlier_behind_later(seed);
+  close_more_than_buckets(seed);
+  close_defer(seed);
   if (kWheelBits >= 20) {
     close_hold(seed);
     close_late(seed);
-    close_order(seed);
-    close_full(seed);
     close_skip(seed);
-    close_defer(seed);
     close_catch_up(seed);
     boundaries(seed);
   }
