@@ -432,8 +432,8 @@ stages early, so a normal tick edge is seen within 3 cycles. A step of up to
 
 cur moves toward now_tick only through TICK operations. A TICK advances cur by
 one tick, or over a run of empty level 0 slots found with the find-next-set,
-and never past now_tick, the end of the page or the close tick of the oldest
-waiting CLOSE. The list engine pushes the final slot onto the due queue when
+and never past now_tick, the end of the page or the least waiting close
+tick. The list engine pushes the final slot onto the due queue when
 it holds orders. A forward time step therefore expires every skipped tick in
 order, and a backward step leaves cur alone.
 
@@ -450,8 +450,8 @@ offer       1+      operation held until the grant
 ==========  ======  ==========================================================
 
 The limit is the now slot when now_tick lies in the page of cur+1, and the
-close tick of the oldest waiting CLOSE when that lies in the page. It is kept
-in registers and holds still in the result cycle, so the select step only
+close tick at the head of the close queue when that lies in the page. It is
+kept in registers and holds still in the result cycle, so the select step only
 chooses between precomputed values. cur+1, its page plus one and every
 frontier plus one are kept in registers as well. A normal tick edge leads to
 the TICK grant 9 cycles later in the unit testbench, and to its due push 14
@@ -471,39 +471,72 @@ cycles apart.
 Close queue
 ~~~~~~~~~~~
 
-Every FE CLOSE that issues is queued in mg_close_queue with the list its
-bucket is bound to, its close tick and a late flag (class DAY on the issue
-bus). The front end places a CLOSE against cur and the arbiter grants neither
-a TICK in that cycle nor the front end in the next, so the queue reads cur
-and the bucket binding one cycle after the issue and still sees the values
-the CLOSE was placed against. A waiting close tick always lies within H of
-cur, so WHEEL_BITS + 1 bits of it are enough. The queue rebuilds bit
-WHEEL_BITS from cur when the low bits of T_c are at or below those of cur.
+Every FE CLOSE that issues is entered in mg_close_queue with the list its
+bucket is bound to and its close tick. The queue is kept sorted by close tick,
+with equal ticks in stream order, so its head is always the close that
+becomes due first. A late CLOSE (class DAY on the issue bus) is entered with
+cur as its tick. It goes behind every close that is already due, whose tick
+is cur, and ahead of every close that still waits, so it is due at once and
+holds nothing back. It never counts as a waiting close.
+
+The front end places a CLOSE against cur and the arbiter grants neither a
+TICK in that cycle nor the front end in the next, so the queue reads cur and
+the bucket binding one cycle after the issue and still sees the values the
+CLOSE was placed against. cur never passes the head's tick, so every tick in
+the queue lies in [cur, cur + H) and WHEEL_BITS + 1 bits of it are enough.
+The queue rebuilds bit WHEEL_BITS from cur when the low bits of T_c are at or
+below those of cur. Two ticks in that range are ordered by the sign of their
+difference in WHEEL_BITS + 1 bits, which needs only a WHEEL_BITS compare of
+the low bits per entry.
+
+An insert passes through these steps.
+
+==========  ======  ==========================================================
+Step        Cycles  Work
+==========  ======  ==========================================================
+take        1       new tick compared with every entry at once (for a late
+                    CLOSE, each entry's tick with cur), result registered
+shift       1       every entry the new one goes ahead of moves back one
+                    place, and the new entry fills the gap
+head        2       head copy, then its due, clip and slot flags
+==========  ======  ==========================================================
+
+A PUSH grant pops the head in any of these cycles. In the take cycle the
+registered vector moves up with the entries, and in the shift cycle the pop
+and the insert are applied together. The front end cannot issue a second
+CLOSE before the shift, so one insert is in flight at a time.
 
 The head decides what the engine may do.
 
-- While the head is due (late, reached by cur, or more than 2^SESS_BITS
-  closes waiting), no TICK is launched or loaded, and the engine issues a
-  PUSH of the head list ahead of any cascade operation.
+- While the head is due (its tick reached by cur), no TICK is launched or
+  loaded, and the engine issues a PUSH of the head list ahead of any cascade
+  operation.
 - While the head waits, every TICK stops at its close tick when that lies in
   the page.
 - A TICK offered in the cycle after a CLOSE issued is withdrawn, because its
-  target may pass the new close tick. For the four cycles after an enqueue or
-  a pop the head flags are not current, so no TICK or PUSH is loaded then.
+  target may pass the new close tick. For the four cycles after a take or a
+  pop the head flags are not current, which covers the insert in flight, so
+  no TICK or PUSH is loaded then.
 
-A list waits in the queue only while it is bound to a closed bucket or
-unbound after a ROLL, and the ring always holds 2^DATE_BITS lists, so at most
-2^POOL_BITS - 2^DATE_BITS closes (32 at full size) wait, and the queue has
-that many entries. It is cleared only by reset, so it is kept through a defer
-and a rebuild, and the waiting closes are pushed in order after SNAP_END.
+A list is in the queue only while it is bound to a closed bucket or unbound
+after a ROLL, and the ring always holds 2^DATE_BITS lists, so at most
+2^POOL_BITS - 2^DATE_BITS closes (32 at full size, 4 at the small size) are
+queued, and the queue has that many entries. No close is ever made due early
+to free an entry, and the tick checker asserts that an insert never finds the
+queue full. The queue is cleared only by reset, so it is kept through a defer
+and a rebuild, and after SNAP_END the kept closes are served by the same
+rule.
 
 For example, with cur at 1,000, now_tick at 2,000, a CLOSE for 1,950 and
 orders at 1,001, 1,500, 1,949, 1,950, 1,951 and 1,990, the TICKs push the
 slots of 1,001, 1,500, 1,949 and 1,950 and stop there, the PUSH follows, and
-the TICKs then push 1,951 and 1,990.
+the TICKs then push 1,951 and 1,990. Had a CLOSE for 1,200 come after the one
+for 1,950, it would have gone to the head, and its PUSH would have followed
+the slot of 1,200 with the rest unchanged. A CLOSE with close time 0 would
+have gone ahead of both and been pushed at once, with cur still at 1,000.
 
-A late CLOSE waits behind a waiting one. Otherwise its PUSH is granted 6
-cycles after the issue when the list engine is idle.
+A late CLOSE's PUSH is granted 6 cycles after the issue when the list engine
+is idle.
 
 Cascades
 ~~~~~~~~
@@ -563,7 +596,7 @@ Session and date manager
 Each bucket is OPEN or CLOSED and is bound to a pool list, and each of the 32
 ring positions is bound to the pool list of one future date. A CLOSE closes
 its bucket when it is granted, and the tick engine takes the bucket's list
-into its close FIFO at the same time. A ROLL makes the ring head's list the
+into its close queue at the same time. A ROLL makes the ring head's list the
 list of the bucket it names, binds every other closed bucket and the freed
 ring position to fresh lists, and opens every bucket, all in the cycle it is
 granted. This is the constant-time splice. The closed buckets take their

@@ -54,7 +54,7 @@ list           mg_list_engine with storage       a list model, every pair of ope
                and mg_audit                      distances 1 to 7, random interleavings, the
                                                  arbiter order and the scrubber's walk
 tick           mg_time_track, mg_tick_engine     time steps of every size, catch-up, cascades,
-                                                 against a behavioural list engine
+                                                 close order, against a behavioural list engine
 emitter        mg_emitter                        drain order, first-request latency, kills, tags,
                                                  faults, against a behavioural list engine
 =============  ================================  =================================================
@@ -78,7 +78,9 @@ mg_placement_checker       mg_sweeper          no LINK or MOVE into the list the
                                                checked out
 mg_storage_checker         RAM, node store,    read-during-write, read words held between
                            slot table, FNS     reads, checkouts, find-next-set
-mg_tick_checker            mg_tick_engine      wheel position, frontiers, operation handshake
+mg_tick_checker            mg_tick_engine      wheel position, frontiers, operation handshake,
+                                               close queue sorted from cur and never full, a
+                                               PUSH only of its due head
 mg_emitter_checker         mg_emitter          request stream, outstanding tags, due and
                                                prefetch queues, list operations
 mg_emitter_gen_checker     mg_emitter          no request for a killed or retired order, a
