@@ -623,17 +623,21 @@ unsigned Model::buckets_open_mask() const {
 uint64_t Model::waiting_closes() const {
   uint64_t count = 0;
   for (const CloseList& list : closes_)
-    if (list.wait_hi > cur_lo_) ++count;
+    if (list.close_tick > cur_lo_) ++count;
   return count;
 }
 
-uint64_t Model::last_close_tick() const { return closes_.empty() ? 0 : closes_.back().wait_hi; }
+uint64_t Model::last_close_tick() const {
+  uint64_t last = 0;
+  for (const CloseList& list : closes_) last = std::max(last, list.close_tick);
+  return last;
+}
 
-// An empty list still holds its pool list until it has left the close FIFO
+// An empty list still holds its pool list until cur reaches its close tick
 uint64_t Model::undrained_closes() const {
   uint64_t count = 0;
   for (const CloseList& list : closes_)
-    if (!list.finished || list.wait_lo > cur_lo_ || (list.deferred && fault_)) ++count;
+    if (!list.finished || list.close_tick > cur_lo_ || (list.deferred && fault_)) ++count;
   return count;
 }
 
@@ -845,11 +849,11 @@ void Model::free_lists(uint64_t cycle, int64_t& lo, int64_t& hi) const {
   for (size_t i = 0; i < closes_.size(); ++i) {
     const CloseList& list = closes_[i];
     bool deferred = list.deferred && fault_;
-    if (deferred || list.wait_lo > cur_ceiling(cycle + params_.latency_max)) {
+    if (deferred || list.close_tick > cur_ceiling(cycle + params_.latency_max)) {
       ++sure;
       continue;
     }
-    if (list.finished && list.wait_hi > cur_lo_) {
+    if (list.finished && list.close_tick > cur_lo_) {
       ++maybe;
       continue;
     }
@@ -1446,54 +1450,27 @@ void Model::end_overdue_phase(const std::string& who, uint64_t rise) {
   overdue_pos_ = 0;
 }
 
-void Model::chain_closes(size_t from) {
-  for (size_t k = from; k < closes_.size(); ++k) {
-    CloseList& list = closes_[k];
-    if (!list.forced) {
-      list.wait_lo = list.wait_hi = list.close_tick;
-      if (k) {
-        list.wait_lo = std::max(list.wait_lo, closes_[k - 1].wait_lo);
-        list.wait_hi = std::max(list.wait_hi, closes_[k - 1].wait_hi);
-      }
-    }
-    list.lo = std::max(list.wait_lo, list.cur_lo);
-    list.hi = std::max(list.wait_hi, list.cur_hi);
-  }
+// Lists due after the same slot go in stream order, because every CLOSE
+// waiting for a tick issued before cur reached it and every late one after
+bool Model::close_before(size_t first, size_t second) const {
+  const CloseList& a = closes_[first];
+  const CloseList& b = closes_[second];
+  return a.hi < b.lo || (a.hi == b.lo && first < second);
 }
 
-// A CLOSE that finds 2^SESS_BITS closes waiting makes the oldest due at once
-void Model::limit_waiting_closes(uint64_t cycle) {
-  uint64_t ceiling = cur_ceiling(cycle + params_.latency_max);
-  size_t sure = 0, maybe = 0;
-  int oldest = -1;
-  for (size_t k = 0; k < closes_.size(); ++k) {
-    const CloseList& list = closes_[k];
-    if (list.wait_lo > ceiling) {
-      ++sure;
-      if (oldest == -1) oldest = int(k);
-    } else if (list.wait_hi > cur_lo_) {
-      ++maybe;
-      if (oldest == -1) oldest = -2;
-    }
-  }
-  if (sure + maybe < size_t(params_.sessions)) return;
-  if (sure < size_t(params_.sessions) || oldest < 0)
-    throw StimulusError("CLOSE while the number of waiting closes is uncertain");
-  CloseList& list = closes_[oldest];
-  list.forced = true;
-  list.wait_lo = cur_lo_;
-  list.wait_hi = ceiling;
-  chain_closes(size_t(oldest));
+void Model::advance_close_head() {
+  while (close_head_ < closes_.size() && closes_[close_head_].finished) ++close_head_;
 }
 
 void Model::do_close(unsigned session, uint64_t close_tick, uint64_t cycle) {
-  limit_waiting_closes(cycle);
   CloseList list;
   list.bucket = session;
   list.cycle = cycle;
   list.close_tick = close_tick;
   list.cur_lo = cur_lo_;
   list.cur_hi = cur_ceiling(cycle + params_.latency_max - 1);
+  list.lo = std::max(close_tick, list.cur_lo);
+  list.hi = std::max(close_tick, list.cur_hi);
   list.deferred = fault_;
   int index = int(closes_.size());
   for (auto& entry : buckets_[session]) {
@@ -1509,7 +1486,6 @@ void Model::do_close(unsigned session, uint64_t close_tick, uint64_t cycle) {
     list.finished_cycle = cycle + params_.latency_max;
   }
   closes_.push_back(std::move(list));
-  chain_closes(closes_.size() - 1);
   history_[session].current_close = index;
 }
 
@@ -1592,23 +1568,17 @@ void Model::check_wheel_before(uint64_t tick, uint64_t seq, uint64_t cycle, cons
 }
 
 void Model::settle_closes_before_time(uint64_t tick, uint64_t cycle, const std::string& who) {
-  while (close_head_ < closes_.size()) {
-    CloseList& list = closes_[close_head_];
-    if (list.finished) {
-      ++close_head_;
-      continue;
-    }
-    if (list.started) {
+  advance_close_head();
+  for (size_t k = close_head_; k < closes_.size(); ++k) {
+    CloseList& list = closes_[k];
+    if (list.finished) continue;
+    if (list.started)
       finish_close(list, cycle, ("TIME request " + who).c_str());
-      continue;
-    }
-    if (tick > list.hi) {
+    else if (tick > list.hi)
       finish_close(list, cycle, format("tick %lu beyond the CLOSE list's place (after tick %lu at the latest)",
                                        (unsigned long)tick, (unsigned long)list.hi).c_str());
-      continue;
-    }
-    break;
   }
+  advance_close_head();
 }
 
 std::string Model::skipped_note(unsigned handle, unsigned gen) const {
@@ -1689,11 +1659,15 @@ uint32_t Model::on_request(uint64_t data, uint64_t cycle, uint64_t rise_cycle) {
       cur_lo_cycle_ = cycle;
     }
   } else {
+    // A list being drained, or surely due ahead of this one, is done
     size_t index = size_t(f.close_list);
-    for (; close_head_ < index; ++close_head_) {
-      CloseList& before = closes_[close_head_];
-      if (!before.finished) finish_close(before, cycle, ("later CLOSE list " + who).c_str());
+    advance_close_head();
+    for (size_t k = close_head_; k < closes_.size(); ++k) {
+      CloseList& other = closes_[k];
+      if (k == index || other.finished) continue;
+      if (other.started || close_before(k, index)) finish_close(other, cycle, ("later CLOSE list " + who).c_str());
     }
+    advance_close_head();
     CloseList& list = closes_[index];
     if (!list.started) {
       if (list.lo > cur_hi(cycle) || (list.deferred && fault_))
@@ -1882,10 +1856,9 @@ void Model::final_check(uint64_t cycle) {
       hold.back_from = std::min(hold.back_from, cycle);
       hold.back_by = std::min(hold.back_by, cycle);
     }
-  for (; close_head_ < closes_.size(); ++close_head_) {
-    CloseList& list = closes_[close_head_];
+  for (CloseList& list : closes_)
     if (!list.finished) finish_close(list, cycle, "end of test");
-  }
+  close_head_ = closes_.size();
   while (!wheel_.empty()) {
     auto it = wheel_.begin();
     Filing& f = filings_[it->second];

@@ -249,18 +249,17 @@ class Model {
     int64_t replaces = -1;
   };
 
-  // A CLOSE leaves the close FIFO once cur has reached its close tick and
-  // every CLOSE ahead of it has left (wait_lo..wait_hi). Its list is then due
-  // right after the level 0 slot of a tick in lo..hi, which is cur at that
-  // moment and never below cur when the CLOSE issued (cur_lo..cur_hi).
+  // A CLOSE waits until cur reaches its close tick, and one that finds cur
+  // there already never waits. Its list is due right after the level 0 slot
+  // of a tick in lo..hi, which is the close tick or, for a late CLOSE, cur
+  // when it issued (cur_lo..cur_hi). Lists due after the same slot go in
+  // stream order.
   struct CloseList {
     unsigned bucket = 0;
     uint64_t cycle = 0;
     uint64_t close_tick = 0;
     uint64_t cur_lo = 0, cur_hi = 0;
-    uint64_t wait_lo = 0, wait_hi = 0;
     uint64_t lo = 0, hi = 0;
-    bool forced = false;
     bool deferred = false;
     std::vector<uint32_t> members;
     size_t pos = 0;
@@ -333,8 +332,8 @@ class Model {
   bool detach(Filing& filing, uint64_t cycle, uint64_t event_index);
   void unplace(Filing& filing);
   void do_close(unsigned session, uint64_t close_tick, uint64_t cycle);
-  void limit_waiting_closes(uint64_t cycle);
-  void chain_closes(size_t from);
+  bool close_before(size_t first, size_t second) const;
+  void advance_close_head();
   bool list_waiting(const CloseList& list) const;
   uint64_t cur_ceiling(uint64_t cycle) const;
   int snap_target(unsigned session, unsigned date, bool& open_bucket) const;

@@ -593,7 +593,7 @@ void close_ticks() {
   d.request(1, 1, kTime, t0 + 5);
   expect(throws_mismatch([&] { d.request(2, 1, kTime, t0 + 8); }), "order of a later tick ahead of the CLOSE list");
 
-  // A CLOSE behind a waiting CLOSE with a later close tick follows it
+  // Waiting closes leave by close tick, not in stream order
   auto stream = [](Bench& b, uint64_t& t0) {
     t0 = b.now_tick();
     b.send(Event::day_order(kInsert, 1, 1, 1));
@@ -606,21 +606,25 @@ void close_ticks() {
   };
   Bench e;
   stream(e, t0);
+  e.request(2, 1, kDay, 2);
   e.request(3, 1, kTime, t0 + 6);
   e.request(1, 1, kDay, 1);
-  e.request(2, 1, kDay, 2);
   e.request(4, 1, kTime, t0 + 9);
-  expect(final_passes(e), "waiting closes in stream order");
+  expect(final_passes(e), "waiting closes in close-tick order");
 
   Bench f;
   stream(f, t0);
-  expect(throws_mismatch([&] { f.request(2, 1, kDay, 2); }), "later CLOSE overtakes a waiting one");
+  expect(throws_mismatch([&] { f.request(1, 1, kDay, 1); }), "waiting CLOSE overtakes one with an earlier tick");
 
   Bench g;
   stream(g, t0);
-  g.request(3, 1, kTime, t0 + 6);
-  g.request(1, 1, kDay, 1);
-  expect(throws_mismatch([&] { g.request(4, 1, kTime, t0 + 9); }), "tick after both close ticks overtakes a CLOSE list");
+  expect(throws_mismatch([&] { g.request(3, 1, kTime, t0 + 6); }), "tick after a close tick overtakes its CLOSE list");
+
+  Bench g2;
+  stream(g2, t0);
+  g2.request(2, 1, kDay, 2);
+  g2.request(3, 1, kTime, t0 + 6);
+  expect(throws_mismatch([&] { g2.request(4, 1, kTime, t0 + 9); }), "tick after both close ticks overtakes a CLOSE list");
 
   // Close time 0 is late, and a close tick a horizon out is rejected
   Bench h;
@@ -640,7 +644,7 @@ void close_ticks() {
   expect_code(h, Event::close(5, (h.now_tick() + (1ull << 26) - 1) * kNsPerTick), 0, "close tick at cur+H-1");
   h.jump((h.now_tick() + 2) * kNsPerTick);
 
-  // With eight closes waiting, the ninth makes the oldest due at once
+  // Nine closes wait at once, and none is made due before its close tick
   auto nine = [](Bench& b, uint64_t& t0) {
     t0 = b.now_tick();
     b.send(Event::time_order(kInsert, 100, 1, expiry_at(t0 + 50)));
@@ -653,14 +657,13 @@ void close_ticks() {
   };
   Bench k;
   nine(k, t0);
-  k.request(0, 1, kDay, 0);
   k.request(100, 1, kTime, t0 + 50);
-  for (unsigned i = 1; i < 9; ++i) k.request(i, 1, kDay, 0);
-  expect(final_passes(k), "ninth waiting CLOSE makes the oldest due");
+  for (unsigned i = 0; i < 9; ++i) k.request(i, 1, kDay, 0);
+  expect(final_passes(k), "nine waiting closes each at its close tick");
 
   Bench m;
   nine(m, t0);
-  expect(throws_mismatch([&] { m.request(100, 1, kTime, t0 + 50); }), "oldest of nine waiting closes kept waiting");
+  expect(throws_mismatch([&] { m.request(0, 1, kDay, 0); }), "oldest of nine waiting closes made due early");
 
   // A CANCEL while the CLOSE list waits removes the order for good
   Bench q;
@@ -680,6 +683,155 @@ void close_ticks() {
   p.jump((t0 + 21) * kNsPerTick);
   p.model.note_cur_at_least(t0 + 21, p.cycle);
   expect(p.model.expected_pool() == 25, "POOL after the empty CLOSE left the FIFO");
+}
+
+void close_order() {
+  uint64_t t0;
+
+  // A late CLOSE behind a waiting one is due at once
+  auto late_behind = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::day_order(kInsert, 1, 1, 0));
+    b.send(Event::day_order(kInsert, 2, 1, 1));
+    b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 10)));
+    b.send(Event::time_order(kInsert, 4, 1, expiry_at(t0 + 300)));
+    b.send(Event::close(0, close_ns(t0 + 400)));
+    b.send(Event::close(1));
+    b.run(100);
+  };
+  Bench a;
+  late_behind(a, t0);
+  a.request(2, 1, kDay, 1);
+  a.jump((t0 + 401) * kNsPerTick);
+  a.request(3, 1, kTime, t0 + 10);
+  a.request(4, 1, kTime, t0 + 300);
+  a.request(1, 1, kDay, 0);
+  expect(final_passes(a), "late CLOSE behind a waiting one is due at once");
+
+  Bench a2;
+  late_behind(a2, t0);
+  a2.jump((t0 + 401) * kNsPerTick);
+  expect(throws_mismatch([&] { a2.request(3, 1, kTime, t0 + 10); }), "late CLOSE held behind a waiting one");
+
+  // Waiting closes out of tick order
+  auto out_of_order = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::day_order(kInsert, 1, 1, 0));
+    b.send(Event::day_order(kInsert, 2, 1, 1));
+    b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 300)));
+    b.send(Event::close(0, close_ns(t0 + 400)));
+    b.send(Event::close(1, close_ns(t0 + 50)));
+    b.jump((t0 + 401) * kNsPerTick);
+  };
+  Bench c;
+  out_of_order(c, t0);
+  c.request(2, 1, kDay, 1);
+  c.request(3, 1, kTime, t0 + 300);
+  c.request(1, 1, kDay, 0);
+  expect(final_passes(c), "waiting closes by close tick");
+
+  Bench c2;
+  out_of_order(c2, t0);
+  expect(throws_mismatch([&] { c2.request(3, 1, kTime, t0 + 300); }), "earlier close tick held behind a later one");
+
+  Bench c3;
+  out_of_order(c3, t0);
+  expect(throws_mismatch([&] { c3.request(1, 1, kDay, 0); }), "later close tick ahead of an earlier one");
+
+  // Nine waiting closes, the last after a ROLL that reopens every bucket
+  auto reopened = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::day_order(kInsert, 1, 1, 0));
+    b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 100)));
+    for (unsigned k = 0; k < 8; ++k) b.send(Event::close(k, close_ns(t0 + 200)));
+    b.send(Event::roll(b.model.date() + 1, 0));
+    b.send(Event::day_order(kInsert, 2, 1, 0));
+    b.send(Event::close(0, close_ns(t0 + 220)));
+    b.run(100);
+  };
+  Bench d;
+  reopened(d, t0);
+  expect(throws_mismatch([&] { d.request(1, 1, kDay, 0); }), "oldest waiting CLOSE forced due");
+  Bench d2;
+  reopened(d2, t0);
+  d2.jump((t0 + 221) * kNsPerTick);
+  d2.request(3, 1, kTime, t0 + 100);
+  d2.request(1, 1, kDay, 0);
+  d2.request(2, 1, kDay, 0);
+  expect(final_passes(d2), "ninth waiting CLOSE forces nothing");
+
+  // Late closes follow the slots already processed, in stream order
+  auto late_pair = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::day_order(kInsert, 1, 1, 2));
+    b.send(Event::day_order(kInsert, 2, 1, 3));
+    b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 3)));
+    b.jump((t0 + 5) * kNsPerTick);
+    b.model.note_cur_at_least(t0 + 5, b.cycle);
+    b.send(Event::close(2));
+    b.send(Event::close(3, close_ns(t0 + 4)));
+    b.run(100);
+  };
+  Bench e;
+  late_pair(e, t0);
+  e.request(3, 1, kTime, t0 + 3);
+  e.request(1, 1, kDay, 2);
+  e.request(2, 1, kDay, 3);
+  expect(final_passes(e), "late closes behind the processed ticks");
+  Bench e2;
+  late_pair(e2, t0);
+  expect(throws_mismatch([&] { e2.request(1, 1, kDay, 2); }), "late CLOSE ahead of a processed tick");
+  Bench e3;
+  late_pair(e3, t0);
+  e3.request(3, 1, kTime, t0 + 3);
+  expect(throws_mismatch([&] { e3.request(2, 1, kDay, 3); }), "late closes out of stream order");
+
+  // Waiting closes of one close tick in stream order
+  auto same_tick = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::day_order(kInsert, 1, 1, 4));
+    b.send(Event::day_order(kInsert, 2, 1, 5));
+    b.send(Event::close(4, close_ns(t0 + 10)));
+    b.send(Event::close(5, close_ns(t0 + 10)));
+    b.jump((t0 + 11) * kNsPerTick);
+  };
+  Bench g;
+  same_tick(g, t0);
+  g.request(1, 1, kDay, 4);
+  g.request(2, 1, kDay, 5);
+  expect(final_passes(g), "closes of one tick in stream order");
+  Bench g2;
+  same_tick(g2, t0);
+  expect(throws_mismatch([&] { g2.request(2, 1, kDay, 5); }), "closes of one tick out of stream order");
+
+  // Waiting closes kept across a rebuild, one more closed in FAULT
+  auto kept = [](Bench& b, uint64_t& t0) {
+    t0 = b.now_tick();
+    b.send(Event::day_order(kInsert, 1, 1, 0));
+    b.send(Event::day_order(kInsert, 2, 1, 1));
+    b.send(Event::day_order(kInsert, 4, 1, 2));
+    b.send(Event::time_order(kInsert, 3, 1, expiry_at(t0 + 30)));
+    b.send(Event::close(0, close_ns(t0 + 40)));
+    b.send(Event::close(1, close_ns(t0 + 20)));
+    b.run(100);
+    std::vector<Event> records = {Event::order(kSnapOrder, 1, 1, kDay, 0, 0, 0),
+                                  Event::order(kSnapOrder, 2, 1, kDay, 0, 1, 0),
+                                  Event::order(kSnapOrder, 4, 1, kDay, 0, 2, 0),
+                                  Event::time_order(kSnapOrder, 3, 1, expiry_at(t0 + 30))};
+    rebuild_with(b, records, {Event::close(2, close_ns(t0 + 10))});
+    b.jump((t0 + 41) * kNsPerTick);
+  };
+  Bench k;
+  kept(k, t0);
+  k.request(4, 1, kDay, 2);
+  k.request(2, 1, kDay, 1);
+  k.request(3, 1, kTime, t0 + 30);
+  k.request(1, 1, kDay, 0);
+  expect(final_passes(k), "kept waiting closes by close tick after SNAP_END");
+  Bench k2;
+  kept(k2, t0);
+  k2.request(4, 1, kDay, 2);
+  expect(throws_mismatch([&] { k2.request(3, 1, kTime, t0 + 30); }), "kept CLOSE held behind a later one");
 }
 
 void fault_close_roll() {
@@ -1508,7 +1660,7 @@ int main() {
       {"cancel_race", cancel_race}, {"amend_race", amend_race}, {"amend_repop", amend_repop}, {"sessions", sessions},
       {"close_against_ticks", close_against_ticks}, {"roll_pool", roll_pool}, {"near_cur", near_cur},
       {"rebuild", rebuild}, {"rebuild_close", rebuild_close}, {"close_ticks", close_ticks},
-      {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
+      {"close_order", close_order}, {"fault_close_roll", fault_close_roll}, {"stale_defer", stale_defer}, {"dated_records", dated_records},
       {"kept_lists", kept_lists}, {"due_lists", due_lists}, {"pool_empty_snapshot", pool_empty_snapshot},
       {"fault_log", fault_log}, {"time_keys", time_keys}, {"errlog_windows", errlog_windows},
       {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate},
