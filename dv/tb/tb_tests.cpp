@@ -165,6 +165,12 @@ void test_scrub_cancel_paused(Env& env);
 void test_scrub_step_spacing(Env& env);
 void test_scrub_round_restart(Env& env);
 
+// tb_tests_close_order.cpp
+void test_close_late_behind(Env& env);
+void test_close_tick_order(Env& env);
+void test_close_no_forced(Env& env);
+void test_close_kept_rebuild(Env& env);
+
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
 void test_perf_event_rate_scrub(Env& env);
@@ -327,6 +333,11 @@ const std::vector<TestEntry>& test_registry() {
       {"insert_before_accept", test_insert_before_accept, false, 600000},
       {"amend_near_cur", test_amend_near_cur, false, 500000},
       {"rebuild_req_outside_fault", test_rebuild_req_outside_fault, false, 1500000},
+
+      {"close_late_behind", test_close_late_behind, false, 400000},
+      {"close_tick_order", test_close_tick_order, false, 400000},
+      {"close_no_forced", test_close_no_forced, false, 400000},
+      {"close_kept_rebuild", test_close_kept_rebuild, false, 600000},
   };
   return tests;
 }
