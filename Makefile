@@ -126,21 +126,39 @@ $(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SR
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_VLT) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
+# The same testbench with the RTL at the small size, for the tests of
+# dv/tests/list_small.txt. The sizes also reach the testbench sources as -D
+# options (MG_SESS_BITS and so on).
+TB_SMALL_BIN := $(BUILD)/tb_small/Vmg_sweeper
+TB_SMALL_DEFINES := $(patsubst -G%,-DMG_%,$(SMALL_PARAMS))
+
+tb-small: $(TB_SMALL_BIN)
+
+$(TB_SMALL_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SRC) $(TB_VLT) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
+	@mkdir -p $(BUILD)/tb_small
+	$(VERILATOR) --cc --exe --build $(VFLAGS) $(TB_TRACE) $(INCLUDE) --top-module mg_sweeper $(SMALL_PARAMS) \
+	  --Mdir $(BUILD)/tb_small -o Vmg_sweeper \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw $(TB_SMALL_DEFINES)" \
+	  -f $(SIM_F) -f $(CHECK_F) $(TB_VLT) $(TB_SRC) >$(BUILD)/tb_small/build.log 2>&1 || (tail -n 40 $(BUILD)/tb_small/build.log; exit 1)
+
 # The testbench build, the unit benches and the model self-test share JOBS
 # slots, the testbench first. The top-level tests start as soon as the
 # testbench is built and run JOBS at a time beside the unit benches, so that a
 # long unit bench does not hold them back and leave cores idle. Each Verilator
 # build also compiles with JOBS of its own. Every failure is reported before
 # the run fails.
-TEST_BUILDS := $(TB_BIN) $(addprefix unit-,$(UNITS)) model-selftest
+TEST_BUILDS := $(TB_BIN) $(TB_SMALL_BIN) $(addprefix unit-,$(UNITS)) model-selftest
 
-.PHONY: top-tests
+.PHONY: top-tests top-tests-small tb-small
 
 test:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_BUILDS) top-tests
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_BUILDS) top-tests top-tests-small
 
 top-tests: $(TB_BIN)
 	@JOBS=$(JOBS) dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests
+
+top-tests-small: $(TB_SMALL_BIN)
+	@JOBS=$(JOBS) dv/run_tests.sh $(TB_SMALL_BIN) dv/tests/list_small.txt $(BUILD)/tests_small
 
 # Protocol models (outside CI). The list pipeline runs twice, with three
 # operations in flight on one list and with two in flight on two lists.
