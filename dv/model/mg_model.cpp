@@ -922,6 +922,12 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
   if (has_handle && (event.handle() >> params_.node_aw)) return reject(kErrHandleRange);
   bool is_order = op == kInsert || op == kAmend || op == kSnapOrder;
   if (is_order && event.cls() == 3) return reject(kErrClass);
+  // The session field holds eight buckets, and the specification gives no
+  // rule for the ones a smaller build lacks
+  bool has_session = op == kClose || op == kRoll || (is_order && event.cls() == kDay) ||
+                     (op == kSnapOrder && event.cls() == kGtd);
+  if (has_session && event.session() >= unsigned(params_.sessions))
+    throw StimulusError(format("bucket %u in a build of %d: ", event.session(), params_.sessions) + event.text());
   if (is_order && event.cls() == kTime && op != kSnapOrder) {
     Check time = check_time(tick_of_expiry(event.expiry()), cycle);
     if (time.code) {

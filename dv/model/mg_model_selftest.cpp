@@ -18,7 +18,7 @@ struct Bench {
   uint64_t rate = 0;
   uint64_t tag = 0;
 
-  explicit Bench(uint64_t ns_per_cycle = 0) : ns(1000 * kNsPerTick) {
+  explicit Bench(uint64_t ns_per_cycle = 0, const Params& params = Params()) : model(params), ns(1000 * kNsPerTick) {
     rate = ns_per_cycle;
     commit();
     model.reset(0);
@@ -685,6 +685,8 @@ void close_ticks() {
   expect(p.model.expected_pool() == 25, "POOL after the empty CLOSE left the FIFO");
 }
 
+bool throws_stimulus(const std::function<void()>& body);
+
 void close_order() {
   uint64_t t0;
 
@@ -832,6 +834,14 @@ void close_order() {
   kept(k2, t0);
   k2.request(4, 1, kDay, 2);
   expect(throws_mismatch([&] { k2.request(3, 1, kTime, t0 + 30); }), "kept CLOSE held behind a later one");
+
+  // A bucket that a small build lacks has no rule
+  Params two;
+  two.sessions = 2;
+  Bench s(0, two);
+  expect_code(s, Event::close(1), 0, "CLOSE of the last bucket of two");
+  expect(throws_stimulus([&] { s.send(Event::close(2)); }), "CLOSE of a bucket past two");
+  expect(throws_stimulus([&] { s.send(Event::day_order(kInsert, 1, 1, 5)); }), "DAY order for a bucket past two");
 }
 
 void fault_close_roll() {
