@@ -193,14 +193,21 @@ A CLOSE's list is due right after the level 0 slot of its close tick T_c, so
 its orders come after every TIME order with a tick up to T_c and ahead of
 every TIME order with a later tick. A CLOSE that takes effect while cur is
 below T_c therefore waits, and cur does not pass T_c until the close list is
-due. A CLOSE with T_c at or below cur when it takes effect is late: its list
-is due at once, behind the slots of every tick already processed. Waiting
-closes are served in stream order, so a CLOSE behind a waiting CLOSE with a
-later close tick becomes due right after it. At most 2^SESS_BITS closes wait
-at a time. A CLOSE that finds that many waiting makes the oldest one due at
-once, as if it were late. A close time with T_c - cur >= H is rejected with
+due. Of the waiting closes, the one with the least close tick is due first,
+and closes with the same close tick are due in stream order. A CLOSE with T_c
+at or below cur when it takes effect is late. Its list is due at once, behind
+the slots of every tick already processed. A late CLOSE never waits and is not
+counted among the waiting closes, so it holds back neither cur nor any other
+close. The waiting closes that a rebuild keeps are served by the same rule
+after SNAP_END. A close time with T_c - cur >= H is rejected with
 PAST_HORIZON. A CLOSE with close time 0 is always late, which gives the
 ordering of a close at the moment it takes effect.
+
+For example, with cur at c, a CLOSE 0 for (c+400) ms followed by a CLOSE 1 for
+(c+50) ms makes the orders of bucket 1 due right after the slot of c+50, ahead
+of a TIME order at c+300, and those of bucket 0 right after the slot of c+400.
+Had the CLOSE 1 carried close time 0, the orders of bucket 1 would have been
+due at once, with the CLOSE 0 still waiting.
 
 m_exp_tdata fields:
 
@@ -744,7 +751,7 @@ Software recovers the block with a rebuild:
 4. SNAP_BEGIN abandons every request in flight. Replies that arrive for
    abandoned tags are dropped without a protocol error.
 5. At SNAP_END the block leaves FAULT, processes the deferred ticks and
-   waiting closes in order and resumes requests.
+   waiting closes in expiry order and resumes requests.
 
 The block keeps cur, now_tick, DATE, the bucket states, the waiting closes and
 its FIFO of due lists across the rebuild. A list leaves that FIFO only when
