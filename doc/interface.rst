@@ -390,19 +390,19 @@ the full rate stops background work until it eases. No event is lost.
 Target                                                  Figure
 ======================================================  =================
 Event rate without backpressure                         one every 2 cycles
-First request of a tick after the tick edge, idle       at most 40 cycles
+First request of a tick after the tick edge             at most 40 cycles
 Drain of 65,536 orders of one CLOSE, grant one in two    at most 140,000 cycles
 Rebuild from a 65,536-order snapshot                    at most 300,000 cycles
 ======================================================  =================
 
 The first-request figure applies to every tick, those that start a level 0
 page or a period of an upper level included, while time advances at the real
-rate and cur keeps up with now_tick. After a forward step of time_ns the
-block catches up at its own pace. cur never enters a level 0 page while the
-due list of a level 0 slot in the page before it still waits or has orders not
-yet committed, so
-while the grant is withheld cur can stop at the last tick of a page, with
-STATUS.CATCHING_UP set, until those requests have been taken.
+rate, cur keeps up with now_tick and no earlier due list still waits. After a
+forward step of time_ns the block catches up at its own pace. cur never
+enters a level 0 page while the due list of a level 0 slot in the page before
+it still waits or has orders not yet committed, so while the grant is
+withheld cur can stop at the last tick of a page, with STATUS.CATCHING_UP
+set, until those requests have been taken.
 
 Errors
 ------
