@@ -53,7 +53,7 @@ m_exp_tready          in     1      deletion-slot grant
 m_exp_tdata           out    64
 m_exp_tlast           out    1      always 1 (one beat per request)
 s_rsp_tvalid          in     1      book verdicts
-s_rsp_tready          out    1      1 from the first cycle after reset
+s_rsp_tready          out    1      0 in reset and in the first three cycles with rst_n high, 1 from then on
 s_rsp_tdata           in     32
 apb_psel              in     1      APB3 slave, one wait state
 apb_penable           in     1
