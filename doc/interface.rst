@@ -230,8 +230,9 @@ record whose tick lies H or more ticks before cur. Its key then differs from
 T by a multiple of H.
 
 Tags are bound at the handshake, in send order modulo 32. A request whose tag
-is still outstanding waits with TVALID low, so at most 32 requests are
-outstanding. The block never sends a request for an order that has already
+is still outstanding waits with TVALID low. A request also waits while
+2^WIN_BITS requests are outstanding, so at most 2^WIN_BITS (32 at full size)
+are outstanding. The block never sends a request for an order that has already
 been answered with accept, except the second request of an order that an AMEND
 refiled before the accept (see Races and ordering), and never sends two
 requests for one order without an amend or a new insert in between. A request for an order cancelled, filled
