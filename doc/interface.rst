@@ -33,7 +33,9 @@ WIN_BITS      5           request window (32 tags)
 
 The horizon is H = 2^(L0_BITS + L1_BITS + L2_BITS + L3_BITS) ticks, which is
 2^26 ticks (18.6 hours) at full size. Wire formats do not change with the
-parameters. A handle field is always 16 bits and a tag field always 5 bits.
+parameters. A handle field is always 16 bits, a tag field always 5 bits and
+a session field always 3 bits. Below full size the bucket is the session
+field's low SESS_BITS bits.
 
 Ports
 -----
