@@ -496,9 +496,10 @@ Registers
 ---------
 
 All registers are 32 bits. Reserved bits read 0 and ignore writes. Counters
-are 32 bits, wrap, and are cleared by CTRL.COUNTER_CLEAR. A write to a
-read-only register is ignored. An address that is not a listed offset,
-including one with bit 1 or 0 set, is unmapped.
+are 32 bits, wrap, and are cleared by CTRL.COUNTER_CLEAR. COUNTER_CLEAR also
+clears SKID_HIGH_WATER. A write to a read-only register is ignored. An
+address that is not a listed offset, including one with bit 1 or 0 set, is
+unmapped.
 
 Every APB transfer takes exactly three cycles: the setup cycle and two access
 cycles. apb_pready is low in the first access cycle and high in the second,

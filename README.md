@@ -310,8 +310,7 @@ third items) are listed and do not hold the release back.
   the pool from the cycle cur reaches its tick, while the design returns it
   4 to 6 cycles after the CUR_TICK read that shows the tick, so
   pool_empty_close reads POOL 64 cycles later. The specification does not
-  say whether COUNTER_CLEAR clears SKID_HIGH_WATER (the design clears it) or
-  whether FAULT_INFO keeps its cause after a rebuild (it does).
+  say whether FAULT_INFO keeps its cause after a rebuild (it does).
 - amend_l3_cascade finds when a level 3 slot cascades by reading node words
   through the testbench's backdoor into the Verilator model, because the
   specification leaves that cycle open. Its expected values still come from
