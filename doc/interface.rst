@@ -619,7 +619,9 @@ Initialization and enable
 After reset the block writes every node word and list entry, which takes
 about 2^NODE_AW cycles (65,536 at full size). STATUS.INIT_DONE is then set and
 s_evt_tready goes high. Events are rejected with NOT_ENABLED until software
-sets CTRL.ENABLE. Software can write DATE before that. Clearing ENABLE later
+sets CTRL.ENABLE. Software can write DATE before that. An ENABLE written
+during initialization takes effect when INIT_DONE is set. STATUS.ENABLED
+rises and cur is set to now_tick at that point. Clearing ENABLE later
 rejects events again and leaves ticks and requests running.
 
 Scrubber
