@@ -629,12 +629,15 @@ Scrubber
 
 While CTRL.SCRUB_EN is set the block checks its lists in the background, one
 list at a time and in list-id order. The scrubber starts once INIT_DONE is
-set, and a pass from list 0 to list 511 is a round. A round starts at list 0
-after reset and after SNAP_END, so after reset round k ends when
-CNT_SCRUB_LISTS reaches 512k, as long as no rebuild or COUNTER_CLEAR comes in
-between. Clearing SCRUB_EN stops the scrubber's steps, and setting it again
-resumes the walk where it stopped. A list that is checked out while the
-paused walk stands on it is still handed over (see below) and counted.
+set, and a pass from list 0 to the last list is a round. A round covers all
+2^L0_BITS + 2^L1_BITS + 2^L2_BITS + 2^L3_BITS + 2^POOL_BITS lists (512 at
+full size), and below full size that number stands for 512 in the round's
+count and bounds. A round starts at list 0 after reset and after SNAP_END, so
+after reset round k ends when CNT_SCRUB_LISTS reaches 512k, as long as no
+rebuild or COUNTER_CLEAR comes in between. Clearing SCRUB_EN stops the
+scrubber's steps, and setting it again resumes the walk where it stopped. A
+list that is checked out while the paused walk stands on it is still handed
+over (see below) and counted.
 
 A walk starts when its first step, which reads the list's entry, takes effect.
 The nodes in the list at that point are its old nodes. The walk starts at the
