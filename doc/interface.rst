@@ -562,7 +562,9 @@ Offset  Name                  Access  Reset        Content
 
 POOL resets to 64 minus the 40 lists bound to buckets and dates (24 at full
 size). A closed bucket's list returns to the pool when the request of its
-last order has been committed, which can be before the next ROLL. The overdue
+last order has been committed, which can be before the next ROLL. One that
+holds no orders returns when the drain reaches it, behind every list ahead of
+it in the FIFO of due lists. How long that takes is not fixed. The overdue
 list of a rebuild leaves and returns as given in Faults and rebuild. CUR_TICK
 and NOW_TICK read 0 in reset and follow time_ns from then on.
 
