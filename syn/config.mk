@@ -102,6 +102,11 @@ export PLACE_DENSITY ?= 0.55
 # global routing.
 export REMOVE_ABC_BUFFERS = 1
 
+# Hold repair after clock tree synthesis and global routing may need more
+# buffers than the flow allows by default, see syn/hold_repair.tcl.
+export PRE_CTS_TCL = $(MG_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MG_ROOT)/syn/hold_repair.tcl
+
 # Detailed placement may move a cell far enough to leave the short rows
 # between macros, where the first layout attempt found no legal site.
 export DETAIL_PLACEMENT_ARGS ?= -max_displacement {1000 200}
