@@ -608,6 +608,9 @@ bool Model::handle_uncertain(unsigned handle) const {
   return f.state == kSent;
 }
 
+// Below full size the bucket is the session field's low SESS_BITS bits
+unsigned Model::bucket_of(const Event& event) const { return event.session() & unsigned(params_.sessions - 1); }
+
 int Model::closed_buckets() const {
   return int(std::count(open_.begin(), open_.end(), false));
 }
@@ -922,12 +925,6 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
   if (has_handle && (event.handle() >> params_.node_aw)) return reject(kErrHandleRange);
   bool is_order = op == kInsert || op == kAmend || op == kSnapOrder;
   if (is_order && event.cls() == 3) return reject(kErrClass);
-  // The session field holds eight buckets, and the specification gives no
-  // rule for the ones a smaller build lacks
-  bool has_session = op == kClose || op == kRoll || (is_order && event.cls() == kDay) ||
-                     (op == kSnapOrder && event.cls() == kGtd);
-  if (has_session && event.session() >= unsigned(params_.sessions))
-    throw StimulusError(format("bucket %u in a build of %d: ", event.session(), params_.sessions) + event.text());
   if (is_order && event.cls() == kTime && op != kSnapOrder) {
     Check time = check_time(tick_of_expiry(event.expiry()), cycle);
     if (time.code) {
@@ -937,7 +934,7 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
     }
   }
   // A DAY record of a closed bucket belongs to that bucket's waiting CLOSE list
-  if (is_order && event.cls() == kDay && !open_[event.session()] && op != kSnapOrder)
+  if (is_order && event.cls() == kDay && !open_[bucket_of(event)] && op != kSnapOrder)
     return reject(kErrSessionClosed);
   // Dates up to 2^15 back from D count as at or before D, the rest as after it
   unsigned offset = (event.date() - date_) & 0xFFFF;
@@ -975,11 +972,11 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
       if (tick - hi < params_.horizon()) throw StimulusError("close tick at the horizon edge: " + event.text());
       return reject(kErrPastHorizon);
     }
-    if (!open_[event.session()]) return reject(kErrCloseClosed);
+    if (!open_[bucket_of(event)]) return reject(kErrCloseClosed);
   }
   if (op == kRoll) {
     if (event.date() != ((date_ + 1) & 0xFFFF)) return reject(kErrRollDate);
-    if (open_[event.session()]) return reject(kErrRollOpen);
+    if (open_[bucket_of(event)]) return reject(kErrRollOpen);
     Check pool = check_roll_pool(cycle);
     if (pool.code) return pool;
   }
@@ -1002,7 +999,7 @@ uint32_t Model::new_filing(const Event& event, unsigned cls, uint64_t event_inde
   f.handle = event.handle();
   f.gen = event.gen();
   f.cls = cls;
-  f.session = event.session();
+  f.session = bucket_of(event);
   f.date = event.date();
   f.tick = cls == kTime ? tick_of_expiry(event.expiry()) : 0;
   f.seq = seq_++;
@@ -1138,10 +1135,10 @@ void Model::apply(EventRecord& record) {
       break;
     }
     case kClose:
-      do_close(e.session(), e.close_tick(), record.cycle);
+      do_close(bucket_of(e), e.close_tick(), record.cycle);
       break;
     case kRoll:
-      do_roll(e.date(), e.session());
+      do_roll(e.date(), bucket_of(e));
       break;
     case kSnapBegin:
       snap_begin(record.cycle);
@@ -1338,7 +1335,7 @@ int Model::snap_overdue_need(const Event& e) const {
   unsigned ahead = (e.date() - date_) & 0xFFFF;
   if (e.cls() == kGtd && ahead != 0 && ahead < 0x8000) return 0;
   bool open_bucket = false;
-  int target = snap_target(e.session(), e.date(), open_bucket);
+  int target = snap_target(bucket_of(e), e.date(), open_bucket);
   return open_bucket || target >= 0 ? 0 : 1;
 }
 

@@ -331,6 +331,7 @@ class Model {
   void place(Filing& filing);
   bool detach(Filing& filing, uint64_t cycle, uint64_t event_index);
   void unplace(Filing& filing);
+  unsigned bucket_of(const Event& event) const;
   void do_close(unsigned session, uint64_t close_tick, uint64_t cycle);
   bool close_before(size_t first, size_t second) const;
   void advance_close_head();

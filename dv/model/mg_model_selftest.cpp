@@ -685,8 +685,6 @@ void close_ticks() {
   expect(p.model.expected_pool() == 25, "POOL after the empty CLOSE left the FIFO");
 }
 
-bool throws_stimulus(const std::function<void()>& body);
-
 void close_order() {
   uint64_t t0;
 
@@ -835,13 +833,19 @@ void close_order() {
   k2.request(4, 1, kDay, 2);
   expect(throws_mismatch([&] { k2.request(3, 1, kTime, t0 + 30); }), "kept CLOSE held behind a later one");
 
-  // A bucket that a small build lacks has no rule
+  // With two buckets, sessions 3 and 5 name bucket 1
   Params two;
   two.sessions = 2;
   Bench s(0, two);
-  expect_code(s, Event::close(1), 0, "CLOSE of the last bucket of two");
-  expect(throws_stimulus([&] { s.send(Event::close(2)); }), "CLOSE of a bucket past two");
-  expect(throws_stimulus([&] { s.send(Event::day_order(kInsert, 1, 1, 5)); }), "DAY order for a bucket past two");
+  s.send(Event::day_order(kInsert, 1, 1, 3));
+  s.send(Event::day_order(kInsert, 2, 1, 1));
+  expect_code(s, Event::close(5), 0, "CLOSE of session 5 with two buckets");
+  expect(!s.model.bucket_open(1) && s.model.bucket_open(0), "session 5 closes bucket 1");
+  s.request(1, 1, kDay, 1);
+  s.request(2, 1, kDay, 1);
+  expect(final_passes(s), "orders of sessions 3 and 1 in one bucket");
+  expect_code(s, Event::day_order(kInsert, 3, 1, 7), kErrSessionClosed, "DAY order for session 7 after it");
+  expect_code(s, Event::close(1), kErrCloseClosed, "CLOSE of bucket 1 after session 5");
 }
 
 void fault_close_roll() {
