@@ -105,6 +105,10 @@ void test_tick_high_bits(Env& env);
 void test_amend_l3_cascade(Env& env);
 void test_amend_near_cur(Env& env);
 
+// tb_tests_far_time.cpp
+void test_far_time_backward(Env& env);
+void test_far_time_forward(Env& env);
+
 // tb_tests_recovery.cpp
 void test_ecc_single(Env& env);
 void test_ecc_double(Env& env);
@@ -306,6 +310,8 @@ const std::vector<TestEntry>& test_registry() {
       {"close_past_horizon", test_close_past_horizon, false, 600000},
       {"roll_pool_closed", test_roll_pool_closed, false, 600000},
       {"tick_high_bits", test_tick_high_bits, false, 400000},
+      {"far_time_backward", test_far_time_backward, false, 400000},
+      {"far_time_forward", test_far_time_forward, false, 600000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
 
