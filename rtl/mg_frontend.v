@@ -101,8 +101,13 @@ module mg_frontend (
   input s_evt_tlast;
 
   // time and wheel state
+  // Expiries are converted from cur, so now_tick and its edge go unused. The
+  // ports are kept to leave the unit's port list and layout constraints as
+  // they are.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [TICK_W-1:0] te_now_tick;
   input [TIME_W-1:0] te_edge_ns;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [TICK_W-1:0] te_cur;
   input [TICK_W-PAGE_SHIFT-1:0] te_f0;
   input [TICK_W-SUPER_SHIFT-1:0] te_f1;
@@ -249,6 +254,79 @@ module mg_frontend (
     end
   endfunction
 
+  // Reference tick and edge for the conversion
+  // Events are converted from cur's edge, because every tick that can be
+  // filed lies within H of cur while now_tick can be any distance away after
+  // a time step. The edge cur * 10^6 is rebuilt every four cycles by Horner
+  // steps on 15625 = ((15 * 4 + 1) * 32 + 1) * 8 + 1, one 58-bit add per
+  // cycle, and the pair changes in one cycle so every event sees a
+  // consistent tick and edge. cur moves at most one page per TICK, so the
+  // pair is never more than a few hundred ticks behind it.
+  localparam REF_SHIFT = 6;
+  localparam REF_W = TIME_W - REF_SHIFT;
+  localparam REF_HALF_W = REF_W / 2;
+  localparam [1:0] REF_LAST_STEP = 2'd3;
+
+  function [REF_W-1:0] ref_add;
+    input [REF_W-1:0] a;
+    input [REF_W-1:0] b;
+    input carry_in;
+    reg [REF_HALF_W:0] low;
+    reg [REF_W-REF_HALF_W-1:0] high_plain;
+    reg [REF_W-REF_HALF_W-1:0] high_carry;
+    begin
+      low = {1'b0, a[REF_HALF_W-1:0]} + {1'b0, b[REF_HALF_W-1:0]} + {{REF_HALF_W{1'b0}}, carry_in};
+      high_plain = a[REF_W-1:REF_HALF_W] + b[REF_W-1:REF_HALF_W];
+      high_carry = a[REF_W-1:REF_HALF_W] + b[REF_W-1:REF_HALF_W] + 1'b1;
+      ref_add = {low[REF_HALF_W] ? high_carry : high_plain, low[REF_HALF_W-1:0]};
+    end
+  endfunction
+
+  reg [1:0] fe_ref_step;
+  reg [TICK_W-1:0] fe_ref_source;
+  reg [REF_W-1:0] fe_ref_acc;
+  reg [TICK_W-1:0] fe_ref_tick;
+  reg [REF_W-1:0] fe_ref_scaled;
+  reg [TICK_W-1:0] fe_cur_q;
+  reg [REF_W-1:0] fe_ref_shifted;
+
+  wire [REF_W-1:0] fe_ref_source_wide = {{(REF_W - TICK_W) {1'b0}}, fe_ref_source};
+  wire fe_ref_first = fe_ref_step == 2'd0;
+
+  always @* begin
+    case (fe_ref_step)
+      2'd0: fe_ref_shifted = fe_ref_source_wide << 4;
+      2'd1: fe_ref_shifted = fe_ref_acc << 2;
+      2'd2: fe_ref_shifted = fe_ref_acc << 5;
+      default: fe_ref_shifted = fe_ref_acc << 3;
+    endcase
+  end
+
+  // The first step subtracts the source, the others add it.
+  wire [REF_W-1:0] fe_ref_next = ref_add(
+      fe_ref_shifted, fe_ref_source_wide ^ {REF_W{fe_ref_first}}, fe_ref_first
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_ref_step <= 2'd0;
+      fe_ref_source <= {TICK_W{1'b0}};
+      fe_ref_acc <= {REF_W{1'b0}};
+      fe_ref_tick <= {TICK_W{1'b0}};
+      fe_ref_scaled <= {REF_W{1'b0}};
+    end else begin
+      fe_ref_step <= fe_ref_step + 2'd1;
+      fe_ref_acc  <= fe_ref_next;
+      if (fe_ref_step == REF_LAST_STEP) begin
+        fe_ref_source <= fe_cur_q;
+        fe_ref_tick   <= fe_ref_source;
+        fe_ref_scaled <= fe_ref_next;
+      end
+    end
+  end
+
+  wire [TIME_W-1:0] fe_ref_edge = {fe_ref_scaled, {REF_SHIFT{1'b0}}};
+
   // Ingress, framing and s0 capture
   wire fe_entry_new;
   wire [SETTLE_W-1:0] fe_arrived;
@@ -281,8 +359,8 @@ module mg_frontend (
       .s_evt_tdata   (s_evt_tdata),
       .s_evt_tlast   (s_evt_tlast),
       .au_init_done  (au_init_done),
-      .te_now_tick   (te_now_tick),
-      .te_edge_ns    (te_edge_ns),
+      .te_now_tick   (fe_ref_tick),
+      .te_edge_ns    (fe_ref_edge),
       .fe_entry_new  (fe_entry_new),
       .fe_arrived    (fe_arrived),
       .fe_valid_s0   (fe_valid_s0),
@@ -494,7 +572,6 @@ module mg_frontend (
   reg fe_op_second_q;
   reg [GEN_W-1:0] fe_op_old_gen_q;
   reg [WIN_BITS-1:0] fe_op_slot_q;
-  reg [TICK_W-1:0] fe_cur_q;
 
   wire [OPC_W-1:0] fe_r_opcode = fe_r_entry[E_OPCODE_LSB+:OPC_W];
   wire [OPC_W-1:0] fe_n_opcode = fe_next_entry[E_OPCODE_LSB+:OPC_W];

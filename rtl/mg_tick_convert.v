@@ -1,8 +1,9 @@
 // Expiry to tick conversion for the front end.
-// We convert the expiry's offset from the tick engine's edge instead of the
-// full 64-bit time, which keeps the reciprocal multiply to eighteen 16x8
-// partial products. The pipeline has a fixed latency of eight cycles and
-// carries the event fields alongside, so events leave it in arrival order.
+// We convert the expiry's offset from the edge of a reference tick instead of
+// the full 64-bit time, which keeps the reciprocal multiply to eighteen 16x8
+// partial products. The front end passes cur and its edge, so the far flags
+// are decided against cur. The pipeline has a fixed latency of eight cycles
+// and carries the event fields alongside, so events leave it in arrival order.
 module mg_tick_convert (
     clk,
     rst_n,
