@@ -101,11 +101,9 @@ module mg_frontend (
   input s_evt_tlast;
 
   // time and wheel state
-  // Expiries are converted from cur, so now_tick and its edge go unused. The
-  // ports are kept to leave the unit's port list and layout constraints as
-  // they are.
-  /* verilator lint_off UNUSEDSIGNAL */
   input [TICK_W-1:0] te_now_tick;
+  // The low six bits of an edge are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [TIME_W-1:0] te_edge_ns;
   /* verilator lint_on UNUSEDSIGNAL */
   input [TICK_W-1:0] te_cur;
@@ -254,74 +252,75 @@ module mg_frontend (
     end
   endfunction
 
+  wire fe_enabled = rg_enable & au_init_done;
+
   // Reference tick and edge for the conversion
   // Events are converted from cur's edge, because every tick that can be
   // filed lies within H of cur while now_tick can be any distance away after
-  // a time step. The edge cur * 10^6 is rebuilt every four cycles by Horner
-  // steps on 15625 = ((15 * 4 + 1) * 32 + 1) * 8 + 1, one 58-bit add per
-  // cycle, and the pair changes in one cycle so every event sees a
-  // consistent tick and edge. cur moves at most one page per TICK, so the
-  // pair is never more than a few hundred ticks behind it.
+  // a time step. Before the first enable cur follows now_tick, so the pair is
+  // now_tick and its edge. From then on the edge cur * 10^6 is 64 times
+  // cur * 15625, which we build bit-serially, LSB first, as the sum of cur
+  // shifted by the set bits of 15625 (0, 3, 8, 10, 11, 12 and 13). The source
+  // rotates instead of shifting out, so after a round of twice TICK_W cycles
+  // it is back in place and becomes the reference tick in the cycle its edge
+  // does.
   localparam REF_SHIFT = 6;
   localparam REF_W = TIME_W - REF_SHIFT;
-  localparam REF_HALF_W = REF_W / 2;
-  localparam [1:0] REF_LAST_STEP = 2'd3;
+  localparam HISTORY_W = 13;
+  localparam ROUND_W = 7;
+  localparam [ROUND_W-1:0] SOURCE_BITS = TICK_W;
+  localparam [ROUND_W-1:0] PRODUCT_BITS = REF_W;
+  localparam [ROUND_W-1:0] ROUND_LAST = 2 * TICK_W - 1;
 
-  function [REF_W-1:0] ref_add;
-    input [REF_W-1:0] a;
-    input [REF_W-1:0] b;
-    input carry_in;
-    reg [REF_HALF_W:0] low;
-    reg [REF_W-REF_HALF_W-1:0] high_plain;
-    reg [REF_W-REF_HALF_W-1:0] high_carry;
-    begin
-      low = {1'b0, a[REF_HALF_W-1:0]} + {1'b0, b[REF_HALF_W-1:0]} + {{REF_HALF_W{1'b0}}, carry_in};
-      high_plain = a[REF_W-1:REF_HALF_W] + b[REF_W-1:REF_HALF_W];
-      high_carry = a[REF_W-1:REF_HALF_W] + b[REF_W-1:REF_HALF_W] + 1'b1;
-      ref_add = {low[REF_HALF_W] ? high_carry : high_plain, low[REF_HALF_W-1:0]};
-    end
-  endfunction
-
-  reg [1:0] fe_ref_step;
+  reg fe_ref_started;
+  reg [ROUND_W-1:0] fe_ref_count;
   reg [TICK_W-1:0] fe_ref_source;
-  reg [REF_W-1:0] fe_ref_acc;
+  reg [HISTORY_W-1:0] fe_ref_history;
+  reg [2:0] fe_ref_carry;
+  reg [REF_W-1:0] fe_ref_product;
   reg [TICK_W-1:0] fe_ref_tick;
   reg [REF_W-1:0] fe_ref_scaled;
   reg [TICK_W-1:0] fe_cur_q;
-  reg [REF_W-1:0] fe_ref_shifted;
 
-  wire [REF_W-1:0] fe_ref_source_wide = {{(REF_W - TICK_W) {1'b0}}, fe_ref_source};
-  wire fe_ref_first = fe_ref_step == 2'd0;
+  // Source bits past TICK_W are zero, and so are the bits before bit 0
+  // because the history and carry are cleared at the end of every round.
+  wire fe_ref_bit = fe_ref_source[0] & (fe_ref_count < SOURCE_BITS);
+  wire fe_ref_restart = ~fe_ref_started | (fe_ref_count == ROUND_LAST);
+  wire [3:0] fe_ref_column = {3'd0, fe_ref_bit} + {3'd0, fe_ref_history[2]} +
+    {3'd0, fe_ref_history[7]} + {3'd0, fe_ref_history[9]} + {3'd0, fe_ref_history[10]} +
+    {3'd0, fe_ref_history[11]} + {3'd0, fe_ref_history[12]} + {1'b0, fe_ref_carry};
 
-  always @* begin
-    case (fe_ref_step)
-      2'd0: fe_ref_shifted = fe_ref_source_wide << 4;
-      2'd1: fe_ref_shifted = fe_ref_acc << 2;
-      2'd2: fe_ref_shifted = fe_ref_acc << 5;
-      default: fe_ref_shifted = fe_ref_acc << 3;
-    endcase
-  end
-
-  // The first step subtracts the source, the others add it.
-  wire [REF_W-1:0] fe_ref_next = ref_add(
-      fe_ref_shifted, fe_ref_source_wide ^ {REF_W{fe_ref_first}}, fe_ref_first
-  );
-
+  // The start flag follows the tick engine's, which stops cur following
+  // now_tick a cycle after the enable.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_ref_step <= 2'd0;
-      fe_ref_source <= {TICK_W{1'b0}};
-      fe_ref_acc <= {REF_W{1'b0}};
-      fe_ref_tick <= {TICK_W{1'b0}};
-      fe_ref_scaled <= {REF_W{1'b0}};
+      fe_ref_started <= 1'b0;
+      fe_ref_count   <= {ROUND_W{1'b0}};
     end else begin
-      fe_ref_step <= fe_ref_step + 2'd1;
-      fe_ref_acc  <= fe_ref_next;
-      if (fe_ref_step == REF_LAST_STEP) begin
-        fe_ref_source <= fe_cur_q;
-        fe_ref_tick   <= fe_ref_source;
-        fe_ref_scaled <= fe_ref_next;
-      end
+      fe_ref_started <= fe_ref_started | fe_enabled;
+      fe_ref_count   <= fe_ref_restart ? {ROUND_W{1'b0}} : fe_ref_count + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fe_ref_restart) begin
+      fe_ref_source  <= fe_cur_q;
+      fe_ref_history <= {HISTORY_W{1'b0}};
+      fe_ref_carry   <= 3'd0;
+    end else begin
+      fe_ref_source  <= {fe_ref_source[0], fe_ref_source[TICK_W-1:1]};
+      fe_ref_history <= {fe_ref_history[HISTORY_W-2:0], fe_ref_bit};
+      fe_ref_carry   <= fe_ref_column[3:1];
+    end
+    if (!fe_ref_restart && fe_ref_count < PRODUCT_BITS) begin
+      fe_ref_product <= {fe_ref_column[0], fe_ref_product[REF_W-1:1]};
+    end
+    if (!fe_ref_started) begin
+      fe_ref_tick   <= te_now_tick;
+      fe_ref_scaled <= te_edge_ns[TIME_W-1:REF_SHIFT];
+    end else if (fe_ref_restart) begin
+      fe_ref_tick   <= {fe_ref_source[0], fe_ref_source[TICK_W-1:1]};
+      fe_ref_scaled <= fe_ref_product;
     end
   end
 
@@ -434,7 +433,6 @@ module mg_frontend (
   reg fe_r_valid;
   reg [QUEUE_W-1:0] fe_r_entry;
 
-  wire fe_enabled = rg_enable & au_init_done;
   wire [ERR_W-1:0] fe_r_place_code;
   wire [LIST_W-1:0] fe_r_place_list;
   wire [KEY_W-1:0] fe_r_place_key;
