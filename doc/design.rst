@@ -351,13 +351,33 @@ Every beat of s_evt goes into a flop before any logic looks at it, because
 the ports carry 30 % of the period as external delay. In the next cycle the
 beat is framed, and every event or framing error gets the next event index.
 A TIME expiry, and the close time of a CLOSE, becomes its tick at ingress:
-T = now_tick + ceil((t - edge_ns) / 10^6), where edge_ns = now_tick * 10^6
-comes from the tick engine. The division is a multiply by the constant
-ceil(2^54 / 15625) applied to the offset shifted right by 6, in 16x8
-partial products over an eight-stage pipeline. It is exact for every offset
-below 2^48 ns (about 78 hours). A larger future offset is rejected as
-PAST_HORIZON and a larger past one as ELAPSED, which is wrong only when cur
-is more than about three horizons away from now_tick.
+T = R + ceil((t - R * 10^6) / 10^6), where R is a recent copy of cur. The
+division is a multiply by the constant ceil(2^54 / 15625) applied to the
+offset shifted right by 6, in 16x8 partial products over an eight-stage
+pipeline. It is exact for every offset below 2^48 ns (about 78 hours, or
+4.2 horizons). A larger future offset is marked far ahead and placed as
+PAST_HORIZON, and a larger past one far behind and placed as ELAPSED (a
+CLOSE as late).
+
+We convert from cur rather than from now_tick because every tick that can be
+filed lies within H of cur, while now_tick can be any distance from cur. A
+backward step leaves cur where it was, and after a forward step cur catches
+up by at most one page per TICK, which takes millions of cycles for a large
+step. For example, after time_ns steps back by 2^49 ns an INSERT for cur + 5
+is 2^49 ns ahead of now_tick's edge but only 5 ms ahead of R, so it is
+converted exactly and filed.
+
+Before the first enable cur follows now_tick, so R and its edge are copies
+of now_tick and its edge from the tick engine. From the enable on, the front
+end rebuilds them from its registered copy of cur in rounds of 90 cycles.
+The edge is 64 times R * 15625, and R * 15625 is formed bit-serially, LSB
+first, as the sum of R shifted by the set bits of 15625 (0, 3, 8, 10, 11, 12
+and 13) with a 3-bit carry. The source rotates rather than shifting out, so
+after two passes of 45 bits it is back in place and R and its edge change in
+the same cycle. R lags cur by at most 181 cycles. Placement compares the tick
+with the current cur, and the far marks stay right while cur is less than
+2^48 ns minus one horizon (about 3.2 horizons) ahead of R. At one page per
+TICK of 8.2 cycles cur needs about 6.9 million cycles to move that far.
 
 Events then wait in the skid queue (14 entries, a head register and the
 operation register make 16). Two placement blocks run every cycle, one for
@@ -369,16 +389,16 @@ front end keeps the log fields of its events in flight and turns their
 results (HANDLE_LIVE, stale, fault) into log entries and counts. An event
 issues at least 12 cycles after its last beat.
 
-================  ==========================================================
+================  ========================================================================
 Module            Work
-================  ==========================================================
+================  ========================================================================
 mg_fe_ingress     input register, framing, event index, s0 capture
 mg_tick_convert   expiry or close time to tick, eight stages
 mg_skid_queue     event FIFO with a registered head
 mg_fe_place       checks in error-table order, list, key and class of the op
 mg_fe_results     pending operations, event and stale counts, log buffer
-mg_frontend       the above, the operation register, occupancy, settle pulses
-================  ==========================================================
+mg_frontend       the above, cur's edge, the operation register, occupancy, settle pulses
+================  ========================================================================
 
 Tick T goes to level 0 slot T[7:0] if T>>8 <= F0, else to level 1 slot
 T[13:8] if T>>14 <= F1, else to level 2 slot T[19:14] if T>>20 <= F2, else to
