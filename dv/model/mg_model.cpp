@@ -825,6 +825,11 @@ Model::Check Model::check_time(uint64_t tick, uint64_t cycle) {
   if (tick <= lo) {
     check.code = kErrElapsed;
   } else if (tick <= hi) {
+    // With cur free to move a horizon or more, the order may be PAST_HORIZON,
+    // filed or ELAPSED, and a record holds only two of those
+    if (tick - lo >= horizon)
+      throw StimulusError(format("TIME order for tick %lu with cur anywhere in %lu..%lu", (unsigned long)tick,
+                                 (unsigned long)lo, (unsigned long)hi));
     check.code = kErrElapsed;
     check.ambiguous = true;
   } else if (tick - lo >= horizon) {
@@ -943,7 +948,8 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
     uint64_t tick = tick_of_expiry(event.expiry());
     uint64_t lo = cur_lo_, hi = cur_ceiling(cycle + params_.latency_max);
     if (tick > lo && tick - lo >= params_.horizon()) {
-      if (tick - hi < params_.horizon()) throw StimulusError("snapshot record at the horizon edge: " + event.text());
+      if (tick <= hi || tick - hi < params_.horizon())
+        throw StimulusError("snapshot record at the horizon edge: " + event.text());
       return reject(kErrPastHorizon);
     }
   }
@@ -962,7 +968,8 @@ Model::Check Model::check_rules(const Event& event, uint64_t cycle) {
     uint64_t tick = event.close_tick();
     uint64_t lo = cur_lo_, hi = cur_ceiling(cycle + params_.latency_max);
     if (tick > lo && tick - lo >= params_.horizon()) {
-      if (tick - hi < params_.horizon()) throw StimulusError("close tick at the horizon edge: " + event.text());
+      if (tick <= hi || tick - hi < params_.horizon())
+        throw StimulusError("close tick at the horizon edge: " + event.text());
       return reject(kErrPastHorizon);
     }
     if (!open_[event.session()]) return reject(kErrCloseClosed);

@@ -1500,6 +1500,39 @@ void rebuild_req() {
   expect(o.rebuild_request(d.cycle) && o.clearing(), "REBUILD_REQ after a fault in the snapshot starts over");
 }
 
+// Horizon and elapsed judgements with time_ns far from cur
+void far_time() {
+  const uint64_t horizon = Params().horizon();
+
+  // Behind cur, which stays put
+  Bench back;
+  back.jump((back.model.cur_lo() + 4 * horizon) * kNsPerTick);
+  uint64_t cur = back.now_tick();
+  back.model.note_cur_at_least(cur, back.cycle);
+  back.jump((cur - 3 * horizon) * kNsPerTick);
+  expect_code(back, Event::time_order(kInsert, 1, 1, expiry_at(cur + 1)), 0, "insert at cur + 1, time behind");
+  expect_code(back, Event::time_order(kInsert, 2, 1, expiry_at(cur + horizon - 1)), 0,
+              "insert at cur + H - 1, time behind");
+  expect_code(back, Event::time_order(kInsert, 3, 1, expiry_at(cur)), kErrElapsed, "insert at cur, time behind");
+  expect_code(back, Event::time_order(kInsert, 3, 1, expiry_at(cur + horizon)), kErrPastHorizon,
+              "insert at cur + H, time behind");
+  expect_code(back, Event::close(1, close_ns(cur + horizon)), kErrPastHorizon, "CLOSE at cur + H, time behind");
+  expect_code(back, Event::close(1, close_ns(cur + horizon - 1)), 0, "CLOSE at cur + H - 1, time behind");
+
+  // Three horizons ahead, with cur free to catch up
+  Bench ahead;
+  cur = ahead.model.cur_lo();
+  ahead.jump((cur + 3 * horizon) * kNsPerTick);
+  const EventRecord* r = ahead.send(Event::time_order(kInsert, 1, 1, expiry_at(cur + 10)));
+  expect(r->possible == (kEffect | kRejected) && r->code == kErrElapsed, "insert near cur, time ahead");
+  expect(throws_stimulus([&] { ahead.send(Event::time_order(kInsert, 2, 1, expiry_at(cur + horizon + 10))); }),
+         "insert a horizon past cur and behind time");
+  expect(throws_stimulus([&] { ahead.send(Event::close(1, close_ns(cur + horizon + 10))); }),
+         "CLOSE a horizon past cur and behind time");
+  expect_code(ahead, Event::time_order(kInsert, 3, 1, expiry_at(cur + 4 * horizon + 10)), kErrPastHorizon,
+              "insert a horizon past time");
+}
+
 }  // namespace
 
 int main() {
@@ -1514,7 +1547,7 @@ int main() {
       {"overdue_pool", overdue_pool}, {"snap_duplicate", snap_duplicate},
       {"session_keys", session_keys}, {"log_entries", log_entries},
       {"tick_edge_margin", tick_edge_margin}, {"insert_before_accept", insert_before_accept},
-      {"amend_near_cur", amend_near_cur}, {"rebuild_req", rebuild_req}};
+      {"amend_near_cur", amend_near_cur}, {"rebuild_req", rebuild_req}, {"far_time", far_time}};
   for (auto& test : tests) {
     int before = failures;
     try {
