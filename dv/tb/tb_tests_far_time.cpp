@@ -184,9 +184,10 @@ void test_far_time_backward(Env& env) {
   expect_keys(log, ticks);
 }
 
-// The step of the report, then a forward step 2^49 ns past the start. While
-// cur catches up, orders and a close a little ahead of it are filed, so they
-// leave when cur reaches them, and a close behind it is late.
+// Orders just ahead of cur with now_tick 2^49 ns behind it, then a step to
+// 2^49 ns past the start. While cur catches up, orders and a close a little
+// ahead of it are filed and leave when cur reaches them, and a close behind
+// it is late.
 void test_far_time_forward(Env& env) {
   const uint64_t horizon = env.model.params().horizon();
   const uint64_t start_tick = start_far(env, kStartNs);
@@ -230,6 +231,9 @@ void test_far_time_forward(Env& env) {
     throw Fail(format("cur reached %" PRIu64 " within 70 cycles of the last beat, the orders at %" PRIu64
                       " may have elapsed",
                       after, ahead));
+  // The model leaves the orders ahead open to ELAPSED, because nothing bounds
+  // how fast cur catches up. CUR_TICK read after their issue bounds cur, so
+  // we demand them filed.
   expected = {{first, 0, "CLOSE 1 five ticks behind cur"},
               {first + 1, mg::kErrElapsed, "INSERT five ticks behind cur"},
               {first + 2, 0, "INSERT ahead of cur"},
