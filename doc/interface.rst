@@ -33,7 +33,9 @@ WIN_BITS      5           request window (32 tags)
 
 The horizon is H = 2^(L0_BITS + L1_BITS + L2_BITS + L3_BITS) ticks, which is
 2^26 ticks (18.6 hours) at full size. Wire formats do not change with the
-parameters. A handle field is always 16 bits and a tag field always 5 bits.
+parameters. A handle field is always 16 bits, a tag field always 5 bits and
+a session field always 3 bits. Below full size the bucket is the session
+field's low SESS_BITS bits.
 
 Ports
 -----
@@ -53,7 +55,7 @@ m_exp_tready          in     1      deletion-slot grant
 m_exp_tdata           out    64
 m_exp_tlast           out    1      always 1 (one beat per request)
 s_rsp_tvalid          in     1      book verdicts
-s_rsp_tready          out    1      1 from the first cycle after reset
+s_rsp_tready          out    1      0 in reset and in the first three cycles with rst_n high, 1 from then on
 s_rsp_tdata           in     32
 apb_psel              in     1      APB3 slave, one wait state
 apb_penable           in     1
@@ -193,14 +195,21 @@ A CLOSE's list is due right after the level 0 slot of its close tick T_c, so
 its orders come after every TIME order with a tick up to T_c and ahead of
 every TIME order with a later tick. A CLOSE that takes effect while cur is
 below T_c therefore waits, and cur does not pass T_c until the close list is
-due. A CLOSE with T_c at or below cur when it takes effect is late: its list
-is due at once, behind the slots of every tick already processed. Waiting
-closes are served in stream order, so a CLOSE behind a waiting CLOSE with a
-later close tick becomes due right after it. At most 2^SESS_BITS closes wait
-at a time. A CLOSE that finds that many waiting makes the oldest one due at
-once, as if it were late. A close time with T_c - cur >= H is rejected with
+due. Of the waiting closes, the one with the least close tick is due first,
+and closes with the same close tick are due in stream order. A CLOSE with T_c
+at or below cur when it takes effect is late. Its list is due at once, behind
+the slots of every tick already processed. A late CLOSE never waits and is not
+counted among the waiting closes, so it holds back neither cur nor any other
+close. The waiting closes that a rebuild keeps are served by the same rule
+after SNAP_END. A close time with T_c - cur >= H is rejected with
 PAST_HORIZON. A CLOSE with close time 0 is always late, which gives the
 ordering of a close at the moment it takes effect.
+
+For example, with cur at c, a CLOSE 0 for (c+400) ms followed by a CLOSE 1 for
+(c+50) ms makes the orders of bucket 1 due right after the slot of c+50, ahead
+of a TIME order at c+300, and those of bucket 0 right after the slot of c+400.
+Had the CLOSE 1 carried close time 0, the orders of bucket 1 would have been
+due at once, with the CLOSE 0 still waiting.
 
 m_exp_tdata fields:
 
@@ -223,8 +232,9 @@ record whose tick lies H or more ticks before cur. Its key then differs from
 T by a multiple of H.
 
 Tags are bound at the handshake, in send order modulo 32. A request whose tag
-is still outstanding waits with TVALID low, so at most 32 requests are
-outstanding. The block never sends a request for an order that has already
+is still outstanding waits with TVALID low. A request also waits while
+2^WIN_BITS requests are outstanding, so at most 2^WIN_BITS (32 at full size)
+are outstanding. The block never sends a request for an order that has already
 been answered with accept, except the second request of an order that an AMEND
 refiled before the accept (see Races and ordering), and never sends two
 requests for one order without an amend or a new insert in between. A request for an order cancelled, filled
@@ -383,18 +393,19 @@ the full rate stops background work until it eases. No event is lost.
 Target                                                  Figure
 ======================================================  =================
 Event rate without backpressure                         one every 2 cycles
-First request of a tick after the tick edge, idle       at most 40 cycles
+First request of a tick after the tick edge             at most 40 cycles
 Drain of 65,536 orders of one CLOSE, grant one in two    at most 140,000 cycles
 Rebuild from a 65,536-order snapshot                    at most 300,000 cycles
 ======================================================  =================
 
 The first-request figure applies to every tick, those that start a level 0
 page or a period of an upper level included, while time advances at the real
-rate and cur keeps up with now_tick. After a forward step of time_ns the
-block catches up at its own pace. cur never enters a level 0 page while a due
-list of the page before it still waits or has orders not yet committed, so
-while the grant is withheld cur can stop at the last tick of a page, with
-STATUS.CATCHING_UP set, until those requests have been taken.
+rate, cur keeps up with now_tick and no earlier due list still waits. After a
+forward step of time_ns the block catches up at its own pace. cur never
+enters a level 0 page while the due list of a level 0 slot in the page before
+it still waits or has orders not yet committed, so while the grant is
+withheld cur can stop at the last tick of a page, with STATUS.CATCHING_UP
+set, until those requests have been taken.
 
 Errors
 ------
@@ -485,8 +496,10 @@ Registers
 ---------
 
 All registers are 32 bits. Reserved bits read 0 and ignore writes. Counters
-are 32 bits, wrap, and are cleared by CTRL.COUNTER_CLEAR. A write to a
-read-only register is ignored.
+are 32 bits, wrap, and are cleared by CTRL.COUNTER_CLEAR. COUNTER_CLEAR also
+clears SKID_HIGH_WATER. A write to a read-only register is ignored. An
+address that is not a listed offset, including one with bit 1 or 0 set, is
+unmapped.
 
 Every APB transfer takes exactly three cycles: the setup cycle and two access
 cycles. apb_pready is low in the first access cycle and high in the second,
@@ -549,7 +562,9 @@ Offset  Name                  Access  Reset        Content
 
 POOL resets to 64 minus the 40 lists bound to buckets and dates (24 at full
 size). A closed bucket's list returns to the pool when the request of its
-last order has been committed, which can be before the next ROLL. The overdue
+last order has been committed, which can be before the next ROLL. One that
+holds no orders returns when the drain reaches it, behind every list ahead of
+it in the FIFO of due lists. How long that takes is not fixed. The overdue
 list of a rebuild leaves and returns as given in Faults and rebuild. CUR_TICK
 and NOW_TICK read 0 in reset and follow time_ns from then on.
 
@@ -606,7 +621,9 @@ Initialization and enable
 After reset the block writes every node word and list entry, which takes
 about 2^NODE_AW cycles (65,536 at full size). STATUS.INIT_DONE is then set and
 s_evt_tready goes high. Events are rejected with NOT_ENABLED until software
-sets CTRL.ENABLE. Software can write DATE before that. Clearing ENABLE later
+sets CTRL.ENABLE. Software can write DATE before that. An ENABLE written
+during initialization takes effect when INIT_DONE is set. STATUS.ENABLED
+rises and cur is set to now_tick at that point. Clearing ENABLE later
 rejects events again and leaves ticks and requests running.
 
 Scrubber
@@ -614,12 +631,15 @@ Scrubber
 
 While CTRL.SCRUB_EN is set the block checks its lists in the background, one
 list at a time and in list-id order. The scrubber starts once INIT_DONE is
-set, and a pass from list 0 to list 511 is a round. A round starts at list 0
-after reset and after SNAP_END, so after reset round k ends when
-CNT_SCRUB_LISTS reaches 512k, as long as no rebuild or COUNTER_CLEAR comes in
-between. Clearing SCRUB_EN stops the scrubber's steps, and setting it again
-resumes the walk where it stopped. A list that is checked out while the
-paused walk stands on it is still handed over (see below) and counted.
+set, and a pass from list 0 to the last list is a round. A round covers all
+2^L0_BITS + 2^L1_BITS + 2^L2_BITS + 2^L3_BITS + 2^POOL_BITS lists (512 at
+full size), and below full size that number stands for 512 in the round's
+count and bounds. A round starts at list 0 after reset and after SNAP_END, so
+after reset round k ends when CNT_SCRUB_LISTS reaches 512k, as long as no
+rebuild or COUNTER_CLEAR comes in between. Clearing SCRUB_EN stops the
+scrubber's steps, and setting it again resumes the walk where it stopped. A
+list that is checked out while the paused walk stands on it is still handed
+over (see below) and counted.
 
 A walk starts when its first step, which reads the list's entry, takes effect.
 The nodes in the list at that point are its old nodes. The walk starts at the
@@ -744,7 +764,7 @@ Software recovers the block with a rebuild:
 4. SNAP_BEGIN abandons every request in flight. Replies that arrive for
    abandoned tags are dropped without a protocol error.
 5. At SNAP_END the block leaves FAULT, processes the deferred ticks and
-   waiting closes in order and resumes requests.
+   waiting closes in expiry order and resumes requests.
 
 The block keeps cur, now_tick, DATE, the bucket states, the waiting closes and
 its FIFO of due lists across the rebuild. A list leaves that FIFO only when
