@@ -18,7 +18,7 @@ CHECK_F := dv/checkers/checkers.f
 SMALL_PARAMS := -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3 -GSESS_BITS=1 -GDATE_BITS=2 -GWIN_BITS=2
 LAYOUT_PARAMS := -GNODE_AW=10
 # The front end's own layout size, see MG_REDUCED_frontend in syn/config.mk
-FRONTEND_LAYOUT_PARAMS := -GSESS_BITS=2 -GDATE_BITS=4
+FRONTEND_LAYOUT_PARAMS := -GSESS_BITS=1 -GDATE_BITS=2
 
 # C++ optimisation of the Verilator builds, through OPT_FAST, which covers the
 # generated evaluation code and the testbench and model sources. The generated

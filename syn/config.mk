@@ -20,10 +20,10 @@ MG_FULL_PARAMS = NODE_AW 16 L0_BITS 8 L1_BITS 6 L2_BITS 6 L3_BITS 6 POOL_BITS 6 
 # Reductions, where a later value wins as in a Tcl dict
 # The full-size node arrays tile into 1,024 macros, so the node store is laid
 # out at NODE_AW=10 with 12 of them. The front end is mostly fixed-width logic,
-# and halving its sessions and dates is the least that takes it below 40,000
-# cells.
+# and two sessions and four dates are the least tried that take it below
+# 40,000 cells.
 MG_REDUCED_node_store = NODE_AW 10
-MG_REDUCED_frontend = SESS_BITS 2 DATE_BITS 4
+MG_REDUCED_frontend = SESS_BITS 1 DATE_BITS 2
 
 # Threads per unit. With two units at once, the front end and then the
 # emitter run beside the others in turn and leave one of eight cores free.
