@@ -127,10 +127,9 @@ $(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SR
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_VLT) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
 # The same testbench with the RTL at the small size, for the tests of
-# dv/tests/list_small.txt. The sizes also reach the testbench sources as -D
-# options (MG_SESS_BITS and so on).
+# dv/tests/list_small.txt. The testbench reads the sizes from the design's
+# parameters through tb_root.vlt.
 TB_SMALL_BIN := $(BUILD)/tb_small/Vmg_sweeper
-TB_SMALL_DEFINES := $(patsubst -G%,-DMG_%,$(SMALL_PARAMS))
 
 tb-small: $(TB_SMALL_BIN)
 
@@ -138,7 +137,7 @@ $(TB_SMALL_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $
 	@mkdir -p $(BUILD)/tb_small
 	$(VERILATOR) --cc --exe --build $(VFLAGS) $(TB_TRACE) $(INCLUDE) --top-module mg_sweeper $(SMALL_PARAMS) \
 	  --Mdir $(BUILD)/tb_small -o Vmg_sweeper \
-	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw $(TB_SMALL_DEFINES)" \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_VLT) $(TB_SRC) >$(BUILD)/tb_small/build.log 2>&1 || (tail -n 40 $(BUILD)/tb_small/build.log; exit 1)
 
 # The testbench build, the unit benches and the model self-test share JOBS

@@ -178,7 +178,7 @@ BookOrder Book::random_order(const TrafficMix& mix, uint64_t horizon_cycle, bool
   unsigned pick = total ? unsigned(rng_() % total) : 0;
   if (pick >= mix.time && pick < mix.time + mix.day) {
     std::vector<unsigned> open;
-    for (unsigned k = 0; k < 8; ++k)
+    for (unsigned k = 0; k < buckets(); ++k)
       if (model_.bucket_open(k)) open.push_back(k);
     if (!open.empty()) {
       order.cls = mg::kDay;
@@ -202,7 +202,7 @@ Event Book::bad_event(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cy
   unsigned handle = rng_() & 0xFFFF;
   unsigned gen = rng_() & 0xFF;
   std::vector<unsigned> closed, open;
-  for (unsigned k = 0; k < 8; ++k) (model_.bucket_open(k) ? open : closed).push_back(k);
+  for (unsigned k = 0; k < buckets(); ++k) (model_.bucket_open(k) ? open : closed).push_back(k);
   switch (rng_() % 11) {
     case 0:
       return Event::raw((rng_() & ~0xFull) | (rng_() % 2 ? 0 : 10 + rng_() % 6), rng_());
@@ -235,7 +235,7 @@ Event Book::bad_event(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cy
       if (!closed.empty()) return Event::close(closed[rng_() % closed.size()]);
       return Event::roll((model_.date() + 2) & 0xFFFF, 0);
     case 8:
-      return Event::roll((model_.date() + 2 + rng_() % 100) & 0xFFFF, rng_() % 8);
+      return Event::roll((model_.date() + 2 + rng_() % 100) & 0xFFFF, rng_() % buckets());
     case 9:
       if (!open.empty()) return Event::roll((model_.date() + 1) & 0xFFFF, open[rng_() % open.size()]);
       return Event::raw(mg::kSnapOrder);
@@ -298,9 +298,9 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
       // A late CLOSE behind a waiting one waits as well, so every CLOSE is held
       // back while a full set may be waiting. The count can only fall before
       // this event is taken, because the next one is generated after that.
-      if (model_.waiting_closes() >= uint64_t(model_.params().sessions)) return false;
+      if (model_.waiting_closes() >= buckets()) return false;
       std::vector<unsigned> open;
-      for (unsigned k = 0; k < 8; ++k)
+      for (unsigned k = 0; k < buckets(); ++k)
         if (model_.bucket_open(k)) open.push_back(k);
       if (open.empty()) return false;
       uint64_t close_ns = 0;
@@ -314,7 +314,7 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
     case 5: {
       if (model_.undrained_closes() >= 12) return false;
       std::vector<unsigned> closed;
-      for (unsigned k = 0; k < 8; ++k)
+      for (unsigned k = 0; k < buckets(); ++k)
         if (!model_.bucket_open(k)) closed.push_back(k);
       if (closed.empty()) return false;
       out = Event::roll((model_.date() + 1) & 0xFFFF, closed[rng_() % closed.size()]);

@@ -88,6 +88,7 @@ class Book {
   uint64_t pick_ahead(const TrafficMix& mix);
   BookOrder random_order(const TrafficMix& mix, uint64_t horizon_cycle, bool& ok);
   mg::Event bad_event(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycle);
+  unsigned buckets() const { return unsigned(model_.params().sessions); }
 
   mg::Model& model_;
   std::mt19937_64& rng_;

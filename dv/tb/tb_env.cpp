@@ -88,11 +88,22 @@ void History::print() const {
 
 namespace {
 
+// Sizes of the build, from the parameters of its node store (tb_root.vlt)
+#define MG_STORE_PARAM(name) int(Vmg_sweeper___024root::mg_sweeper__DOT__u_node_store__DOT__##name)
+
 mg::Params model_params(const Options& options) {
   mg::Params params;
-  params.node_aw = options.node_aw;
+  params.node_aw = std::min(options.node_aw, MG_STORE_PARAM(NODE_AW));
+  params.wheel_bits =
+      MG_STORE_PARAM(L0_BITS) + MG_STORE_PARAM(L1_BITS) + MG_STORE_PARAM(L2_BITS) + MG_STORE_PARAM(L3_BITS);
+  params.sessions = 1 << MG_STORE_PARAM(SESS_BITS);
+  params.dates = 1 << MG_STORE_PARAM(DATE_BITS);
+  params.window = 1 << MG_STORE_PARAM(WIN_BITS);
+  params.pool = 1 << MG_STORE_PARAM(POOL_BITS);
   return params;
 }
+
+#undef MG_STORE_PARAM
 
 }  // namespace
 
@@ -339,6 +350,9 @@ void Env::sample() {
     if (!d.m_exp_tlast) throw Fail("m_exp_tlast is 0");
     if (q.tag != requests_sent % 32)
       throw Fail(format("request tag %u, expected %" PRIu64 " (send order)", q.tag, requests_sent % 32));
+    if (outstanding() >= unsigned(model.params().window))
+      throw Fail(
+          format("request with %u requests outstanding in a window of %d", outstanding(), model.params().window));
     if (window_[q.tag].busy) throw Fail(format("request reuses outstanding tag %u", q.tag));
     if (twin_) dut_requests_.push_back(exp_data);
     uint32_t filing = model.on_request(exp_data, cycle_, exp_rise_);
@@ -583,7 +597,8 @@ void Env::wait_ready() {
   const Expect resets[] = {
       {MG_GTD_ID, MG_GTD_ID_VALUE}, {MG_GTD_VERSION, MG_GTD_VERSION_VALUE}, {MG_GTD_CTRL, 0},
       {MG_GTD_STATUS, MG_GTD_STATUS_INIT_DONE}, {MG_GTD_IRQ_STATUS, 0}, {MG_GTD_IRQ_ENABLE, 0},
-      {MG_GTD_DATE, 0}, {MG_GTD_BUCKETS, 0xFF}, {MG_GTD_SCRUB_INTERVAL, 64}, {MG_GTD_POOL, 24},
+      {MG_GTD_DATE, 0}, {MG_GTD_BUCKETS, (1u << model.params().sessions) - 1}, {MG_GTD_SCRUB_INTERVAL, 64},
+      {MG_GTD_POOL, uint32_t(model.params().pool - model.params().bound_lists())},
       {MG_GTD_FAULT_INFO, 0}, {MG_GTD_LEVELS, 0}, {MG_GTD_CNT_EVENTS, 0}, {MG_GTD_CNT_REJECTED, 0},
       {MG_GTD_CNT_STALE, 0}, {MG_GTD_CNT_REQUESTS, 0}, {MG_GTD_CNT_ACCEPTS, 0}, {MG_GTD_CNT_STALE_REJECTS, 0},
       {MG_GTD_CNT_PROTOCOL, 0}, {MG_GTD_CNT_CORRECTED, 0}, {MG_GTD_CNT_UNCORRECTABLE, 0},

@@ -1,11 +1,19 @@
 `verilator_config
 
-// Word layouts for tb_root.cpp
+// Sizes and word layouts for tb_env.cpp and tb_root.cpp
 
 // The pattern takes mg_node_store and its netlist stand-in,
 // mg_standin_node_store. public_flat keeps the module inlined, so the RAM
 // arrays stay where tb_root.cpp reaches them.
 public_flat -module "mg_*node_store" -var "NODE_AW"
+public_flat -module "mg_*node_store" -var "L0_BITS"
+public_flat -module "mg_*node_store" -var "L1_BITS"
+public_flat -module "mg_*node_store" -var "L2_BITS"
+public_flat -module "mg_*node_store" -var "L3_BITS"
+public_flat -module "mg_*node_store" -var "POOL_BITS"
+public_flat -module "mg_*node_store" -var "SESS_BITS"
+public_flat -module "mg_*node_store" -var "DATE_BITS"
+public_flat -module "mg_*node_store" -var "WIN_BITS"
 public_flat -module "mg_*node_store" -var "LIST_COUNT"
 public_flat -module "mg_*node_store" -var "PAGE_SHIFT"
 public_flat -module "mg_*node_store" -var "SUPER_SHIFT"
