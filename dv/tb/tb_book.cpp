@@ -295,9 +295,10 @@ bool Book::generate(const TrafficMix& mix, uint64_t cycle, uint64_t horizon_cycl
     }
     case 4: {
       if (model_.undrained_closes() >= 12) return false;
-      // A late CLOSE behind a waiting one waits as well, so every CLOSE is held
-      // back while a full set may be waiting. The count can only fall before
-      // this event is taken, because the next one is generated after that.
+      // No more waiting closes than buckets, so every CLOSE, a late one
+      // included, is held back while that many wait. The count can only fall
+      // before this event is taken, because the next one is generated after
+      // that.
       if (model_.waiting_closes() >= buckets()) return false;
       std::vector<unsigned> open;
       for (unsigned k = 0; k < buckets(); ++k)

@@ -156,7 +156,8 @@ void test_close_timing(Env& env) {
   env.final_checks();
 }
 
-// More waiting closes than buckets
+// More waiting closes than buckets. None is made due ahead of its close
+// tick, and every list leaves right after the slot of its own tick.
 void test_ninth_close(Env& env) {
   const unsigned date = 40;
   start(env, 5000, date);
@@ -178,7 +179,7 @@ void test_ninth_close(Env& env) {
   uint64_t rate = freeze_time(env);
   uint64_t cur = env.model.cur_lo();
 
-  // Close ticks out of stream order, so later closes also chain behind earlier ones
+  // Close ticks out of stream order, so the closes leave out of stream order too
   auto close_ticks = [&](uint64_t base, unsigned count) {
     std::vector<uint64_t> ticks;
     for (unsigned b = 0; b < count; ++b) ticks.push_back(base + 20 * b);
@@ -188,42 +189,60 @@ void test_ninth_close(Env& env) {
   auto first_ticks = close_ticks(cur + 100, 8);
   auto second_ticks = close_ticks(cur + 300, 8);
   auto third_ticks = close_ticks(cur + 500, 4);
+
+  // Expected lists by tick, the TIME orders of a tick ahead of its closes
+  struct Due {
+    uint64_t tick;
+    bool close;
+    std::vector<unsigned> handles;
+  };
+  std::vector<Due> due;
   unsigned handle = 1000;
+  auto timed = [&](uint64_t tick) {
+    insert_time(env, handle, tick);
+    due.push_back({tick, false, {handle}});
+    return handle++;
+  };
   for (const auto* ticks : {&first_ticks, &second_ticks, &third_ticks})
     for (uint64_t t : *ticks) {
-      insert_time(env, handle++, t);
-      insert_time(env, handle++, t + 1);
+      timed(t);
+      timed(t + 1);
     }
-  auto close_at = [&](uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; };
+  auto close = [&](unsigned b, uint64_t tick, const std::vector<unsigned>& day) {
+    env.send(Event::close(b, (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick));
+    due.push_back({tick, true, day});
+  };
+  auto expect_waiting = [&](uint64_t count, const char* what) {
+    if (env.model.waiting_closes() != count)
+      throw Fail(format("the model holds %" PRIu64 " waiting closes %s, the test meant %" PRIu64,
+                        env.model.waiting_closes(), what, count));
+  };
 
   // Eight closes wait
-  for (unsigned b = 0; b < 8; ++b) env.send(Event::close(b, close_at(first_ticks[b])));
+  for (unsigned b = 0; b < 8; ++b) close(b, first_ticks[b], first_day[b]);
   env.wait_events_sent();
   env.run(200);
-  if (env.model.waiting_closes() != 8) throw Fail("the model does not hold eight waiting closes");
+  expect_waiting(8, "after the first set");
   if (!log.seen.empty()) throw Fail(format("h=%u requested while every close waits", log.seen[0].second.handle));
 
-  // Each close of the second set makes the oldest waiting one due, back to back
+  // Eight more wait behind them while time stands still
   env.send(Event::roll(date + 1, 0));
+  expect_outcome(env, newest(env), mg::kEffect, 0, "ROLL with eight closes waiting");
   auto second_day = insert_day(100);
   env.wait_events_sent();
   env.run(100);
-  for (unsigned b = 0; b < 8; ++b) env.send(Event::close(b, close_at(second_ticks[b])));
+  for (unsigned b = 0; b < 8; ++b) close(b, second_ticks[b], second_day[b]);
   env.wait_events_sent();
-  std::vector<unsigned> expected;
-  for (const auto& list : first_day) expected.insert(expected.end(), list.begin(), list.end());
-  env.wait_until([&] { return log.seen.size() >= expected.size(); }, 20000, "the orders of the eight forced closes");
-  env.run(500);
-  std::vector<unsigned> seen;
-  for (const auto& entry : log.seen) seen.push_back(entry.second.handle);
-  expect_sequence(seen, expected, "closes made due by the second set");
-  env.info(format("first set drained %" PRIu64 " cycles after the last CLOSE",
-                  log.seen.back().first - env.model.last_event_cycle()));
+  env.run(3000);
+  expect_waiting(16, "after the second set");
+  if (!log.seen.empty())
+    throw Fail(format("h=%u requested with sixteen closes waiting and time standing still", log.seen[0].second.handle));
 
-  // With time running, four more closes each make one of the second set due,
-  // ahead of a TIME order a few ticks on
+  // With time running, four more closes wait as well, and each time only a
+  // TIME order a few ticks on is requested
   env.send(Event::roll(date + 2, 0));
-  insert_day(200);
+  expect_outcome(env, newest(env), mg::kEffect, 0, "ROLL with sixteen closes waiting");
+  auto third_day = insert_day(200);
   env.wait_events_sent();
   env.run(200);
   env.set_time_rate(rate);
@@ -231,29 +250,32 @@ void test_ninth_close(Env& env) {
     env.run(400);
     sync_cur(env, 32);
     size_t before = log.seen.size();
-    insert_time(env, handle++, safe_tick(env) + 3);
-    env.send(Event::close(b, close_at(third_ticks[b])));
+    uint64_t soon = safe_tick(env) + 3;
+    unsigned h = timed(soon);
+    close(b, third_ticks[b], third_day[b]);
     env.wait_events_sent();
-    env.wait_until([&] {
-      size_t day = 0;
-      for (size_t i = before; i < log.seen.size(); ++i) day += log.seen[i].second.cls == mg::kDay;
-      return day >= 3;
-    }, 20000, format("the orders of bucket %u, made due by CLOSE %u of the third set", b, b));
-    std::vector<unsigned> day;
-    for (size_t i = before; i < log.seen.size(); ++i)
-      if (log.seen[i].second.cls == mg::kDay) day.push_back(log.seen[i].second.handle);
-    expect_sequence(day, second_day[b], format("CLOSE %u of the second set, made due by the third", b));
-    if (env.now_tick() >= second_ticks[b])
-      throw Fail(format("the forced close of bucket %u was only drained at its own close tick", b));
+    env.wait_until([&] { return log.seen.size() > before; }, 20000,
+                   format("the TIME order at tick %" PRIu64 " behind CLOSE %u of the third set", soon, b));
+    env.run(200);
+    std::vector<unsigned> seen;
+    for (size_t i = before; i < log.seen.size(); ++i) seen.push_back(log.seen[i].second.handle);
+    expect_sequence(seen, {h}, format("requests with CLOSE %u of the third set waiting", b));
   }
+  expect_waiting(20, "after the third set");
 
-  // The rest drain at their close ticks
-  uint64_t last = std::max(*std::max_element(second_ticks.begin(), second_ticks.end()),
-                           *std::max_element(third_ticks.begin(), third_ticks.end()));
+  // Every list at its own tick
+  std::stable_sort(due.begin(), due.end(),
+                   [](const Due& a, const Due& b) { return a.tick != b.tick ? a.tick < b.tick : !a.close && b.close; });
+  std::vector<unsigned> expected;
+  for (const Due& d : due) expected.insert(expected.end(), d.handles.begin(), d.handles.end());
   env.wait_events_sent();
-  uint64_t at = env.jump_time((last + 3) * kNsPerTick + 1);
+  uint64_t at = env.jump_time((due.back().tick + 3) * kNsPerTick + 1);
   env.run(at - env.cycle() + 100);
+  env.wait_until([&] { return log.seen.size() >= expected.size(); }, 20000, "the orders of every close");
   env.final_checks();
+  std::vector<unsigned> seen;
+  for (const auto& entry : log.seen) seen.push_back(entry.second.handle);
+  expect_sequence(seen, expected, "requests by close tick");
   env.info(format("%zu requests, DATE %u", log.seen.size(), env.model.date()));
 }
 
@@ -415,7 +437,7 @@ void test_close_past_horizon(Env& env) {
   if (!log.seen.empty()) throw Fail(format("h=%u requested while the far CLOSE waits", log.seen[0].second.handle));
   env.drain_errlog();
 
-  // Eight more waiting closes push the far one out
+  // Eight more closes leave at their own ticks while the far one waits
   env.send(Event::roll(date + 1, bucket));
   std::vector<unsigned> reopened;
   for (unsigned k = 0; k < 3; ++k) {
@@ -429,18 +451,37 @@ void test_close_past_horizon(Env& env) {
   order.push_back(bucket);
   for (size_t i = 0; i < order.size(); ++i) env.send(Event::close(order[i], expiry_in(env, cur + 50 + 10 * i)));
   env.wait_events_sent();
-  env.wait_until([&] { return log.seen.size() >= day[bucket].size(); }, 20000, "the orders of the far CLOSE");
-  env.run(500);
-  expect_sequence(handles_of(log, mg::kDay), day[bucket], "the far CLOSE made due by the eighth waiting one");
-
-  env.set_time_rate(rate);
-  reach_close_ticks(env);
   env.run(2000);
-  std::vector<unsigned> expected = day[bucket];
+  if (env.model.waiting_closes() != 9)
+    throw Fail(format("the model holds %" PRIu64 " waiting closes, the test meant nine", env.model.waiting_closes()));
+  if (!log.seen.empty())
+    throw Fail(format("h=%u requested with nine closes waiting and time standing still", log.seen[0].second.handle));
+
+  std::vector<unsigned> expected;
   for (unsigned b : order) {
     const std::vector<unsigned>& list = b == bucket ? reopened : day[b];
     expected.insert(expected.end(), list.begin(), list.end());
   }
+  env.set_time_rate(rate);
+  uint64_t at = env.jump_time((cur + 50 + 10 * order.size()) * kNsPerTick + 1);
+  env.run(at - env.cycle() + 100);
+  env.wait_until([&] { return log.seen.size() >= expected.size(); }, 20000, "the orders of the eight closes");
+  env.run(2000);
+  expect_sequence(handles_of(log, mg::kDay), expected, "DAY orders ahead of the far CLOSE");
+  sync_cur(env, 32);
+  if (env.model.waiting_closes() != 1)
+    throw Fail(format("the model holds %" PRIu64 " waiting closes, the test meant the far one alone",
+                      env.model.waiting_closes()));
+
+  // The far CLOSE once time passes its tick, which takes a catch-up over
+  // nearly the whole horizon (about 2.2 million cycles)
+  uint64_t step = env.cycle();
+  reach_close_ticks(env);
+  expected.insert(expected.end(), day[bucket].begin(), day[bucket].end());
+  env.wait_until([&] { return log.seen.size() >= expected.size(); }, 2800000, "the orders of the far CLOSE");
+  env.info(format("the far CLOSE's orders came %" PRIu64 " cycles after the step to its close tick",
+                  env.cycle() - step));
+  env.run(2000);
   expect_sequence(handles_of(log, mg::kDay), expected, "DAY orders after the far CLOSE");
   env.final_checks();
 }
