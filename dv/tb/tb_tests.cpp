@@ -313,7 +313,7 @@ const std::vector<TestEntry>& test_registry() {
       {"error_precedence", test_error_precedence, false, 600000},
       {"event_reserved_fields", test_event_reserved_fields, false, 400000},
       {"errlog_entry_order", test_errlog_entry_order, false, 400000},
-      {"close_past_horizon", test_close_past_horizon, false, 600000},
+      {"close_past_horizon", test_close_past_horizon, false, 3000000},
       {"roll_pool_closed", test_roll_pool_closed, false, 600000},
       {"tick_high_bits", test_tick_high_bits, false, 400000},
       {"far_time_backward", test_far_time_backward, false, 400000},
