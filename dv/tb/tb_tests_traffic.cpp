@@ -85,7 +85,7 @@ uint64_t freeze_time_withheld(Env& env) {
 
 // Closes far ahead until more than eight wait. Time stands still, so the
 // number of waiting closes is exact.
-unsigned ninth_burst(Env& env, unsigned& forced) {
+unsigned ninth_burst(Env& env, unsigned& crowded) {
   uint64_t rate = freeze_time(env);
   env.run(2000);
   wait_answered(env, Port::kIgnored, 40000);
@@ -107,7 +107,7 @@ unsigned ninth_burst(Env& env, unsigned& forced) {
       if (h >= 0) env.send(env.book.insert_day(unsigned(h), bucket, env.cycle()));
     }
     uint64_t tick = cur + 150 + env.rng() % 300;
-    forced += env.model.waiting_closes() >= 8;
+    crowded += env.model.waiting_closes() >= 8;
     env.send(Event::close(bucket, (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick));
     env.wait_events_sent();
     ++sent;
@@ -351,7 +351,7 @@ void test_random_release(Env& env) {
   int spare = env.book.take_handle(env.cycle(), env.mix.handle_count);
   if (spare < 0) throw Fail("no spare handle");
   Watch watch;
-  unsigned reuses = 0, closes = 0, forced = 0, reads = 0;
+  unsigned reuses = 0, closes = 0, crowded = 0, reads = 0;
   std::vector<std::string> misses;
   for (unsigned segment = 0; segment < 16; ++segment) {
     run_mix(env, 5000 + env.rng() % 5000);
@@ -370,7 +370,7 @@ void test_random_release(Env& env) {
         break;
       }
       case 1:
-        closes += ninth_burst(env, forced);
+        closes += ninth_burst(env, crowded);
         break;
       case 2:
         reads += levels_steps(env, misses);
@@ -387,8 +387,8 @@ void test_random_release(Env& env) {
   env.final_checks();
   env.info(format("%u reuse cases, %u closes in bursts of which %u found eight waiting, %u LEVELS reads, %" PRIu64
                   " requests, %" PRIu64 " events",
-                  reuses, closes, forced, reads, env.requests_sent, env.model.events_seen()));
-  if (!forced) throw Fail("no CLOSE of the bursts found eight closes waiting");
+                  reuses, closes, crowded, reads, env.requests_sent, env.model.events_seen()));
+  if (!crowded) throw Fail("no CLOSE of the bursts found eight closes waiting");
   if (!misses.empty())
     throw Fail(format("%zu of %u LEVELS reads differ from the model, the first at %s", misses.size(), reads,
                       misses[0].c_str()));
