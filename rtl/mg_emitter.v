@@ -431,15 +431,22 @@ module mg_emitter (
   assign em_pf_take = em_out_load && em_pf_ready;
 
   // TVALID rises only with a free tag and no busy window entry for the order
-  wire [NODE_AW-1:0] em_next_node = em_out_load ? em_pf_head_node : em_out_node;
-  wire [GEN_W-1:0] em_next_gen = em_out_load ? em_pf_head_gen : em_out_gen;
+  // While TVALID is high its next value only matters after a handshake, so
+  // the rise check assumes one whenever TVALID is high. This keeps
+  // m_exp_tready off the window compares, and it selects TVALID's next value
+  // in the last gate before the flop.
+  wire em_check_free = !em_out_full || m_exp_tvalid || em_out_abandon;
+  wire em_check_load = em_check_free && em_pf_head_valid && !fe_snap_begin;
+  wire em_check_stay = em_out_full && !em_check_free;
+  wire [NODE_AW-1:0] em_next_node = em_check_load ? em_pf_head_node : em_out_node;
+  wire [GEN_W-1:0] em_next_gen = em_check_load ? em_pf_head_gen : em_out_gen;
   wire [WIN_BITS-1:0] em_next_slot = em_send_count[WIN_BITS-1:0] +
-    {{(WIN_BITS - 1) {1'b0}}, em_handshake};
-  wire em_self_collide = em_handshake && em_out_load && (em_pf_head_node == em_out_node) &&
+    {{(WIN_BITS - 1) {1'b0}}, m_exp_tvalid};
+  wire em_self_collide = m_exp_tvalid && em_check_load && (em_pf_head_node == em_out_node) &&
     (em_pf_head_gen == em_out_gen);
-  wire em_may_rise = (em_out_load || em_out_stay) && !au_hold && !em_win_tag_busy &&
+  wire em_may_rise = (em_check_load || em_check_stay) && !au_hold && !em_win_tag_busy &&
     !em_win_collide && !em_self_collide;
-  wire em_rise = em_may_rise && (em_out_load ? !em_pf_head_drop : !em_out_drop);
+  wire em_rise = em_may_rise && (em_check_load ? !em_pf_head_drop : !em_out_drop);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,7 +457,7 @@ module mg_emitter (
       em_out_gone <= 1'b0;
       em_send_count <= {TAG_W{1'b0}};
     end else begin
-      m_exp_tvalid <= (m_exp_tvalid && !em_handshake) || em_rise;
+      m_exp_tvalid <= m_exp_tvalid ? (!m_exp_tready || em_rise) : em_rise;
       em_out_full  <= em_pf_take || (em_out_stay && !em_out_drop);
       if (em_out_load) begin
         em_out_killed  <= 1'b0;
