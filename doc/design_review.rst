@@ -23,6 +23,15 @@ found no case with wrong behaviour at the ports. Row 41 was then shown by the
 list proof, whose front end is free, and rows 42 and 43 are gaps in checking
 and wording.
 
+Rows 44 to 46 cover two later changes, the close queue sorted by close tick
+and the conversion of expiry times from cur's edge. Both were reviewed from
+the design, the specification and the RTL changes, with their cases worked
+through the RTL, and the top-level tests were searched for cases that depend
+on the old behaviour. Neither change showed wrong behaviour at the ports.
+Row 44 covers two top-level tests that expected the old queue, row 45 is the
+front end's cell budget for its layout, and row 46 is a known issue that the
+conversion has removed.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 30 24
@@ -466,3 +475,57 @@ through the design. Each is listed with the change that answers it.
      - The Replies section now gives the placement rules that keep LINKs out
        of a list the emitter holds checked out.
      - none, a change of wording in the design
+   * - 44
+     - ``ninth_close`` and ``close_past_horizon`` were written for the old
+       queue. In ``ninth_close``, with time standing still, eight CLOSEs wait
+       for close ticks 100 to 240 ahead of cur, a ROLL reopens the buckets
+       and eight more CLOSEs follow. The test then waits up to 20,000 cycles
+       for the 24 DAY orders of the first eight, which the old queue made due
+       at once. The sorted queue makes no close due early and cur stays below
+       every close tick, so no request comes and the test fails. In
+       ``close_past_horizon`` a CLOSE for cur + H - 1 waits, and with time
+       standing still eight CLOSEs for cur + 50 to cur + 120 follow. The test
+       waits 20,000 cycles for the far CLOSE's orders and fails the same way,
+       and its last check puts them ahead of the eight lists, where the
+       sorted queue serves them last.
+     - medium
+     - Both tests now expect every list right after the slot of its own
+       close tick. ``ninth_close`` checks that nothing leaves while sixteen
+       closes wait with time standing still, and ``close_past_horizon`` waits
+       through the catch-up to the far CLOSE's tick, with its watchdog raised
+       to 3,000,000 cycles. The top-level testbench document places lists by
+       close tick and describes both tests that way.
+     - top-level ``ninth_close`` and ``close_past_horizon``,
+       ``close_no_forced``, ``close_tick_order``
+   * - 45
+     - The flow's synthesis put the front end at 39,881 cells at SESS_BITS=2
+       and DATE_BITS=4 before the change, 119 below the 40,000 that one
+       layout is allowed. The serial product of cur's edge adds 230 flops
+       (source, product, reference tick and edge, column history, carry,
+       count and start flag), more than that margin before any logic, and
+       ASAP7 has no flop with an enable, so each held register also takes a
+       mux. A quick Yosys and ABC mapping to the ASAP7 slow-corner libraries
+       gives 34,101 cells before the change and 35,318 after it, and the
+       flow's synthesis of the merged tree gives 41,476.
+     - medium
+     - The front end is now laid out at SESS_BITS=1 and DATE_BITS=2, which
+       the flow's synthesis puts at 39,698 cells. The text has not followed.
+       Synthesis and layout (Units) still gives the old reduction as the
+       least that fits, with 39,881 cells, and the Measured results and Known
+       issues of the Mineola-GTD overview still give the layout at
+       SESS_BITS=2 and DATE_BITS=4 with 39,618 cells. Both must give the new
+       reduction once its layout has run.
+     - none yet. The flow's synth target for the front end unit, then
+       ``make pnr PNR_UNIT=frontend``.
+   * - 46
+     - The Known issues of the Mineola-GTD overview still say that a TIME
+       expiry more than 2^48 ns from now_tick is rejected as PAST_HORIZON or
+       ELAPSED. After a backward step of 2^49 ns, now_tick lies that far below
+       cur, and an INSERT for cur + 5 is 2^49 ns ahead of now_tick's edge. It
+       is now filed and requested at its tick, so a reader who trusts the list
+       expects a rejection that never comes.
+     - low
+     - Not yet fixed. The entry must go, or say that the far marks now count
+       from a recent copy of cur and stay right while cur is less than about
+       3.2 horizons ahead of it (Front end in the design).
+     - top-level ``far_time_backward`` and ``far_time_forward``
