@@ -35,10 +35,19 @@ PNR_REPORT_DIR = $(abspath $(BUILD))/pnr-report
 UNIT_PORTS = python3 $(SYN_HOME)/unit_ports.py --build $(abspath $(BUILD))/pnr-ports \
   --units "$(PNR_UNITS)" --yosys $(YOSYS)
 
+# The whole block at NODE_AW=10, placed or with its clock tree (cts)
+PNR_BLOCK_DIR ?= $(abspath $(BUILD))/pnr-block
+PNR_BLOCK_STEP ?= place
+PNR_BLOCK_CORES ?= 6
+PNR_BLOCK_REPORT_DIR = $(abspath $(BUILD))/pnr-block-report
+ORFS_BLOCK = $(ORFS) WORK_HOME=$(PNR_BLOCK_DIR) PNR_UNIT= MG_NODE_AW=10 FLOW_VARIANT=block_aw10
+block_var = $$($(ORFS_BLOCK) print-$(1) | sed -n 's/^$(1): //p')
+
 SYNTH_LIBS = $$($(ORFS_SYNTH) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 SYNTH_DONT_USE = $$($(ORFS_SYNTH) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')
 
-.PHONY: synth synth-netlist synth-sta synth-buffered pnr pnr-ports pnr-ports-check pnr-report pnr-clean
+.PHONY: synth synth-netlist synth-sta synth-buffered pnr pnr-ports pnr-ports-check pnr-report pnr-clean \
+  pnr-block pnr-block-report
 
 synth: synth-sta synth-buffered
 
@@ -137,3 +146,32 @@ pnr-report:
 	@MG_UNITS="$(if $(filter-out all,$(PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))" \
 	  MG_ORFS="$(ORFS_PNR)" MG_REPORT_DIR=$(PNR_REPORT_DIR) MG_OPENROAD=$(OPENROAD) \
 	  tclsh $(SYN_HOME)/pnr_report.tcl
+
+# The tree is recorded as for a unit, but a run left by another tree is not
+# removed, because the block takes about an hour to place. Removing
+# PNR_BLOCK_DIR starts it again.
+pnr-block:
+	@logs=$(call block_var,LOG_DIR); \
+	[ -n "$$logs" ] || { echo "pnr-block: FAIL the flow has no LOG_DIR"; exit 1; }; \
+	tree=$$(git -C $(SYN_HOME) rev-parse --short HEAD)$$([ -z "$$(git -C $(SYN_HOME) status --porcelain)" ] || echo -dirty); \
+	if [ -f $$logs/tree.txt ] && [ "$$(cat $$logs/tree.txt)" != "$$tree" ]; then \
+	  echo "pnr-block: FAIL $(PNR_BLOCK_DIR) was started on $$(cat $$logs/tree.txt), not $$tree"; exit 1; \
+	fi; \
+	mkdir -p $$logs; \
+	echo $$tree > $$logs/tree.txt; \
+	log=$(PNR_BLOCK_DIR)/flow_$(PNR_BLOCK_STEP).log; \
+	echo "pnr-block: $(PNR_BLOCK_STEP) started on $$tree, log in $$log"; \
+	cd $(PNR_BLOCK_DIR) && TMPDIR=/tmp TERM=$${TERM:-xterm} /usr/bin/time -v -o time_$(PNR_BLOCK_STEP).txt \
+	  $(ORFS_BLOCK) NUM_CORES=$(PNR_BLOCK_CORES) -j1 -S $(PNR_BLOCK_STEP) > $$log 2>&1; \
+	status=$$?; \
+	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' time_$(PNR_BLOCK_STEP).txt); \
+	wall=$$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' time_$(PNR_BLOCK_STEP).txt); \
+	if [ $$status -ne 0 ]; then tail -n 20 $$log; grep -m 10 -E '^make.*\*\*\*|ERROR' $$log; fi; \
+	echo "pnr-block: $(PNR_BLOCK_STEP) $$([ $$status -eq 0 ] && echo finished || echo FAILED) after $$wall, peak $$((peak / 1024)) MB"; \
+	[ $$status -eq 0 ] && $(MAKE) --no-print-directory pnr-block-report
+
+pnr-block-report:
+	@MG_RESULTS=$(call block_var,RESULTS_DIR) MG_LOGS=$(call block_var,LOG_DIR) \
+	  MG_WC_LIB_FILES="$(call block_var,WC_LIB_FILES)" MG_BC_LIB_FILES="$(call block_var,BC_LIB_FILES)" \
+	  MG_SET_RC=$(call block_var,SET_RC_TCL) MG_STEP=$(PNR_BLOCK_STEP) \
+	  MG_REPORT_DIR=$(PNR_BLOCK_REPORT_DIR) MG_OPENROAD=$(OPENROAD) tclsh $(SYN_HOME)/block_report.tcl
