@@ -18,7 +18,7 @@ CHECK_F := dv/checkers/checkers.f
 SMALL_PARAMS := -GNODE_AW=4 -GL0_BITS=2 -GL1_BITS=2 -GL2_BITS=2 -GL3_BITS=2 -GPOOL_BITS=3 -GSESS_BITS=1 -GDATE_BITS=2 -GWIN_BITS=2
 LAYOUT_PARAMS := -GNODE_AW=10
 # The front end's own layout size, see MG_REDUCED_frontend in syn/config.mk
-FRONTEND_LAYOUT_PARAMS := -GSESS_BITS=2 -GDATE_BITS=4
+FRONTEND_LAYOUT_PARAMS := -GSESS_BITS=1 -GDATE_BITS=2
 
 # C++ optimisation of the Verilator builds, through OPT_FAST, which covers the
 # generated evaluation code and the testbench and model sources. The generated
@@ -126,21 +126,38 @@ $(TB_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SR
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -f $(SIM_F) -f $(CHECK_F) $(TB_VLT) $(TB_SRC) >$(BUILD)/tb/build.log 2>&1 || (tail -n 40 $(BUILD)/tb/build.log; exit 1)
 
+# The same testbench with the RTL at the small size, for the tests of
+# dv/tests/list_small.txt. The testbench reads the sizes from the design's
+# parameters through tb_root.vlt.
+TB_SMALL_BIN := $(BUILD)/tb_small/Vmg_sweeper
+
+tb-small: $(TB_SMALL_BIN)
+
+$(TB_SMALL_BIN): $(shell cat $(SIM_F) $(CHECK_F)) $(wildcard rtl/include/*.vh) $(TB_SRC) $(TB_VLT) $(wildcard dv/tb/*.h dv/model/*.h) sw/mg_gtd_regs.h
+	@mkdir -p $(BUILD)/tb_small
+	$(VERILATOR) --cc --exe --build $(VFLAGS) $(TB_TRACE) $(INCLUDE) --top-module mg_sweeper $(SMALL_PARAMS) \
+	  --Mdir $(BUILD)/tb_small -o Vmg_sweeper \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -f $(SIM_F) -f $(CHECK_F) $(TB_VLT) $(TB_SRC) >$(BUILD)/tb_small/build.log 2>&1 || (tail -n 40 $(BUILD)/tb_small/build.log; exit 1)
+
 # The testbench build, the unit benches and the model self-test share JOBS
 # slots, the testbench first. The top-level tests start as soon as the
 # testbench is built and run JOBS at a time beside the unit benches, so that a
 # long unit bench does not hold them back and leave cores idle. Each Verilator
 # build also compiles with JOBS of its own. Every failure is reported before
 # the run fails.
-TEST_BUILDS := $(TB_BIN) $(addprefix unit-,$(UNITS)) model-selftest
+TEST_BUILDS := $(TB_BIN) $(TB_SMALL_BIN) $(addprefix unit-,$(UNITS)) model-selftest
 
-.PHONY: top-tests
+.PHONY: top-tests top-tests-small tb-small
 
 test:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_BUILDS) top-tests
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_BUILDS) top-tests top-tests-small
 
 top-tests: $(TB_BIN)
 	@JOBS=$(JOBS) dv/run_tests.sh $(TB_BIN) dv/tests/list.txt $(BUILD)/tests
+
+top-tests-small: $(TB_SMALL_BIN)
+	@JOBS=$(JOBS) dv/run_tests.sh $(TB_SMALL_BIN) dv/tests/list_small.txt $(BUILD)/tests_small
 
 # Protocol models (outside CI). The list pipeline runs twice, with three
 # operations in flight on one list and with two in flight on two lists.

@@ -351,13 +351,33 @@ Every beat of s_evt goes into a flop before any logic looks at it, because
 the ports carry 30 % of the period as external delay. In the next cycle the
 beat is framed, and every event or framing error gets the next event index.
 A TIME expiry, and the close time of a CLOSE, becomes its tick at ingress:
-T = now_tick + ceil((t - edge_ns) / 10^6), where edge_ns = now_tick * 10^6
-comes from the tick engine. The division is a multiply by the constant
-ceil(2^54 / 15625) applied to the offset shifted right by 6, in 16x8
-partial products over an eight-stage pipeline. It is exact for every offset
-below 2^48 ns (about 78 hours). A larger future offset is rejected as
-PAST_HORIZON and a larger past one as ELAPSED, which is wrong only when cur
-is more than about three horizons away from now_tick.
+T = R + ceil((t - R * 10^6) / 10^6), where R is a recent copy of cur. The
+division is a multiply by the constant ceil(2^54 / 15625) applied to the
+offset shifted right by 6, in 16x8 partial products over an eight-stage
+pipeline. It is exact for every offset below 2^48 ns (about 78 hours, or
+4.2 horizons). A larger future offset is marked far ahead and placed as
+PAST_HORIZON, and a larger past one far behind and placed as ELAPSED (a
+CLOSE as late).
+
+We convert from cur rather than from now_tick because every tick that can be
+filed lies within H of cur, while now_tick can be any distance from cur. A
+backward step leaves cur where it was, and after a forward step cur catches
+up by at most one page per TICK, which takes millions of cycles for a large
+step. For example, after time_ns steps back by 2^49 ns an INSERT for cur + 5
+is 2^49 ns ahead of now_tick's edge but only 5 ms ahead of R, so it is
+converted exactly and filed.
+
+Before the first enable cur follows now_tick, so R and its edge are copies
+of now_tick and its edge from the tick engine. From the enable on, the front
+end rebuilds them from its registered copy of cur in rounds of 90 cycles.
+The edge is 64 times R * 15625, and R * 15625 is formed bit-serially, LSB
+first, as the sum of R shifted by the set bits of 15625 (0, 3, 8, 10, 11, 12
+and 13) with a 3-bit carry. The source rotates rather than shifting out, so
+after two passes of 45 bits it is back in place and R and its edge change in
+the same cycle. R lags cur by at most 181 cycles. Placement compares the tick
+with the current cur, and the far marks stay right while cur is less than
+2^48 ns minus one horizon (about 3.2 horizons) ahead of R. At one page per
+TICK of 8.2 cycles cur needs about 6.9 million cycles to move that far.
 
 Events then wait in the skid queue (14 entries, a head register and the
 operation register make 16). Two placement blocks run every cycle, one for
@@ -369,16 +389,16 @@ front end keeps the log fields of its events in flight and turns their
 results (HANDLE_LIVE, stale, fault) into log entries and counts. An event
 issues at least 12 cycles after its last beat.
 
-================  ==========================================================
+================  ========================================================================
 Module            Work
-================  ==========================================================
+================  ========================================================================
 mg_fe_ingress     input register, framing, event index, s0 capture
 mg_tick_convert   expiry or close time to tick, eight stages
 mg_skid_queue     event FIFO with a registered head
 mg_fe_place       checks in error-table order, list, key and class of the op
 mg_fe_results     pending operations, event and stale counts, log buffer
-mg_frontend       the above, the operation register, occupancy, settle pulses
-================  ==========================================================
+mg_frontend       the above, cur's edge, the operation register, occupancy, settle pulses
+================  ========================================================================
 
 Tick T goes to level 0 slot T[7:0] if T>>8 <= F0, else to level 1 slot
 T[13:8] if T>>14 <= F1, else to level 2 slot T[19:14] if T>>20 <= F2, else to
@@ -432,8 +452,8 @@ stages early, so a normal tick edge is seen within 3 cycles. A step of up to
 
 cur moves toward now_tick only through TICK operations. A TICK advances cur by
 one tick, or over a run of empty level 0 slots found with the find-next-set,
-and never past now_tick, the end of the page or the close tick of the oldest
-waiting CLOSE. The list engine pushes the final slot onto the due queue when
+and never past now_tick, the end of the page or the least waiting close
+tick. The list engine pushes the final slot onto the due queue when
 it holds orders. A forward time step therefore expires every skipped tick in
 order, and a backward step leaves cur alone.
 
@@ -450,8 +470,8 @@ offer       1+      operation held until the grant
 ==========  ======  ==========================================================
 
 The limit is the now slot when now_tick lies in the page of cur+1, and the
-close tick of the oldest waiting CLOSE when that lies in the page. It is kept
-in registers and holds still in the result cycle, so the select step only
+close tick at the head of the close queue when that lies in the page. It is
+kept in registers and holds still in the result cycle, so the select step only
 chooses between precomputed values. cur+1, its page plus one and every
 frontier plus one are kept in registers as well. A normal tick edge leads to
 the TICK grant 9 cycles later in the unit testbench, and to its due push 14
@@ -471,39 +491,72 @@ cycles apart.
 Close queue
 ~~~~~~~~~~~
 
-Every FE CLOSE that issues is queued in mg_close_queue with the list its
-bucket is bound to, its close tick and a late flag (class DAY on the issue
-bus). The front end places a CLOSE against cur and the arbiter grants neither
-a TICK in that cycle nor the front end in the next, so the queue reads cur
-and the bucket binding one cycle after the issue and still sees the values
-the CLOSE was placed against. A waiting close tick always lies within H of
-cur, so WHEEL_BITS + 1 bits of it are enough. The queue rebuilds bit
-WHEEL_BITS from cur when the low bits of T_c are at or below those of cur.
+Every FE CLOSE that issues is entered in mg_close_queue with the list its
+bucket is bound to and its close tick. The queue is kept sorted by close tick,
+with equal ticks in stream order, so its head is always the close that
+becomes due first. A late CLOSE (class DAY on the issue bus) is entered with
+cur as its tick. It goes behind every close that is already due, whose tick
+is cur, and ahead of every close that still waits, so it is due at once and
+holds nothing back. It never counts as a waiting close.
+
+The front end places a CLOSE against cur and the arbiter grants neither a
+TICK in that cycle nor the front end in the next, so the queue reads cur and
+the bucket binding one cycle after the issue and still sees the values the
+CLOSE was placed against. cur never passes the head's tick, so every tick in
+the queue lies in [cur, cur + H) and WHEEL_BITS + 1 bits of it are enough.
+The queue rebuilds bit WHEEL_BITS from cur when the low bits of T_c are at or
+below those of cur. Two ticks in that range are ordered by the sign of their
+difference in WHEEL_BITS + 1 bits, which needs only a WHEEL_BITS compare of
+the low bits per entry.
+
+An insert passes through these steps.
+
+==========  ======  ==========================================================
+Step        Cycles  Work
+==========  ======  ==========================================================
+take        1       new tick compared with every entry at once (for a late
+                    CLOSE, each entry's tick with cur), result registered
+shift       1       every entry the new one goes ahead of moves back one
+                    place, and the new entry fills the gap
+head        2       head copy, then its due, clip and slot flags
+==========  ======  ==========================================================
+
+A PUSH grant pops the head in any of these cycles. In the take cycle the
+registered vector moves up with the entries, and in the shift cycle the pop
+and the insert are applied together. The front end cannot issue a second
+CLOSE before the shift, so one insert is in flight at a time.
 
 The head decides what the engine may do.
 
-- While the head is due (late, reached by cur, or more than 2^SESS_BITS
-  closes waiting), no TICK is launched or loaded, and the engine issues a
-  PUSH of the head list ahead of any cascade operation.
+- While the head is due (its tick reached by cur), no TICK is launched or
+  loaded, and the engine issues a PUSH of the head list ahead of any cascade
+  operation.
 - While the head waits, every TICK stops at its close tick when that lies in
   the page.
 - A TICK offered in the cycle after a CLOSE issued is withdrawn, because its
-  target may pass the new close tick. For the four cycles after an enqueue or
-  a pop the head flags are not current, so no TICK or PUSH is loaded then.
+  target may pass the new close tick. For the four cycles after a take or a
+  pop the head flags are not current, which covers the insert in flight, so
+  no TICK or PUSH is loaded then.
 
-A list waits in the queue only while it is bound to a closed bucket or
-unbound after a ROLL, and the ring always holds 2^DATE_BITS lists, so at most
-2^POOL_BITS - 2^DATE_BITS closes (32 at full size) wait, and the queue has
-that many entries. It is cleared only by reset, so it is kept through a defer
-and a rebuild, and the waiting closes are pushed in order after SNAP_END.
+A list is in the queue only while it is bound to a closed bucket or unbound
+after a ROLL, and the ring always holds 2^DATE_BITS lists, so at most
+2^POOL_BITS - 2^DATE_BITS closes (32 at full size, 4 at the small size) are
+queued, and the queue has that many entries. No close is ever made due early
+to free an entry, and the tick checker asserts that an insert never finds the
+queue full. The queue is cleared only by reset, so it is kept through a defer
+and a rebuild, and after SNAP_END the kept closes are served by the same
+rule.
 
 For example, with cur at 1,000, now_tick at 2,000, a CLOSE for 1,950 and
 orders at 1,001, 1,500, 1,949, 1,950, 1,951 and 1,990, the TICKs push the
 slots of 1,001, 1,500, 1,949 and 1,950 and stop there, the PUSH follows, and
-the TICKs then push 1,951 and 1,990.
+the TICKs then push 1,951 and 1,990. Had a CLOSE for 1,200 come after the one
+for 1,950, it would have gone to the head, and its PUSH would have followed
+the slot of 1,200 with the rest unchanged. A CLOSE with close time 0 would
+have gone ahead of both and been pushed at once, with cur still at 1,000.
 
-A late CLOSE waits behind a waiting one. Otherwise its PUSH is granted 6
-cycles after the issue when the list engine is idle.
+A late CLOSE's PUSH is granted 6 cycles after the issue when the list engine
+is idle.
 
 Cascades
 ~~~~~~~~
@@ -563,7 +616,7 @@ Session and date manager
 Each bucket is OPEN or CLOSED and is bound to a pool list, and each of the 32
 ring positions is bound to the pool list of one future date. A CLOSE closes
 its bucket when it is granted, and the tick engine takes the bucket's list
-into its close FIFO at the same time. A ROLL makes the ring head's list the
+into its close queue at the same time. A ROLL makes the ring head's list the
 list of the bucket it names, binds every other closed bucket and the freed
 ring position to fresh lists, and opens every bucket, all in the cycle it is
 granted. This is the constant-time splice. The closed buckets take their

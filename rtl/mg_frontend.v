@@ -102,7 +102,10 @@ module mg_frontend (
 
   // time and wheel state
   input [TICK_W-1:0] te_now_tick;
+  // The low six bits of an edge are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [TIME_W-1:0] te_edge_ns;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [TICK_W-1:0] te_cur;
   input [TICK_W-PAGE_SHIFT-1:0] te_f0;
   input [TICK_W-SUPER_SHIFT-1:0] te_f1;
@@ -249,6 +252,80 @@ module mg_frontend (
     end
   endfunction
 
+  wire fe_enabled = rg_enable & au_init_done;
+
+  // Reference tick and edge for the conversion
+  // Events are converted from cur's edge, because every tick that can be
+  // filed lies within H of cur while now_tick can be any distance away after
+  // a time step. Before the first enable cur follows now_tick, so the pair is
+  // now_tick and its edge. From then on the edge cur * 10^6 is 64 times
+  // cur * 15625, which we build bit-serially, LSB first, as the sum of cur
+  // shifted by the set bits of 15625 (0, 3, 8, 10, 11, 12 and 13). The source
+  // rotates instead of shifting out, so after a round of twice TICK_W cycles
+  // it is back in place and becomes the reference tick in the cycle its edge
+  // does.
+  localparam REF_SHIFT = 6;
+  localparam REF_W = TIME_W - REF_SHIFT;
+  localparam HISTORY_W = 13;
+  localparam ROUND_W = 7;
+  localparam [ROUND_W-1:0] SOURCE_BITS = TICK_W;
+  localparam [ROUND_W-1:0] PRODUCT_BITS = REF_W;
+  localparam [ROUND_W-1:0] ROUND_LAST = 2 * TICK_W - 1;
+
+  reg fe_ref_started;
+  reg [ROUND_W-1:0] fe_ref_count;
+  reg [TICK_W-1:0] fe_ref_source;
+  reg [HISTORY_W-1:0] fe_ref_history;
+  reg [2:0] fe_ref_carry;
+  reg [REF_W-1:0] fe_ref_product;
+  reg [TICK_W-1:0] fe_ref_tick;
+  reg [REF_W-1:0] fe_ref_scaled;
+  reg [TICK_W-1:0] fe_cur_q;
+
+  // Source bits past TICK_W are zero, and so are the bits before bit 0
+  // because the history and carry are cleared at the end of every round.
+  wire fe_ref_bit = fe_ref_source[0] & (fe_ref_count < SOURCE_BITS);
+  wire fe_ref_restart = ~fe_ref_started | (fe_ref_count == ROUND_LAST);
+  wire [3:0] fe_ref_column = {3'd0, fe_ref_bit} + {3'd0, fe_ref_history[2]} +
+    {3'd0, fe_ref_history[7]} + {3'd0, fe_ref_history[9]} + {3'd0, fe_ref_history[10]} +
+    {3'd0, fe_ref_history[11]} + {3'd0, fe_ref_history[12]} + {1'b0, fe_ref_carry};
+
+  // The start flag follows the tick engine's, which stops cur following
+  // now_tick a cycle after the enable.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_ref_started <= 1'b0;
+      fe_ref_count   <= {ROUND_W{1'b0}};
+    end else begin
+      fe_ref_started <= fe_ref_started | fe_enabled;
+      fe_ref_count   <= fe_ref_restart ? {ROUND_W{1'b0}} : fe_ref_count + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fe_ref_restart) begin
+      fe_ref_source  <= fe_cur_q;
+      fe_ref_history <= {HISTORY_W{1'b0}};
+      fe_ref_carry   <= 3'd0;
+    end else begin
+      fe_ref_source  <= {fe_ref_source[0], fe_ref_source[TICK_W-1:1]};
+      fe_ref_history <= {fe_ref_history[HISTORY_W-2:0], fe_ref_bit};
+      fe_ref_carry   <= fe_ref_column[3:1];
+    end
+    if (!fe_ref_restart && fe_ref_count < PRODUCT_BITS) begin
+      fe_ref_product <= {fe_ref_column[0], fe_ref_product[REF_W-1:1]};
+    end
+    if (!fe_ref_started) begin
+      fe_ref_tick   <= te_now_tick;
+      fe_ref_scaled <= te_edge_ns[TIME_W-1:REF_SHIFT];
+    end else if (fe_ref_restart) begin
+      fe_ref_tick   <= {fe_ref_source[0], fe_ref_source[TICK_W-1:1]};
+      fe_ref_scaled <= fe_ref_product;
+    end
+  end
+
+  wire [TIME_W-1:0] fe_ref_edge = {fe_ref_scaled, {REF_SHIFT{1'b0}}};
+
   // Ingress, framing and s0 capture
   wire fe_entry_new;
   wire [SETTLE_W-1:0] fe_arrived;
@@ -281,8 +358,8 @@ module mg_frontend (
       .s_evt_tdata   (s_evt_tdata),
       .s_evt_tlast   (s_evt_tlast),
       .au_init_done  (au_init_done),
-      .te_now_tick   (te_now_tick),
-      .te_edge_ns    (te_edge_ns),
+      .te_now_tick   (fe_ref_tick),
+      .te_edge_ns    (fe_ref_edge),
       .fe_entry_new  (fe_entry_new),
       .fe_arrived    (fe_arrived),
       .fe_valid_s0   (fe_valid_s0),
@@ -356,7 +433,6 @@ module mg_frontend (
   reg fe_r_valid;
   reg [QUEUE_W-1:0] fe_r_entry;
 
-  wire fe_enabled = rg_enable & au_init_done;
   wire [ERR_W-1:0] fe_r_place_code;
   wire [LIST_W-1:0] fe_r_place_list;
   wire [KEY_W-1:0] fe_r_place_key;
@@ -494,7 +570,6 @@ module mg_frontend (
   reg fe_op_second_q;
   reg [GEN_W-1:0] fe_op_old_gen_q;
   reg [WIN_BITS-1:0] fe_op_slot_q;
-  reg [TICK_W-1:0] fe_cur_q;
 
   wire [OPC_W-1:0] fe_r_opcode = fe_r_entry[E_OPCODE_LSB+:OPC_W];
   wire [OPC_W-1:0] fe_n_opcode = fe_next_entry[E_OPCODE_LSB+:OPC_W];

@@ -20,10 +20,10 @@ MG_FULL_PARAMS = NODE_AW 16 L0_BITS 8 L1_BITS 6 L2_BITS 6 L3_BITS 6 POOL_BITS 6 
 # Reductions, where a later value wins as in a Tcl dict
 # The full-size node arrays tile into 1,024 macros, so the node store is laid
 # out at NODE_AW=10 with 12 of them. The front end is mostly fixed-width logic,
-# and halving its sessions and dates is the least that takes it below 40,000
-# cells.
+# and two sessions and four dates are the least tried that take it below
+# 40,000 cells.
 MG_REDUCED_node_store = NODE_AW 10
-MG_REDUCED_frontend = SESS_BITS 2 DATE_BITS 4
+MG_REDUCED_frontend = SESS_BITS 1 DATE_BITS 2
 
 # Threads per unit. With two units at once, the front end and then the
 # emitter run beside the others in turn and leave one of eight cores free.
@@ -101,6 +101,11 @@ export PLACE_DENSITY ?= 0.55
 # buffers anyway. Timing is repaired after placement, clock tree synthesis and
 # global routing.
 export REMOVE_ABC_BUFFERS = 1
+
+# Hold repair after clock tree synthesis and global routing may need more
+# buffers than the flow allows by default, see syn/hold_repair.tcl.
+export PRE_CTS_TCL = $(MG_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MG_ROOT)/syn/hold_repair.tcl
 
 # Detailed placement may move a cell far enough to leave the short rows
 # between macros, where the first layout attempt found no legal site.

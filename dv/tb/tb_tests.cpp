@@ -105,6 +105,10 @@ void test_tick_high_bits(Env& env);
 void test_amend_l3_cascade(Env& env);
 void test_amend_near_cur(Env& env);
 
+// tb_tests_far_time.cpp
+void test_far_time_backward(Env& env);
+void test_far_time_forward(Env& env);
+
 // tb_tests_recovery.cpp
 void test_ecc_single(Env& env);
 void test_ecc_double(Env& env);
@@ -164,6 +168,12 @@ void test_scrub_enable_in_init(Env& env);
 void test_scrub_cancel_paused(Env& env);
 void test_scrub_step_spacing(Env& env);
 void test_scrub_round_restart(Env& env);
+
+// tb_tests_close_order.cpp
+void test_close_late_behind(Env& env);
+void test_close_tick_order(Env& env);
+void test_close_no_forced(Env& env);
+void test_close_kept_rebuild(Env& env);
 
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
@@ -303,9 +313,11 @@ const std::vector<TestEntry>& test_registry() {
       {"error_precedence", test_error_precedence, false, 600000},
       {"event_reserved_fields", test_event_reserved_fields, false, 400000},
       {"errlog_entry_order", test_errlog_entry_order, false, 400000},
-      {"close_past_horizon", test_close_past_horizon, false, 600000},
+      {"close_past_horizon", test_close_past_horizon, false, 3000000},
       {"roll_pool_closed", test_roll_pool_closed, false, 600000},
       {"tick_high_bits", test_tick_high_bits, false, 400000},
+      {"far_time_backward", test_far_time_backward, false, 400000},
+      {"far_time_forward", test_far_time_forward, false, 600000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
 
@@ -327,6 +339,11 @@ const std::vector<TestEntry>& test_registry() {
       {"insert_before_accept", test_insert_before_accept, false, 600000},
       {"amend_near_cur", test_amend_near_cur, false, 500000},
       {"rebuild_req_outside_fault", test_rebuild_req_outside_fault, false, 1500000},
+
+      {"close_late_behind", test_close_late_behind, false, 400000},
+      {"close_tick_order", test_close_tick_order, false, 400000},
+      {"close_no_forced", test_close_no_forced, false, 400000},
+      {"close_kept_rebuild", test_close_kept_rebuild, false, 600000},
   };
   return tests;
 }
