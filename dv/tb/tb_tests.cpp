@@ -174,6 +174,8 @@ void test_close_late_behind(Env& env);
 void test_close_tick_order(Env& env);
 void test_close_no_forced(Env& env);
 void test_close_kept_rebuild(Env& env);
+void test_close_queue_full(Env& env);
+void test_close_tick_wrap(Env& env);
 
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
@@ -344,6 +346,8 @@ const std::vector<TestEntry>& test_registry() {
       {"close_tick_order", test_close_tick_order, false, 400000},
       {"close_no_forced", test_close_no_forced, false, 400000},
       {"close_kept_rebuild", test_close_kept_rebuild, false, 600000},
+      {"close_queue_full", test_close_queue_full, false, 1000000},
+      {"close_tick_wrap", test_close_tick_wrap, false, 400000},
   };
   return tests;
 }

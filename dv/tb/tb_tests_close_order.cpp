@@ -1,6 +1,9 @@
 // Order of CLOSE lists against each other and against the ticks
 
+#include <algorithm>
 #include <cinttypes>
+#include <numeric>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -25,8 +28,21 @@ struct CloseBench {
   RequestLog log;
   uint64_t cur = 0;
 
-  explicit CloseBench(Env& e) : env(e) {
-    start(env, 0, 40);
+  explicit CloseBench(Env& e, uint64_t tick = 0) : env(e) {
+    if (tick) {
+      // The jump reaches time_ns only after the 256-cycle time lookahead, and
+      // a small build finishes initialization sooner, so ENABLE waits until
+      // now_tick has followed it
+      env.jump_time(tick * kNsPerTick + 1);
+      env.set_time_rate(0);
+      env.init();
+      env.settle_time();
+      env.run(1024);
+      env.write_date(40);
+      env.enable();
+    } else {
+      start(env, 0, 40);
+    }
     env.book.timing = {2, 40, true};
     sync_cur(env, 32);
     cur = env.model.cur_lo();
@@ -57,6 +73,51 @@ struct CloseBench {
     env.wait_until([&] { return log.seen.size() >= expected.size(); }, cycles, what);
     env.run(cycles);
     expect_sequence(handles(), expected, what);
+  }
+};
+
+// Due lists by tick, the TIME orders of a tick ahead of its close lists, and
+// each kind in stream order
+struct DuePlan {
+  struct Item {
+    uint64_t tick;
+    bool close;
+    uint64_t order;
+    std::vector<unsigned> handles;
+  };
+  std::vector<Item> items;
+  uint64_t sent = 0;
+
+  void time(uint64_t tick, unsigned handle) { items.push_back({tick, false, sent++, {handle}}); }
+  void close(uint64_t tick, const std::vector<unsigned>& handles) { items.push_back({tick, true, sent++, handles}); }
+
+  uint64_t last_tick() const {
+    uint64_t last = 0;
+    for (const Item& item : items) last = std::max(last, item.tick);
+    return last;
+  }
+
+  // Orders that leave their close lists for the overdue list
+  void drop(const std::set<unsigned>& gone) {
+    for (Item& item : items)
+      item.handles.erase(
+          std::remove_if(item.handles.begin(), item.handles.end(), [&](unsigned h) { return gone.count(h) > 0; }),
+          item.handles.end());
+  }
+
+  // Appends what is due once cur reaches tick
+  void take(uint64_t tick, std::vector<unsigned>& out) {
+    std::stable_sort(items.begin(), items.end(), [](const Item& a, const Item& b) {
+      if (a.tick != b.tick) return a.tick < b.tick;
+      if (a.close != b.close) return !a.close;
+      return a.order < b.order;
+    });
+    size_t due = 0;
+    while (due < items.size() && items[due].tick <= tick) {
+      out.insert(out.end(), items[due].handles.begin(), items[due].handles.end());
+      ++due;
+    }
+    items.erase(items.begin(), items.begin() + due);
   }
 };
 
@@ -156,6 +217,239 @@ void test_close_kept_rebuild(Env& env) {
   expect_sequence(bench.handles(), {kDay1, kTime1, kDay0}, "waiting closes kept across the rebuild");
   for (const auto& entry : bench.log.seen)
     if (entry.second.overdue) throw Fail(format("h=%u of a waiting CLOSE list sent as overdue", entry.second.handle));
+}
+
+// The pool bounds the waiting closes (32 at full size, 4 at the small size).
+// Rounds of CLOSEs with late ones among them, each round but the last
+// followed by a ROLL, fill the queue. A rebuild comes once the first close
+// has left, and the rest leave by close tick after SNAP_END.
+void test_close_queue_full(Env& env) {
+  // Starts well above tick 0 so that a late CLOSE can carry a close tick below cur
+  CloseBench bench(env, 1000);
+  const uint64_t c = bench.cur;
+  const mg::Params& params = env.model.params();
+  const unsigned buckets = unsigned(params.sessions);
+  const unsigned spare = unsigned(params.pool - params.bound_lists());
+  const unsigned capacity = spare + buckets;
+  const unsigned handle_count = 1u << params.node_aw;
+  const bool roomy = handle_count >= 256;
+  const uint64_t first = 2 * kNear;
+  const uint64_t spacing = (kLater - first) / capacity;
+  DuePlan plan;
+  std::vector<unsigned> expected;
+
+  unsigned next_handle = 1;
+  auto take_handle = [&] {
+    if (next_handle >= handle_count) throw Fail(format("the test needs more than %u handles", handle_count));
+    return next_handle++;
+  };
+  auto add_time = [&](uint64_t tick) {
+    unsigned h = take_handle();
+    insert_time(env, h, tick);
+    plan.time(tick, h);
+  };
+
+  // Waiting closes of each round, the rest of its CLOSEs late
+  std::vector<unsigned> waiting_in_round;
+  for (unsigned kept = 0; kept < spare;) {
+    unsigned count = std::min(buckets - 1, spare - kept);
+    waiting_in_round.push_back(count);
+    kept += count;
+  }
+  waiting_in_round.push_back(buckets);
+  const unsigned last_round = unsigned(waiting_in_round.size() - 1);
+
+  // Close ticks in stream order, with two ties
+  std::vector<unsigned> slots(capacity);
+  std::iota(slots.begin(), slots.end(), 0u);
+  std::shuffle(slots.begin(), slots.end(), env.rng);
+  std::vector<uint64_t> ticks;
+  for (unsigned slot : slots) ticks.push_back(c + first + spacing * slot);
+  ticks[capacity - 1] = ticks[0];
+  if (capacity >= 8) ticks[capacity - 2] = ticks[capacity - 3];
+
+  // TIME orders between the close ticks and on some of them
+  std::vector<std::vector<uint64_t>> time_ticks(last_round + 1);
+  time_ticks[0].push_back(c + kNear);
+  for (unsigned slot = 0; slot < capacity; ++slot) {
+    uint64_t tick = c + first + spacing * slot;
+    time_ticks[slot % (last_round + 1)].push_back(tick + spacing / 2);
+    if (slot % 3 == 1) time_ticks[(slot + 1) % (last_round + 1)].push_back(tick);
+  }
+
+  unsigned victim = take_handle();
+  insert_time(env, victim, c + kLater + 10);
+
+  struct Waiting {
+    unsigned round;
+    uint64_t tick;
+    std::vector<unsigned> members;
+  };
+  std::vector<Waiting> waiting;
+  std::vector<std::vector<unsigned>> filling(buckets);
+  std::vector<unsigned> rolled;
+  unsigned lists = 0, lates = 0;
+
+  for (unsigned round = 0; round <= last_round; ++round) {
+    // Orders of the round
+    if (round < last_round) {
+      unsigned h = take_handle();
+      env.send(env.book.insert_gtd(h, (env.model.date() + 1) & 0xFFFF, env.cycle()));
+      rolled.push_back(h);
+    }
+    for (uint64_t tick : time_ticks[round]) add_time(tick);
+    for (unsigned b = 0; b < buckets; ++b) {
+      unsigned count = roomy ? (lists++ % 5 == 4 ? 0 : 1 + unsigned(env.rng() % 2)) : 1;
+      for (unsigned k = 0; k < count; ++k) {
+        unsigned h = take_handle();
+        bench.insert_day(h, b);
+        filling[b].push_back(h);
+      }
+    }
+
+    // CLOSEs in shuffled bucket order, the late ones among them
+    std::vector<unsigned> order(buckets);
+    std::iota(order.begin(), order.end(), 0u);
+    std::shuffle(order.begin(), order.end(), env.rng);
+    std::vector<bool> late(buckets, false);
+    std::fill(late.begin() + waiting_in_round[round], late.end(), true);
+    std::shuffle(late.begin(), late.end(), env.rng);
+    for (unsigned k = 0; k < buckets; ++k) {
+      unsigned b = order[k];
+      if (late[k]) {
+        // Close time 0, or a close tick at or a little below cur
+        uint64_t ns = lates++ % 2 ? 0 : bench.close_ns(c - env.rng() % 4);
+        env.send(Event::close(b, ns));
+        expected.insert(expected.end(), filling[b].begin(), filling[b].end());
+      } else {
+        uint64_t tick = ticks[waiting.size()];
+        env.send(Event::close(b, bench.close_ns(tick)));
+        plan.close(tick, filling[b]);
+        waiting.push_back({round, tick, filling[b]});
+      }
+      filling[b].clear();
+    }
+    env.wait_events_sent();
+    bench.expect_still(expected, 3000,
+                       format("round %u with %zu closes waiting and time standing still", round, waiting.size()));
+    if (env.model.waiting_closes() != waiting.size())
+      throw Fail(format("the model holds %" PRIu64 " waiting closes after round %u, the test meant %zu",
+                        env.model.waiting_closes(), round, waiting.size()));
+
+    if (round < last_round) {
+      unsigned b = unsigned(env.rng() % buckets);
+      env.send(Event::roll((env.model.date() + 1) & 0xFFFF, b));
+      expect_outcome(env, newest(env), mg::kEffect, 0, format("ROLL with %zu closes waiting", waiting.size()));
+      filling[b] = rolled;
+      rolled.clear();
+    }
+  }
+
+  // The queue is full, and the pool has no list for another ROLL
+  expect_reg(env, MG_GTD_POOL, uint32_t(env.model.expected_pool()), "POOL with the close queue full");
+  env.send(Event::roll((env.model.date() + 1) & 0xFFFF, 0));
+  expect_outcome(env, newest(env), mg::kRejected, mg::kErrRollPool, format("ROLL with %u closes waiting", capacity));
+
+  // The first close leaves and frees a list for the overdue list
+  uint64_t early = *std::min_element(ticks.begin(), ticks.end()) + 1;
+  plan.take(early, expected);
+  bench.step_time(early);
+  bench.expect_still(expected, 3000, format("time standing at tick %" PRIu64 ", past the least close tick", early));
+  sync_cur(env, 32);
+  if (env.model.expected_pool() == 0) throw Fail("no pool list is free for the rebuild's overdue list");
+  expect_reg(env, MG_GTD_POOL, uint32_t(env.model.expected_pool()), "POOL once the first close has left");
+
+  // A rebuild files the records of lists older than a bucket's previous one
+  // onto the overdue list
+  std::set<unsigned> old;
+  for (const Waiting& list : waiting)
+    if (list.round + 1 < last_round && list.tick > early) old.insert(list.members.begin(), list.members.end());
+  strike_known(env, victim, env.book.cancel(victim, false, env.cycle()), kFrontEnd);
+  for (const auto& order : env.book.snapshot())
+    if (old.count(order.first)) expected.push_back(order.first);
+  plan.drop(old);
+  rebuild(env, Clearing::kStrict);
+  expect_reg(env, MG_GTD_BUCKETS, env.model.buckets_open_mask(), "BUCKETS after the rebuild");
+  bench.expect_still(expected, 3000, format("the %zu overdue records after SNAP_END", old.size()));
+
+  uint64_t last = plan.last_tick() + 1;
+  plan.take(last, expected);
+  bench.step_time(last);
+  env.wait_until([&] { return bench.log.seen.size() >= expected.size(); }, 60000,
+                 "the orders once time passes every close tick");
+  env.final_checks();
+  expect_sequence(bench.handles(), expected, format("%u waiting closes across a rebuild", capacity));
+  for (const auto& entry : bench.log.seen)
+    if (bool(entry.second.overdue) != (old.count(entry.second.handle) > 0))
+      throw Fail(format("h=%u sent with the overdue bit %u", entry.second.handle, entry.second.overdue));
+  env.info(format("%u waiting closes in %u rounds, %u late CLOSEs, %zu overdue records", capacity, last_round + 1,
+                  lates, old.size()));
+}
+
+// Closes wait on both sides of a multiple of 2^27 ticks, where the close
+// ticks the design keeps wrap
+void test_close_tick_wrap(Env& env) {
+  const uint64_t wrap = 1ull << 27;
+  const uint64_t boundary = wrap * (1 + env.rng() % (1u << 17));
+  CloseBench bench(env, boundary - 20);
+  const uint64_t c = bench.cur;
+  if (c != boundary - 20) throw Fail(format("cur is %" PRIu64 ", the test meant %" PRIu64, c, boundary - 20));
+  const unsigned buckets = unsigned(env.model.params().sessions);
+  const unsigned per_list = env.model.params().node_aw >= 8 ? 2 : 1;
+  DuePlan plan;
+  std::vector<unsigned> expected;
+  unsigned next_handle = 1;
+
+  for (uint64_t ahead : {3, 8, 10, 15, 20, 22, 28, 33}) {
+    insert_time(env, next_handle, c + ahead);
+    plan.time(c + ahead, next_handle++);
+  }
+
+  // Close ticks in stream order, 0 for the late CLOSE. A build with few
+  // buckets rolls between them while the pool still has the lists.
+  const std::vector<uint64_t> aheads = {5, 30, 0, 10, 25};
+  const uint64_t spare = uint64_t(env.model.params().pool - env.model.params().bound_lists());
+  std::vector<bool> open(buckets, true);
+  for (size_t k = 0; k < aheads.size(); ++k) {
+    size_t open_count = std::count(open.begin(), open.end(), true);
+    if (aheads.size() - k > open_count && open_count < buckets && env.model.waiting_closes() <= spare) {
+      unsigned closed = unsigned(std::find(open.begin(), open.end(), false) - open.begin());
+      env.send(Event::roll((env.model.date() + 1) & 0xFFFF, closed));
+      expect_outcome(env, newest(env), mg::kEffect, 0, "ROLL between the CLOSEs");
+      std::fill(open.begin(), open.end(), true);
+    }
+    unsigned bucket = unsigned(std::find(open.begin(), open.end(), true) - open.begin());
+    if (bucket == buckets) throw Fail("no bucket is open for the next CLOSE");
+    open[bucket] = false;
+    std::vector<unsigned> members;
+    for (unsigned n = 0; n < per_list; ++n) {
+      bench.insert_day(next_handle, bucket);
+      members.push_back(next_handle++);
+    }
+    if (aheads[k]) {
+      env.send(Event::close(bucket, bench.close_ns(c + aheads[k])));
+      plan.close(c + aheads[k], members);
+    } else {
+      env.send(Event::close(bucket, bench.close_ns(c - 3)));
+      expected.insert(expected.end(), members.begin(), members.end());
+      env.wait_events_sent();
+      bench.expect_still(expected, 3000, "the late CLOSE's orders with time standing still");
+    }
+  }
+  env.wait_events_sent();
+  if (env.model.waiting_closes() != 4)
+    throw Fail(format("the model holds %" PRIu64 " waiting closes, the test meant 4", env.model.waiting_closes()));
+  bench.expect_still(expected, 2000, "only the late CLOSE's orders before the first close tick");
+
+  // Below the boundary, just past it and past every close tick
+  for (uint64_t ahead : {12, 21, 40}) {
+    plan.take(c + ahead, expected);
+    bench.step_time(c + ahead);
+    bench.expect_still(expected, 3000,
+                       format("time standing at tick %" PRIu64 " (boundary %+d)", c + ahead, int(ahead) - 20));
+  }
+  env.final_checks();
+  expect_sequence(bench.handles(), expected, format("closes across tick %" PRIu64, boundary));
 }
 
 }  // namespace tb
