@@ -107,6 +107,14 @@ export REMOVE_ABC_BUFFERS = 1
 export PRE_CTS_TCL = $(MG_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MG_ROOT)/syn/hold_repair.tcl
 
+# The slot table's write buffer meets the macros' 50 ps hold time straight
+# from its flops, and routing left four of those paths at -0.9 ps after hold
+# repair had closed them on global routes, so its repair keeps a margin (ps).
+MG_HOLD_MARGIN_slot_table = 10
+ifneq ($(strip $(MG_HOLD_MARGIN_$(PNR_UNIT))),)
+export HOLD_SLACK_MARGIN = $(MG_HOLD_MARGIN_$(PNR_UNIT))
+endif
+
 # Detailed placement may move a cell far enough to leave the short rows
 # between macros, where the first layout attempt found no legal site.
 export DETAIL_PLACEMENT_ARGS ?= -max_displacement {1000 200}
