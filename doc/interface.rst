@@ -199,8 +199,8 @@ due. Of the waiting closes, the one with the least close tick is due first,
 and closes with the same close tick are due in stream order. A CLOSE with T_c
 at or below cur when it takes effect is late. Its list is due at once, behind
 the slots of every tick already processed. A late CLOSE never waits and is not
-counted among the waiting closes, so it holds back neither cur nor any other
-close. The waiting closes that a rebuild keeps are served by the same rule
+counted among the waiting closes, so it holds back no other close, and cur
+only for the few cycles until its list is due. The waiting closes that a rebuild keeps are served by the same rule
 after SNAP_END. A close time with T_c - cur >= H is rejected with
 PAST_HORIZON. A CLOSE with close time 0 is always late, which gives the
 ordering of a close at the moment it takes effect.
