@@ -509,14 +509,11 @@ through the design. Each is listed with the change that answers it.
        flow's synthesis of the merged tree gives 41,476.
      - medium
      - The front end is now laid out at SESS_BITS=1 and DATE_BITS=2, which
-       the flow's synthesis puts at 39,698 cells. The text has not followed.
-       Synthesis and layout (Units) still gives the old reduction as the
-       least that fits, with 39,881 cells, and the Measured results and Known
-       issues of the Mineola-GTD overview still give the layout at
-       SESS_BITS=2 and DATE_BITS=4 with 39,618 cells. Both must give the new
-       reduction once its layout has run.
-     - none yet. The flow's synth target for the front end unit, then
-       ``make pnr PNR_UNIT=frontend``.
+       the flow's synthesis puts at 39,698 cells. Synthesis and layout
+       (Units) and the Mineola-GTD overview give that reduction and the cell
+       counts of the sizes tried.
+     - the flow's synth target for the front end unit, then
+       ``make pnr PNR_UNIT=frontend``
    * - 46
      - The Known issues of the Mineola-GTD overview still say that a TIME
        expiry more than 2^48 ns from now_tick is rejected as PAST_HORIZON or
@@ -525,7 +522,7 @@ through the design. Each is listed with the change that answers it.
        is now filed and requested at its tick, so a reader who trusts the list
        expects a rejection that never comes.
      - low
-     - Not yet fixed. The entry must go, or say that the far marks now count
-       from a recent copy of cur and stay right while cur is less than about
-       3.2 horizons ahead of it (Front end in the design).
+     - The entry is removed. The far marks now count from a recent copy of
+       cur and stay right while cur is less than about 3.2 horizons ahead of
+       it (Front end in the design).
      - top-level ``far_time_backward`` and ``far_time_forward``

@@ -83,7 +83,7 @@ packages it needs and runs `make lint`, `make test` and `make elab`, then
 | Target | What it does |
 |---|---|
 | `make lint` | every RTL file against Verible's format (`rtl/verible_format.flags`) and lint rules (`rtl/verible_lint.rules`), then Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the build with checkers, at full and small size, and on the node store's and front end's layout sizes |
-| `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on |
+| `make test` | model self-test, unit testbenches, then the top-level tests of `dv/tests/list.txt` against the reference model with assertions on, and those of `dv/tests/list_small.txt` on the testbench built at the small size (`make tb-small`) |
 | `make elab` | Yosys reads the whole design at full, small and layout size and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs and covers at the small size, see `dv/formal/README.rst` |
 | `make coverage` | line and branch coverage of the RTL from `verilator_coverage --write-info`, summarized by lcov, and the cover points of the verification plan, over the unit benches and the tests of `dv/coverage/selected.txt`, which `make coverage-pick` chose from `dv/coverage/tests.txt` with `verilator_coverage --rank` |
@@ -92,6 +92,7 @@ packages it needs and runs `make lint`, `make test` and `make elab`, then
 | `make synth` | synthesis and static timing at the slow corner, full size or `SYNTH_NODE_AW=10` (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | the OpenROAD flow to GDS for one top-level unit, or every unit with `PNR_UNIT=all`, then one table of every unit's cells, nets, DRC and slack (outside CI, see `syn/README.rst`) |
 | `make pnr-ports` | prints the SDC's lists of unit ports that meet a flop straight and get 10 % of the period, read off the full-size block in Yosys; `make pnr` stops before the flow when they differ from the RTL (outside CI, see `syn/README.rst`) |
+| `make pnr-block` | the OpenROAD flow on the whole block at NODE_AW=10 to placement, then `make pnr-block-report`, which times the placed block at WC and BC with wires estimated from the placement, between every pair of units and at the ports (outside CI, see `syn/README.rst`) |
 | `make netlist-check` | the synthesized netlist at NODE_AW=10 from unknown state in Icarus, and top-level tests on it (outside CI) |
 
 Verilator 5.052, Verible (verible-verilog-format and verible-verilog-lint),
@@ -280,9 +281,6 @@ third items) are listed and do not hold the release back.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
   page (about 8.2 cycles per page, 2.1 million cycles in all), so catch-up
   grows with the elapsed pages rather than with the occupied slots only.
-- A TIME expiry more than 2^48 ns (about 78 hours) away from now_tick is
-  rejected as PAST_HORIZON or ELAPSED, which is wrong only when cur is more
-  than about three horizons away from now_tick.
 - The protocol models leave out ticks and request order, and the list
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (the protocol models notes say what each leaves
@@ -340,12 +338,22 @@ third items) are listed and do not hold the release back.
   checked, and most of them differ from Verible's format. Another Verible
   release can break lines differently and fail the check with no change to
   the RTL.
-- The top-level testbench builds at every size, but its tests assume the full
-  size. At the small size smoke fails on the reset value of BUCKETS, and at
-  NODE_AW=10 amend_l3_cascade uses handle 1024, past that size's node RAM.
-  `Env::peek` and `Env::poke` keep full-size word widths and depths. The
-  netlist checks at NODE_AW=10 run only the 14 tests of `NETLIST_TESTS`,
-  which fit that size.
+- The top-level testbench builds at every size and sizes its reference model
+  from the build, but only the tests of `dv/tests/list_small.txt` are written
+  for the small size. At NODE_AW=10 amend_l3_cascade uses handle 1024, past
+  that size's node RAM. `Env::peek` and `Env::poke` keep full-size word
+  widths and depths. The netlist checks at NODE_AW=10 run only the 14 tests
+  of `NETLIST_TESTS`, which fit that size.
+- far_time_forward checks orders filed far ahead of now_tick while cur
+  catches up, but the exact boundaries (T = cur, cur + 1, cur + H - 1 and
+  cur + H) only with now_tick far behind cur, in far_time_backward. While cur
+  moves during catch-up the model cannot judge an order a horizon past cur,
+  so PAST_HORIZON far below now_tick is not tested.
+- The close queue handles a PUSH grant in the cycle a CLOSE is taken, but the
+  arbiter never grants the two together, so no top-level test reaches that
+  path. The queue's insert also relies on the arbiter
+  granting the front end nothing in the cycle after a CLOSE, which the tick
+  checker asserts.
 - Some performance tests measure a stricter or a different interval than
   their target states. perf_first_request runs time at 2,500 ns per cycle and
   holds its traffic case to the idle bound of 40 cycles (perf_first_request_pages
