@@ -168,7 +168,7 @@ pnr-block:
 	wall=$$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' time_$(PNR_BLOCK_STEP).txt); \
 	if [ $$status -ne 0 ]; then tail -n 20 $$log; grep -m 10 -E '^make.*\*\*\*|ERROR' $$log; fi; \
 	echo "pnr-block: $(PNR_BLOCK_STEP) $$([ $$status -eq 0 ] && echo finished || echo FAILED) after $$wall, peak $$((peak / 1024)) MB"; \
-	[ $$status -eq 0 ] && $(MAKE) --no-print-directory pnr-block-report
+	[ $$status -eq 0 ] && $(MAKE) --no-print-directory -C $(CURDIR) pnr-block-report
 
 pnr-block-report:
 	@MG_RESULTS=$(call block_var,RESULTS_DIR) MG_LOGS=$(call block_var,LOG_DIR) \

@@ -112,7 +112,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Event rate without backpressure, 0, 25, 50 and 100 % amends, scrubber off | one event every 2 cycles | 2.0000 cycles per event at every mix, from the cycle that takes the first beat of the first event of each phase to the cycle that takes the last beat of its last event, less the cycles in which the book offered nothing (none here); the test fails above 2.00 and on any cycle with `s_evt_tvalid` high and `s_evt_tready` low, of which there were none | `make test` (perf_event_rate) |
-| Event rate without backpressure through scrubs, the same mixes with SCRUB_EN set at SCRUB_INTERVAL 0 | one event every 2 cycles | 2.0000 cycles per event at every mix and both seeds over the same window and with the same limit, no cycle with `s_evt_tready` low, 13.8 and 13.1 scrub rounds in the two runs | `make test` (perf_event_rate_scrub) |
+| Event rate without backpressure through scrubs, the same mixes with SCRUB_EN set at SCRUB_INTERVAL 0 | one event every 2 cycles | 2.0000 cycles per event at every mix and both seeds over the same window and with the same limit, no cycle with `s_evt_tready` low, 13.7 and 13.1 scrub rounds in the two runs | `make test` (perf_event_rate_scrub) |
 | Background progress in 24,000 cycles at full event rate, 0 / 25 / 50 / 100 % amends | none | 2,370 / 1,511 / 1,158 / 1 requests, 240 / 240 / 240 / 6 ticks | `make test` (perf_event_rate) |
 | First request after a tick edge, idle and under full-rate traffic | at most 40 cycles | 28 and 28 cycles | `make test` (perf_first_request) |
 | First request at the start of a level 0 page, a level 1 period and a level 2 period, time at the real rate, idle and under full-rate traffic | at most 40 cycles | 28 to 29 cycles | `make test` (perf_first_request_pages) |
@@ -125,11 +125,11 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Scrubber round with a CLOSE draining the walked list, SCRUB_INTERVAL 0 / 3 | the same bound | 13,634 / 13,599 cycles | `make test` (scrub_round_drain) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,574 and 2,165,749 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +99.0 ps (the emitter's due-queue count), no violating endpoint of 132,074, and the prefetch queue's late-gone flag, the worst endpoint of earlier runs, outside the 100 worst (ideal clocks before placement, fifteenth run, on this RTL) | `make synth` |
-| Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,425.5 ps and removal +154.6 ps on 6,717 of 6,717 reset pins (fifteenth run) | `make synth` |
-| Cells, flops and macros, full size, after buffering | none | 317,076 cells, 19,435 flops, 1,028 fakeregfile_128x64, 320,603 um2 (fifteenth run) | `make synth` |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +129.4 ps (the tick register of the front end's converter), no violating endpoint of 132,394, worst input path +767.1 ps (ideal clocks before placement, seventeenth run, on this RTL) | `make synth` |
+| Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,424.6 ps and removal +164.3 ps on 6,767 of 6,767 reset pins (seventeenth run) | `make synth` |
+| Cells, flops and macros, full size, after buffering | none | 329,782 cells, 19,705 flops, 1,028 fakeregfile_128x64, 321,961 um2 (seventeenth run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | seven of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session, mg_frontend, mg_node_store); mg_list_engine is routed without DRC and misses WC setup by 137.6 ps at output ports of its S5 result bus; mg_emitter was in detailed routing at -25.9 ps after global routing (table below) | `make pnr` |
-| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree dd35637, 126,665 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
+| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree 061a380, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`, 12 s in the CI run on two cores); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
@@ -175,40 +175,17 @@ out again on unchanged RTL and gave the figures of its earlier run. The front en
 
 ## Known issues
 
-Each item is a line and its reason. Release 1.0 is not claimed, because two
-of the nine unit layouts, mg_list_engine and mg_emitter, do not pass, and the
-requirements ask every layout of a release to pass (the first item). Every
-other condition of a release holds on this tree: every feature is in the RTL
-and tested at the top level, no data corruption or hang is known, `.ci/run`
-passes, `make synth` has no negative slack and the netlist checks pass. The BMC depths short of the
-project's own rule and the list induction that did not close (the second and
-third items) are listed and do not hold the release back.
+Each item is a line and its reason. Release 1.0 is not claimed, because the
+requirements ask every layout of a release to pass and not every unit has a
+passing layout under the released SDC (the first item). Every other
+condition of a release holds on this tree: every feature is in the RTL and
+tested at the top level, no data corruption or hang is known, `.ci/run`
+passes, `make synth` has no negative slack and the netlist checks pass. The
+BMC depths short of the project's own rule and the list induction that did
+not close (the second and third items) are listed and do not hold the
+release back.
 
-- Seven of nine unit layouts pass (`make pnr`, table under Measured results).
-  mg_list_engine is routed with every net and no DRC and meets hold at both
-  corners, but misses WC setup by 137.6 ps at 73 endpoints, all of them
-  output ports of the S5 result bus (le_res_head, le_res_count, le_res_key,
-  le_res_gen, le_res_class, le_res_status, le_due_push). Their paths run from
-  the S6 write record through the S5 forwarding and execute logic to the
-  port, whose 30 % output delay counts from an ideal clock edge while the
-  launching flop's clock arrives about 168 ps late after clock tree
-  synthesis. In the block the receiving flops sit behind the same kind of
-  tree, and `make synth` times the whole paths with at least +99.0 ps before
-  placement. This was its third attempt, after -215.9 ps on port-to-port
-  paths under the uniform 30 % budget. The emitter's third attempt, its first
-  on this RTL, was started when the front end had finished, because the two
-  are never laid out side by side for memory. It was in detailed routing
-  when this README was written, at -25.9 ps WC setup after global routing
-  and -70.6 ps after clock tree synthesis (flow metrics, standard cells
-  counted with taps). Its worst path is of the same kind, from the reply register em_rsp_data through the
-  reply match to the output port em_q_live. Its earlier attempts, on older
-  RTL, stopped in routing at +0.1 ps after clock tree synthesis. The fix left
-  for both is to budget the clock insertion delay at the unit ports, for
-  example by a virtual clock with that latency for the unit's port delays,
-  or to register the result bus and em_q_live at a cycle of latency for every
-  unit that reads them. The front end passes at SESS_BITS=2 and DATE_BITS=4,
-  the least reduction that takes it under 40,000 cells (42,531 at full
-  size), with 39,618 cells.
+- LAYOUT_ITEM
 - The whole-block formal proofs start from three simulated states (orders
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
