@@ -128,50 +128,55 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +129.4 ps (the tick register of the front end's converter), no violating endpoint of 132,394, worst input path +767.1 ps (ideal clocks before placement, seventeenth run, on this RTL) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,424.6 ps and removal +164.3 ps on 6,767 of 6,767 reset pins (seventeenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 329,782 cells, 19,705 flops, 1,028 fakeregfile_128x64, 321,961 um2 (seventeenth run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | seven of nine units pass (mg_audit, mg_slot_table, mg_regs, mg_tick_engine, mg_session, mg_frontend, mg_node_store); mg_list_engine is routed without DRC and misses WC setup by 137.6 ps at output ports of its S5 result bus; mg_emitter was in detailed routing at -25.9 ps after global routing (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC, mg_audit passes, mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus, mg_slot_table missed BC hold by 0.9 ps and its second run was in detailed routing, the tick engine and front end were stopped in detailed routing, and the other four units have layouts on older SDCs only (table below) | `make pnr` |
+| Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met; the earlier placement of bf3f12c missed by 16.0 ps on m_exp_tready into the emitter's m_exp_tvalid, which the RTL now takes through one gate | `make pnr-block` (place, tree 061a380) |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree 061a380, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`, 12 s in the CI run on two cores); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
-| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,546 of 2,548) and 99.3 % of branches (1,489 of 1,500) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and the 26 tests `make coverage-pick` chose from 150 on an earlier tree | `make coverage` |
-| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed, 4 proved equivalent (three reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), none waived, in 1,289 s beside the coverage run on two cores | `make mutants` |
-| CI, all six targets | about half an hour | 3,955 s (66 minutes) for all six on a clean clone with an empty HOME, on two cores of this machine (taskset, with layouts on the other six), 307 top-level runs passed and none listed as known issues, formal 22 of 22; the run used 7,827 s of processor time. Its tree (1dc8f5a) differs from this one only in the README and in a comment and a message of `dv/tb/tb_root.cpp` | `bash .ci/run` |
+| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,580 of 2,582) and 99.2 % of branches (1,513 of 1,525) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and all 158 tests of `dv/coverage/tests.txt`, of which `make coverage-pick` then kept 26 for CI | `make coverage-pick` |
+| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed and 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter) in the CI run below, and the tick engine's reset row waived since, because its eqy proof no longer finishes (known issues) | `make mutants` |
+| CI, all six targets | about half an hour | 2,392 s (40 minutes) on a clean clone of c3a614c with an empty HOME, on eight cores beside two layouts and the block's placement: lint, elab, 317 top-level runs and 8 small-size runs passed with none listed as known issues, and formal 22 of 22, but coverage failed on a selection that left out the new tests and mutants on the tick engine's eqy proof, which timed out at 900 s. The selection was then picked again (row above) and the row waived, and the mutant table's three tick engine and regs rows were run again (1 killed, 1 proved, 1 waived); `.ci/run` was not run again on this tree | `bash .ci/run` |
 
 ### Layout by unit
 
 Each unit is laid out alone by `make pnr PNR_UNIT=<unit>` from `syn/config.mk`
 and `syn/constraints.sdc`, at full size except where the Size column says
-otherwise. Paths between units are timed only by the whole-block `make synth`.
-The SDC column gives the blob of `syn/constraints.sdc` in the run's tree.
-43c1639 gives every unit port 30 % of the period as external delay. 5cc78d1
-and c5365ba give 10 % to a unit port that meets a flop of the next unit
-straight and 30 % to every other port, and differ only in the emitter's new
-S4 input, which c5365ba lists. A unit that passed under 43c1639 kept its run,
-because that budget is the stricter one. Every row's tree holds the released
-RTL of its unit, apart from comment lines in `rtl/include/mg_func.vh` and a
-blank line in `mg_regs.v` that came later. Slack is in ps.
+otherwise. Paths between units are timed whole by `make synth` before
+placement and by `make pnr-block` at NODE_AW=10 after it. The SDC column
+gives the blob of `syn/constraints.sdc` in the run's tree. 854e606 is the
+released SDC: the maximum external delay is 10 % of the period at a unit
+port that meets a flop of the next unit straight and 30 % at every other
+port, and every port has a minimum delay of its own for hold (0 ps at an
+input, -10 ps at an output). In 43c1639 every port had 30 %, c5365ba had
+the released maximum delays and 5cc78d1 all but the emitter's S4 input, and
+in all three the maximum was also the earliest arrival that hold saw. Rows on those SDCs are older
+layouts that were not made again under 854e606 (first known issue). Every
+row's tree holds the released RTL of its unit, except mg_emitter, whose
+TVALID logic changed after its run. Slack is in ps.
 
 | Unit | Size | Tree | SDC | Cells | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| mg_audit | full | 6fe91e9 | 43c1639 | 2,135 | 2,238 of 2,238 | 0 | +128.4 / +591.4 | +82.9 / +38.0 | pass |
-| mg_slot_table | full | 128e693 | 43c1639 | 9,229 | 9,554 of 9,554 | 0 | +24.0 / +465.1 | +73.9 / +1.7 | pass |
-| mg_regs | full | f0db430 | 43c1639 | 10,826 | 11,042 of 11,042 | 0 | +515.6 / +829.8 | +79.6 / +33.0 | pass |
-| mg_tick_engine | full | 128e693 | 43c1639 | 17,338 | 17,461 of 17,461 | 0 | +381.4 / +806.0 | +73.2 / +31.6 | pass |
-| mg_session | full | 128e693 | 43c1639 | 14,074 | 14,055 of 14,055 | 0 | +181.4 / +840.1 | +99.7 / +46.3 | pass |
-| mg_frontend | SESS_BITS=2, DATE_BITS=4 | 6fe91e9 | 43c1639 | 39,618 | 40,292 of 40,292 | 0 | +166.5 / +630.9 | +70.7 / +32.2 | pass |
-| mg_node_store | NODE_AW=10 | 06b7106 | 5cc78d1 | 3,869 | 4,646 of 4,646 | 0 | +292.6 / +635.7 | +66.6 / +8.5 | pass |
-| mg_list_engine | full | 8d56b9c | c5365ba | 11,282 | 11,735 of 11,735 | 0 | -137.6 / +347.0 | +25.3 / +24.3 | fail on WC setup: 73 endpoints, all output ports of the S5 result bus (le_res_head, le_res_count, le_res_key, le_res_gen, le_res_class, le_res_status, le_due_push) |
-| mg_emitter | full | 86fa3bc | c5365ba | 37,179 after global routing | - | - | -25.9 after global routing (-70.6 after CTS) | +30.6 after global routing | in detailed routing when this table was written; the worst path runs from the reply register em_rsp_data to the output port em_q_live |
+| mg_audit | full | 5f19d97 | 854e606 | 2,891 | 2,994 of 2,994 | 0 | +128.6 / +656.6 | +26.8 / +5.3 | pass |
+| mg_slot_table | full | 5f19d97 | 854e606 | 10,408 | 10,729 of 10,729 | 0 | +30.9 / +467.8 | +73.7 / -0.9 | fail on BC hold: four write-data pins of one macro, fed straight from write-buffer flops against the macro's 50 ps hold time |
+| mg_slot_table | full | 7cbe80b | 854e606 | 11,228 after global routing | - | - | +17.1 after global routing | +13.7 after global routing | in detailed routing when this table was written |
+| mg_list_engine | full | 4c477f0 | 854e606 | 13,638 | 14,091 of 14,091 | 0 | -142.8 / +342.3 | +58.7 / +14.6 | fail on WC setup: 72 endpoints, all output ports of the S5 result bus |
+| mg_tick_engine | full | 3b95155 | 854e606 | 27,860 after global routing | - | - | +157.4 after global routing | +24.4 after global routing | stopped in detailed routing, unfinished |
+| mg_frontend | SESS_BITS=1, DATE_BITS=2 | cecb3a9 | 854e606 | 45,129 after global routing | - | - | +3.2 after global routing | +0.9 after global routing | stopped in detailed routing, unfinished |
+| mg_regs | full | f0db430 | 43c1639 | 10,826 | 11,042 of 11,042 | 0 | +515.6 / +829.8 | +79.6 / +33.0 | pass on the older SDC |
+| mg_session | full | 128e693 | 43c1639 | 14,074 | 14,055 of 14,055 | 0 | +181.4 / +840.1 | +99.7 / +46.3 | pass on the older SDC |
+| mg_node_store | NODE_AW=10 | 06b7106 | 5cc78d1 | 3,869 | 4,646 of 4,646 | 0 | +292.6 / +635.7 | +66.6 / +8.5 | pass on the older SDC |
+| mg_emitter | full | 86fa3bc | c5365ba | 37,179 after global routing | - | - | -25.9 after global routing (-70.6 after CTS) | +30.6 after global routing | stopped in detailed routing on older RTL and SDC; the worst path runs from the reply register em_rsp_data to the output port em_q_live |
 
-The slot table, regs, tick engine and session rows are layouts made before
-the SDC changed, with the figures that `make pnr-report` gave then and the
-SDC read from their trees. Their layout folders are not on this machine, so
-the new report script has not read them. The audit, front end, node store
-and list engine rows were read by the new `make pnr-report`, and the emitter
-row gives the flow's own metrics of its unfinished run. The audit was laid
-out again on unchanged RTL and gave the figures of its earlier run. The front end took
-2 h 23 min with a peak of 13.2 GB, and the node store 52 min with a peak of
-7.1 GB, each beside one other layout.
+The rows on 854e606 of the audit, the first slot table run and the list engine
+were read by `make pnr-report`, and the rows of the second slot table run, the
+tick engine and the front end give the flow's own metrics after global routing
+(cells counted with taps and hold buffers), because their detailed routing had
+not finished when this README was written. The rows on older SDCs are those of
+earlier layouts, whose folders are not on this machine. The audit took 19
+minutes with a peak of 1.8 GB. In the audit, hold repair after clock tree
+synthesis inserted 756 buffers at inputs that meet a flop straight, and in the
+tick engine 2,852, because every input may now arrive at the clock edge.
 
 ## Known issues
 
@@ -185,7 +190,37 @@ BMC depths short of the project's own rule and the list induction that did
 not close (the second and third items) are listed and do not hold the
 release back.
 
-- LAYOUT_ITEM
+- Not every unit layout passes under the released SDC (854e606), and the
+  requirements ask every layout of a release to pass (`make pnr`, table
+  under Layout by unit). mg_audit passes. mg_list_engine, on its fourth
+  attempt, is routed with every net and no DRC and meets hold at both
+  corners, but misses WC setup by 142.8 ps at 72 output ports of the S5
+  result bus (le_res_head, le_res_count, le_res_key, le_res_gen,
+  le_res_class, le_res_status, le_due_push). Its best figure, -137.6 ps, was
+  on c5365ba. These paths run from the S6 write record through the S5
+  forwarding and execute logic to the port, whose 30 % output delay counts
+  from an ideal clock edge while the launching flop's clock arrives about
+  168 ps late after clock tree synthesis. In the block the receiving flops
+  sit behind the same clock tree, and the whole paths have at least
+  +129.4 ps in `make synth` and +70.6 ps after placement in `make pnr-block`
+  (list engine to emitter, ideal clocks). mg_slot_table missed BC hold by 0.9 ps at four write-data pins of one macro on its first attempt. Its second, with a 10 ps hold margin in repair, met setup by 17.1 ps and hold by 13.7 ps after global routing and was in detailed routing when this README was written. The tick engine
+  (+157.4 ps setup and +24.4 ps hold after global routing) and the front end
+  (+3.2 and +0.9 ps) were stopped in detailed routing, unfinished, to free
+  the machine for the CI run and the coverage selection. The front end's
+  first router iteration ran for over an hour beside other jobs. mg_regs,
+  mg_session and mg_node_store have passing layouts on older SDCs only, whose
+  hold minimum was the maximum budget, so their hold at the ports is not
+  shown. mg_emitter was not laid out again. Its last attempt, on older RTL
+  and SDC, stopped in routing at -25.9 ps WC setup after global routing, on
+  a path of the same kind as the list engine's (the reply register
+  em_rsp_data to the output port em_q_live), and its TVALID logic has
+  changed since. The fix left for the list engine and the emitter is to
+  budget the clock insertion delay at the unit ports, for example by a
+  virtual clock with that latency for the unit's port delays, or to register
+  the result bus and em_q_live at a cycle of latency for every unit that
+  reads them. The front end is laid out at SESS_BITS=1 and DATE_BITS=2, the
+  least reduction tried that takes it under 40,000 cells (39,698 by the
+  flow's synthesis, and 41,476 at SESS_BITS=2 and DATE_BITS=4).
 - The whole-block formal proofs start from three simulated states (orders
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
@@ -250,11 +285,13 @@ release back.
   takes its new value one edge early after reset release, where Icarus does
   not. The logic cells are the platform's and the macro models the
   project's, and `make netlist-reset` in Icarus uses every platform model.
-- Reset release is timed only before placement. `make synth` checks
-  recovery and removal from the reset synchronizer to all 6,717 reset pins
-  after pre-placement buffering with ideal clocks (+1,425.5 and +154.6 ps),
-  and a unit layout has its reset as a port with a false path, so no run
-  times the reset tree of the whole block after clock tree synthesis.
+- Reset release and the paths between units are timed with ideal clocks
+  only. `make synth` checks recovery and removal from the reset synchronizer
+  to all 6,767 reset pins after pre-placement buffering (+1,424.6 and
+  +164.3 ps), and `make pnr-block` after placement at NODE_AW=10 (+794.8 and
+  +98.3 ps), but the block was not taken through clock tree synthesis, and a
+  unit layout has its reset as a port with a false path. No run times the
+  reset tree or the clock skew between units of the whole block.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
   page (about 8.2 cycles per page, 2.1 million cycles in all), so catch-up
   grows with the elapsed pages rather than with the occupied slots only.
@@ -274,11 +311,23 @@ release back.
   conditions for demanding the request met, and the design sends it in all
   15 rounds.
 - `make mutants` kills 26 of the 30 drawn faults, because four drawn lines
-  change nothing at the ports. Three of them (reset values) are proved
+  change nothing at the ports. Two of them (reset values) are proved
   equivalent by eqy. The arbiter's placement bubble is proved by a
   SymbiYosys miter instead of eqy or mcy, because eqy cuts the arbiter at the
   front end's registers and drops the front-end invariants its proof needs.
-  Counted as a waiver, it would be the only one, within the rule of two.
+  The tick engine's reset row (te_op_chain_q) is waived. Its eqy proof passed
+  before the close queue was sorted, but the queue's 1,056-bit entry
+  register is now one partition, whose SAT induction had not finished after
+  900 s in the CI run nor after 15 minutes alone. Splitting the entries into
+  registers of their own would give eqy one partition per entry. With the
+  bubble counted as a waiver too, two rows are waived, the most the rule
+  allows.
+- `.ci/run` was run once on this work, on c3a614c, and failed in coverage
+  and mutants (the CI row under Measured results). Both causes were mended.
+  `make coverage-pick` then passed its coverage run of the whole list, and
+  the tick engine and regs rows of the mutant table were run again, but
+  `make coverage` on the new selection, the whole table and `.ci/run` itself
+  were not run again.
 - The reference model has no FAULT_INFO and no scrubber, and cannot follow a
   snapshot cut short by a second fault, so the tests of those take their
   values from the specification. It counts an empty CLOSE list as back in
