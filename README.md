@@ -128,7 +128,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +129.4 ps (the tick register of the front end's converter), no violating endpoint of 132,394, worst input path +767.1 ps (ideal clocks before placement, seventeenth run, on this RTL) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,424.6 ps and removal +164.3 ps on 6,767 of 6,767 reset pins (seventeenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 329,782 cells, 19,705 flops, 1,028 fakeregfile_128x64, 321,961 um2 (seventeenth run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC, mg_audit passes, mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus, mg_slot_table missed BC hold by 0.9 ps and its second run was in detailed routing, the tick engine and front end were stopped in detailed routing, and the other four units have layouts on older SDCs only (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC, mg_audit passes, mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus, mg_slot_table missed BC hold by 0.9 ps, and its second run, the tick engine and the front end were stopped in detailed routing, and the other four units have layouts on older SDCs only (table below) | `make pnr` |
 | Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met; the earlier placement of bf3f12c missed by 16.0 ps on m_exp_tready into the emitter's m_exp_tvalid, which the RTL now takes through one gate | `make pnr-block` (place, tree 061a380) |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree 061a380, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
@@ -159,7 +159,7 @@ TVALID logic changed after its run. Slack is in ps.
 |---|---|---|---|---|---|---|---|---|---|
 | mg_audit | full | 5f19d97 | 854e606 | 2,891 | 2,994 of 2,994 | 0 | +128.6 / +656.6 | +26.8 / +5.3 | pass |
 | mg_slot_table | full | 5f19d97 | 854e606 | 10,408 | 10,729 of 10,729 | 0 | +30.9 / +467.8 | +73.7 / -0.9 | fail on BC hold: four write-data pins of one macro, fed straight from write-buffer flops against the macro's 50 ps hold time |
-| mg_slot_table | full | 7cbe80b | 854e606 | 11,228 after global routing | - | - | +17.1 after global routing | +13.7 after global routing | in detailed routing when this table was written |
+| mg_slot_table | full | 7cbe80b | 854e606 | 11,228 after global routing | - | - | +17.1 after global routing | +13.7 after global routing | stopped in detailed routing, unfinished |
 | mg_list_engine | full | 4c477f0 | 854e606 | 13,638 | 14,091 of 14,091 | 0 | -142.8 / +342.3 | +58.7 / +14.6 | fail on WC setup: 72 endpoints, all output ports of the S5 result bus |
 | mg_tick_engine | full | 3b95155 | 854e606 | 27,860 after global routing | - | - | +157.4 after global routing | +24.4 after global routing | stopped in detailed routing, unfinished |
 | mg_frontend | SESS_BITS=1, DATE_BITS=2 | cecb3a9 | 854e606 | 45,129 after global routing | - | - | +3.2 after global routing | +0.9 after global routing | stopped in detailed routing, unfinished |
@@ -191,36 +191,38 @@ not close (the second and third items) are listed and do not hold the
 release back.
 
 - Not every unit layout passes under the released SDC (854e606), and the
-  requirements ask every layout of a release to pass (`make pnr`, table
-  under Layout by unit). mg_audit passes. mg_list_engine, on its fourth
-  attempt, is routed with every net and no DRC and meets hold at both
-  corners, but misses WC setup by 142.8 ps at 72 output ports of the S5
-  result bus (le_res_head, le_res_count, le_res_key, le_res_gen,
-  le_res_class, le_res_status, le_due_push). Its best figure, -137.6 ps, was
-  on c5365ba. These paths run from the S6 write record through the S5
-  forwarding and execute logic to the port, whose 30 % output delay counts
-  from an ideal clock edge while the launching flop's clock arrives about
-  168 ps late after clock tree synthesis. In the block the receiving flops
-  sit behind the same clock tree, and the whole paths have at least
-  +129.4 ps in `make synth` and +70.6 ps after placement in `make pnr-block`
-  (list engine to emitter, ideal clocks). mg_slot_table missed BC hold by 0.9 ps at four write-data pins of one macro on its first attempt. Its second, with a 10 ps hold margin in repair, met setup by 17.1 ps and hold by 13.7 ps after global routing and was in detailed routing when this README was written. The tick engine
-  (+157.4 ps setup and +24.4 ps hold after global routing) and the front end
-  (+3.2 and +0.9 ps) were stopped in detailed routing, unfinished, to free
-  the machine for the CI run and the coverage selection. The front end's
-  first router iteration ran for over an hour beside other jobs. mg_regs,
-  mg_session and mg_node_store have passing layouts on older SDCs only, whose
-  hold minimum was the maximum budget, so their hold at the ports is not
-  shown. mg_emitter was not laid out again. Its last attempt, on older RTL
-  and SDC, stopped in routing at -25.9 ps WC setup after global routing, on
-  a path of the same kind as the list engine's (the reply register
-  em_rsp_data to the output port em_q_live), and its TVALID logic has
-  changed since. The fix left for the list engine and the emitter is to
-  budget the clock insertion delay at the unit ports, for example by a
+  requirements ask every layout of a release to pass (`make pnr`, table under
+  Layout by unit). mg_audit passes. mg_list_engine, on its fourth attempt, is
+  routed with every net and no DRC and meets hold at both corners, but misses
+  WC setup by 142.8 ps at 72 output ports of the S5 result bus (le_res_head,
+  le_res_count, le_res_key, le_res_gen, le_res_class, le_res_status,
+  le_due_push). Its best figure, -137.6 ps, was on c5365ba. These paths run
+  from the S6 write record through the S5 forwarding and execute logic to the
+  port, whose 30 % output delay counts from an ideal clock edge while the
+  launching flop's clock arrives about 168 ps late after clock tree synthesis.
+  In the block the receiving flops sit behind the same clock tree, and the
+  whole paths have at least +129.4 ps in `make synth` and +70.6 ps after
+  placement in `make pnr-block` (list engine to emitter, ideal clocks).
+  mg_slot_table missed BC hold by 0.9 ps at four write-data pins of one macro
+  on its first attempt. Its second, with a 10 ps hold margin in repair, met
+  setup by 17.1 ps and hold by 13.7 ps after global routing. It, the tick
+  engine (+157.4 ps setup and +24.4 ps hold after global routing) and the
+  front end (+3.2 and +0.9 ps) were stopped in detailed routing, unfinished,
+  to free the machine for the CI run and the coverage selection. The front
+  end's first router iteration ran for over an hour
+  beside other jobs. mg_regs, mg_session and mg_node_store have passing
+  layouts on older SDCs only, whose hold minimum was the maximum budget, so
+  their hold at the ports is not shown. mg_emitter was not laid out again. Its
+  last attempt, on older RTL and SDC, stopped in routing at -25.9 ps WC setup
+  after global routing, on a path of the same kind as the list engine's (the
+  reply register em_rsp_data to the output port em_q_live), and its TVALID
+  logic has changed since. The fix left for the list engine and the emitter is
+  to budget the clock insertion delay at the unit ports, for example by a
   virtual clock with that latency for the unit's port delays, or to register
-  the result bus and em_q_live at a cycle of latency for every unit that
-  reads them. The front end is laid out at SESS_BITS=1 and DATE_BITS=2, the
-  least reduction tried that takes it under 40,000 cells (39,698 by the
-  flow's synthesis, and 41,476 at SESS_BITS=2 and DATE_BITS=4).
+  the result bus and em_q_live at a cycle of latency for every unit that reads
+  them. The front end is laid out at SESS_BITS=1 and DATE_BITS=2, the least
+  reduction tried that takes it under 40,000 cells (39,698 by the flow's
+  synthesis, and 41,476 at SESS_BITS=2 and DATE_BITS=4).
 - The whole-block formal proofs start from three simulated states (orders
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
