@@ -326,10 +326,10 @@ release back.
   allows.
 - `.ci/run` was run once on this work, on c3a614c, and failed in coverage
   and mutants (the CI row under Measured results). Both causes were mended.
-  `make coverage-pick` then passed its coverage run of the whole list, and
-  the tick engine and regs rows of the mutant table were run again, but
-  `make coverage` on the new selection, the whole table and `.ci/run` itself
-  were not run again.
+  `make coverage-pick` then passed its coverage run of the whole list,
+  `make coverage` on the new selection passed on a clean clone of 95b1144,
+  and the tick engine and regs rows of the mutant table were run again, but
+  the whole table and `.ci/run` itself were not run again.
 - The reference model has no FAULT_INFO and no scrubber, and cannot follow a
   snapshot cut short by a second fault, so the tests of those take their
   values from the specification. It counts an empty CLOSE list as back in
