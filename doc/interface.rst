@@ -186,24 +186,25 @@ Expiry requests
 ---------------
 
 Requests leave in expiry order. The block holds a FIFO of due lists. A tick
-whose level 0 slot holds orders and a CLOSE each add one list, in the order in
-which the block processes them, and the lists are sent in that order. Within
-a list, orders are sent in insertion order. For TIME orders this is exactly
+whose level 0 slot holds orders adds that slot's list when cur reaches the
+tick, and a CLOSE adds its bucket's list when the close becomes due, as given
+below. The lists are sent in the order in which they were added. Within a
+list, orders are sent in insertion order. For TIME orders this is exactly
 (tick, insertion sequence) order.
 
-A CLOSE's list is due right after the level 0 slot of its close tick T_c, so
-its orders come after every TIME order with a tick up to T_c and ahead of
-every TIME order with a later tick. A CLOSE that takes effect while cur is
-below T_c therefore waits, and cur does not pass T_c until the close list is
-due. Of the waiting closes, the one with the least close tick is due first,
-and closes with the same close tick are due in stream order. A CLOSE with T_c
-at or below cur when it takes effect is late. Its list is due at once, behind
-the slots of every tick already processed. A late CLOSE never waits and is not
-counted among the waiting closes, so it holds back no other close, and cur
-only for the few cycles until its list is due. The waiting closes that a rebuild keeps are served by the same rule
-after SNAP_END. A close time with T_c - cur >= H is rejected with
-PAST_HORIZON. A CLOSE with close time 0 is always late, which gives the
-ordering of a close at the moment it takes effect.
+A CLOSE that takes effect while cur is below its close tick T_c waits. Its
+list is due right after the level 0 slot of T_c, so its orders come after
+every TIME order with a tick up to T_c and ahead of every TIME order with a
+later tick, and cur does not pass T_c until the list is due. Of the waiting
+closes, the one with the least close tick is due first, and closes with the
+same close tick are due in stream order. A CLOSE with T_c at or below cur
+when it takes effect is late. Its list is due at once, behind the slots of
+every tick already processed. A late CLOSE never waits and is not counted
+among the waiting closes, so it holds back no other close, and it holds cur
+only for the few cycles until its list is due. A close time with
+T_c - cur >= H is rejected with PAST_HORIZON. A CLOSE with close time 0 is
+always late, which gives the ordering of a close at the moment it takes
+effect.
 
 For example, with cur at c, a CLOSE 0 for (c+400) ms followed by a CLOSE 1 for
 (c+50) ms makes the orders of bucket 1 due right after the slot of c+50, ahead
