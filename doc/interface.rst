@@ -692,10 +692,10 @@ second bound holds whatever F is.
 
 H is the number of cycles in which a guarded step loses its slot. It loses
 the slot to the second half of an AMEND or of an INSERT that reuses a
-handle, to a tick or the first request of a due list, to an event while more
-than 8 events wait in the skid queue, and to an event in the events' own turn
-of the alternation. With no events H counts only ticks and those first
-requests. H is bounded only while the amend share stays below 1 and the skid
+handle, to a tick, a close that becomes due or the first request of a due
+list, to an event while more than 8 events wait in the skid queue, and to an
+event in the events' own turn of the alternation. With no events H counts
+only ticks, closes that become due and those first requests. H is bounded only while the amend share stays below 1 and the skid
 queue falls back to 8 events or fewer. A stream of amends at the full event
 rate takes every list slot, so it holds the scrubber for as long as it lasts
 and adds every one of its cycles to H.
