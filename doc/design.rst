@@ -41,7 +41,8 @@ mg_node_store       next, prev and info arrays with their SECDED encoders
 mg_slot_table       head, tail and count of every list with SECDED, the two
                     checked-out list registers, occupancy bitmaps,
                     find-next-set
-mg_tick_engine      now_tick tracking, TICK issue, cascades, wheel frontiers
+mg_tick_engine      now_tick tracking, TICK issue, cascades, wheel frontiers,
+                    close queue
 mg_session          bucket states, bucket and date bindings, bucket
                     history, free pool
 mg_emitter          due queue, drained list, prefetch queue, request
@@ -194,8 +195,8 @@ at S5 (the due-queue push of a TICK or PUSH) they do even when an older
 operation has met an uncorrectable word, because their sequencer has already
 moved on at issue. Only a TICK that meets an uncorrectable entry itself
 pushes nothing, and its orders go onto the overdue list after the rebuild. A
-CLOSE pushes nothing. The tick engine issues the close's list as a PUSH when
-its close tick comes.
+CLOSE pushes nothing. The tick engine issues the close's list as a PUSH once
+the close is due (see Close queue).
 
 State that decides what younger operations do changes at issue. The tick
 engine moves cur and the frontiers when its TICK, ADVANCE or CHECKIN is
@@ -306,8 +307,8 @@ The arbiter grants in this order:
    only the session state, which the rebuild keeps.
 3. Not the front end in the cycle after a state-changing grant.
 4. Not an operation whose range check fails.
-5. The first-expiry path (TICK, the emitter's CHECKOUT and first POP) ahead of
-   the front end, unless the skid queue is nearly full (above 12).
+5. The first-expiry path (TICK, PUSH, the emitter's CHECKOUT and first POP)
+   ahead of the front end, unless the skid queue is nearly full (above 12).
 6. The front end whenever its queue is above 8.
 7. Otherwise the front end and background work alternate. Background order is
    a guarded scrubber step (see Scrubber), emitter, tick engine.
@@ -615,8 +616,8 @@ Session and date manager
 
 Each bucket is OPEN or CLOSED and is bound to a pool list, and each of the 32
 ring positions is bound to the pool list of one future date. A CLOSE closes
-its bucket when it is granted, and the tick engine takes the bucket's list
-into its close queue at the same time. A ROLL makes the ring head's list the
+its bucket when it is granted, and the close queue of the tick engine takes
+the bucket's list one cycle later, before any ROLL can rebind it. A ROLL makes the ring head's list the
 list of the bucket it names, binds every other closed bucket and the freed
 ring position to fresh lists, and opens every bucket, all in the cycle it is
 granted. This is the constant-time splice. The closed buckets take their
