@@ -124,10 +124,9 @@ The node store encodes on write but does not decode. Its read outputs are RAM
 outputs, decoded and forwarded at S2 of the list engine, and they carry the
 whole code words (ns_next_code and ns_prev_code of PTR_CODE_W bits,
 ns_info_code of INFO_CODE_W bits). The decoders sit in mg_list_node_correct,
-beside the forwarding they feed, because a macro read through a decoder to a
-node store port was the worst path of the node store's layout. No unit
-boundary now falls inside a decode. The slot table still decodes its own entry
-before its output.
+beside the forwarding they feed, so a macro read reaches the node store's
+ports through no logic and no unit boundary falls inside a decode. The slot
+table decodes its own entry before its output.
 
 List pipeline
 -------------
@@ -207,9 +206,9 @@ operation, so the placement it issues is always current. List contents
 change at S6.
 
 The emitter writes the node of every POP result into the prefetch queue and
-compares the POP with each window and flight entry, a fan-out that put
-le_node_s5 at the start of the worst path of the full-size synthesis.
-mg_list_pipe therefore keeps two copies for the emitter. le_em_node_s5 (the
+compares the POP with each window and flight entry. To keep that fan-out off
+le_node_s5, which would then start the worst path of the full-size
+synthesis, mg_list_pipe keeps two copies for the emitter. le_em_node_s5 (the
 port le_res_em_node) loads only for an emitter operation, which is the only
 result the emitter reads it with. le_em_order_s4 holds the node and stored
 generation of the operation at S4 and loads for every valid operation, and
@@ -349,7 +348,8 @@ Front end
 ---------
 
 Every beat of s_evt goes into a flop before any logic looks at it, because
-the ports carry 30 % of the period as external delay. In the next cycle the
+the block's input ports leave little of the cycle (Synthesis and layout,
+What is timed). In the next cycle the
 beat is framed, and every event or framing error gets the next event index.
 A TIME expiry, and the close time of a CLOSE, becomes its tick at ingress:
 T = R + ceil((t - R * 10^6) / 10^6), where R is a recent copy of cur. The
