@@ -124,8 +124,8 @@ The node store encodes on write but does not decode. Its read outputs are RAM
 outputs, decoded and forwarded at S2 of the list engine, and they carry the
 whole code words (ns_next_code and ns_prev_code of PTR_CODE_W bits,
 ns_info_code of INFO_CODE_W bits). The decoders sit in mg_list_node_correct,
-beside the forwarding they feed, so a macro read reaches the node store's
-ports through no logic and no unit boundary falls inside a decode. The slot
+beside the forwarding they feed, so no decoder lies between a macro read
+and a node store port and no unit boundary falls inside a decode. The slot
 table decodes its own entry before its output.
 
 List pipeline
@@ -447,9 +447,10 @@ Tick and cascade engine
 The engine tracks now_tick = floor(time_ns / 10^6) and its edge without a
 divider. Each pass of the tracker takes the largest step of m * 4^j ticks (m
 from 1 to 3) that fits, in four cycles, and a single tick forward is taken two
-stages early, so a normal tick edge is seen within 3 cycles. A step of up to
-2^26 ticks converges in at most 57 cycles and any step in at most 93
-(``dv/unit/tick``).
+stages early, so a normal tick edge is seen within 3 cycles. A step of n
+ticks takes about log4(n) passes. ``make unit-tick`` measures the time to
+converge after a step, and the overview gives the figures (Mineola-GTD,
+Measured results).
 
 cur moves toward now_tick only through TICK operations. A TICK advances cur by
 one tick, or over a run of empty level 0 slots found with the find-next-set,
@@ -474,9 +475,9 @@ The limit is the now slot when now_tick lies in the page of cur+1, and the
 close tick at the head of the close queue when that lies in the page. It is
 kept in registers and holds still in the result cycle, so the select step only
 chooses between precomputed values. cur+1, its page plus one and every
-frontier plus one are kept in registers as well. A normal tick edge leads to
-the TICK grant 9 cycles later in the unit testbench, and to its due push 14
-cycles later.
+frontier plus one are kept in registers as well. In ``make unit-tick`` a
+normal tick edge leads to the TICK grant 9 cycles later, and to its due push
+14 cycles later.
 
 The grant of the list engine only selects. In the grant cycle cur, the
 frontiers, the operation valid and the launch flags (cur behind now_tick, a
@@ -556,8 +557,8 @@ for 1,950, it would have gone to the head, and its PUSH would have followed
 the slot of 1,200 with the rest unchanged. A CLOSE with close time 0 would
 have gone ahead of both and been pushed at once, with cur still at 1,000.
 
-A late CLOSE's PUSH is granted 6 cycles after the issue when the list engine
-is idle.
+In ``make unit-tick`` a late CLOSE's PUSH is granted 6 cycles after the
+issue when the list engine is idle.
 
 Cascades
 ~~~~~~~~
@@ -583,7 +584,7 @@ and the one from level 3 into level 2 starts 2^14 ticks ahead. A cascade moves
 one order every two cycles when it has the list engine to itself, so the last
 cascade before a boundary could move all 65,536 orders in about 131,000
 cycles, well inside the tick, once the lists of the page's last tick have been
-sent. The unit testbench runs each boundary at the real rate with 4,000 orders
+sent. ``make unit-tick`` runs each boundary at the real rate with 4,000 orders
 for the boundary page in the upper slot, idle and under full-rate traffic (an
 event every two cycles, inserts 30 to 3,000 ticks ahead, about 4,000 more
 orders resting). The first TICK of a page, of a level 1 period and of a level
@@ -608,8 +609,7 @@ the engine already checks the level 1 source of the next page and holds the
 result until that TICK is granted and the level 0 lists allow the cascade.
 Because F0 never runs more than one page ahead of cur, a forward step over
 the whole horizon on an empty wheel still takes one TICK and one ADVANCE per
-page, 8.2 cycles per page and about 2.15 million cycles at full size
-(``dv/unit/tick``).
+page, 8.2 cycles per page in ``make unit-tick``.
 
 Session and date manager
 ------------------------
@@ -742,7 +742,7 @@ The sequencer checks out the head of the due queue, POPs the list's nodes two
 cycles apart and checks the list back in when a restart finds it empty. The
 first POP is loaded straight from the CHECKOUT result, before its count has
 been looked at, so the first request of an idle block follows its due push
-within 14 cycles. A POP on an empty list only returns a mismatch, and the
+within 14 cycles (``make unit-emitter``). A POP on an empty list only returns a mismatch, and the
 restart that follows loads the CHECKIN. Every later POP is chained, which
 means the list engine takes its node from the raw next pointer of the POP
 before it. The sequencer counts the POPs it still expects from the list's
