@@ -5,8 +5,8 @@ The architecture was reviewed before any RTL was written. Each reviewer worked
 concrete cases through the plan (operations meeting on one node or list, full
 queues, errors and resets in mid-operation) and recomputed its budgets. Every
 fault below was shown with a failing case, and the plan was changed as the
-table says. The last column names the test or run that covers the case, and
-its state in the current tree is given in the README's known-issues list.
+table says. The last column names the test or run that checks the case, and
+the Known issues of the Mineola-GTD overview give what is still open.
 
 Rows 20 to 26 come from later work. The request-protocol model found the case
 of row 20. The changes to the emitter's reply handling were then reviewed in
@@ -217,9 +217,9 @@ through the design. Each is listed with the change that answers it.
        ahead of the ticks it has not processed yet.
      - high
      - A CLOSE carries its close time. Its list is due right after the slot
-       of its close tick, and cur waits at that tick until the CLOSE has been
-       placed. A CLOSE that comes after cur has passed its tick is late and
-       due at once.
+       of its close tick, and cur waits at that tick until the list is due. A
+       CLOSE that takes effect with cur at or past its tick is late and due
+       at once.
      - top-level ``close_replicas``, dv/unit/tick (close queue)
    * - 18
      - CANCEL of an order whose request is offered with TVALID high and
@@ -259,7 +259,7 @@ through the design. Each is listed with the change that answers it.
        reused the handle, a stale generation.
      - high
      - A granted UNLINK carries its own handle and generation down to S5, so
-       the gone check no longer reads them back from the window entry. The
+       the gone check does not read them back from the window entry. The
        LINK of a new order on the handle drops every gone copy of it that is
        not yet committed.
      - top-level ``accept_refiled_wrap`` and ``accept_refiled_second``
@@ -279,7 +279,7 @@ through the design. Each is listed with the change that answers it.
        raised. Dropping it at SNAP_BEGIN breaks the AXI4-Stream rules, and
        keeping it past the snapshot sends its order twice.
      - medium
-     - The specification now says that a request offered at a fault stays
+     - The specification says that a request offered at a fault stays
        offered and counts as sent, and that the book takes it before it sends
        SNAP_BEGIN. No new request is offered from the fault until SNAP_END.
      - top-level ``rebuild_tvalid_held``
@@ -472,7 +472,7 @@ through the design. Each is listed with the change that answers it.
      - The design gave a wrong reason for the S4 rule (that the node at the
        head of a checked-out list is LINKED, so a LINK is refused).
      - low
-     - The Replies section now gives the placement rules that keep LINKs out
+     - The Replies section gives the placement rules that keep LINKs out
        of a list the emitter holds checked out.
      - none, a change of wording in the design
    * - 44
@@ -489,7 +489,7 @@ through the design. Each is listed with the change that answers it.
        and its last check puts them ahead of the eight lists, where the
        sorted queue serves them last.
      - medium
-     - Both tests now expect every list right after the slot of its own
+     - Both tests expect every list right after the slot of its own
        close tick. ``ninth_close`` checks that nothing leaves while sixteen
        closes wait with time standing still, and ``close_past_horizon`` waits
        through the catch-up to the far CLOSE's tick, with its watchdog raised
@@ -498,31 +498,27 @@ through the design. Each is listed with the change that answers it.
      - top-level ``ninth_close`` and ``close_past_horizon``,
        ``close_no_forced``, ``close_tick_order``
    * - 45
-     - The flow's synthesis put the front end at 39,881 cells at SESS_BITS=2
-       and DATE_BITS=4 before the change, 119 below the 40,000 that one
-       layout is allowed. The serial product of cur's edge adds 230 flops
-       (source, product, reference tick and edge, column history, carry,
-       count and start flag), more than that margin before any logic, and
-       ASAP7 has no flop with an enable, so each held register also takes a
-       mux. A quick Yosys and ABC mapping to the ASAP7 slow-corner libraries
-       gives 34,101 cells before the change and 35,318 after it, and the
-       flow's synthesis of the merged tree gives 41,476.
+     - Before the change the flow's synthesis put the front end 119 cells
+       below the 40,000 that one layout is allowed, at SESS_BITS=2 and
+       DATE_BITS=4. The serial product of cur's edge adds 230 flops (source,
+       product, reference tick and edge, column history, carry, count and
+       start flag), more than that margin before any logic, and ASAP7 has no
+       flop with an enable, so each held register also takes a mux. The
+       flow's synthesis of the merged tree put the front end past the limit.
      - medium
-     - The front end is now laid out at SESS_BITS=1 and DATE_BITS=2, which
-       the flow's synthesis puts at 39,698 cells. Synthesis and layout
-       (Units) and the Mineola-GTD overview give that reduction and the cell
-       counts of the sizes tried.
+     - The front end is laid out at SESS_BITS=1 and DATE_BITS=2. Synthesis
+       and layout (Units) gives that reduction and the cell counts of the
+       sizes tried.
      - the flow's synth target for the front end unit, then
        ``make pnr PNR_UNIT=frontend``
    * - 46
-     - The Known issues of the Mineola-GTD overview still say that a TIME
-       expiry more than 2^48 ns from now_tick is rejected as PAST_HORIZON or
+     - The Known issues of the Mineola-GTD overview said that a TIME expiry
+       more than 2^48 ns from now_tick is rejected as PAST_HORIZON or
        ELAPSED. After a backward step of 2^49 ns, now_tick lies that far below
-       cur, and an INSERT for cur + 5 is 2^49 ns ahead of now_tick's edge. It
-       is now filed and requested at its tick, so a reader who trusts the list
-       expects a rejection that never comes.
+       cur, and an INSERT for cur + 5 is 2^49 ns ahead of now_tick's edge.
+       The converted block files it and requests it at its tick, so a reader
+       who trusts the list expects a rejection that never comes.
      - low
-     - The entry is removed. The far marks now count from a recent copy of
-       cur and stay right while cur is less than about 3.2 horizons ahead of
-       it (Front end in the design).
+     - The entry is removed. The far marks count from a recent copy of cur
+       (Front end in the design).
      - top-level ``far_time_backward`` and ``far_time_forward``
