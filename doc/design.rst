@@ -349,8 +349,8 @@ Front end
 
 Every beat of s_evt goes into a flop before any logic looks at it, because
 the block's input ports leave little of the cycle (Synthesis and layout,
-What is timed). In the next cycle the
-beat is framed, and every event or framing error gets the next event index.
+What is timed). In the next cycle the beat is framed, and every event or
+framing error gets the next event index.
 A TIME expiry, and the close time of a CLOSE, becomes its tick at ingress:
 T = R + ceil((t - R * 10^6) / 10^6), where R is a recent copy of cur. The
 division is a multiply by the constant ceil(2^54 / 15625) applied to the
@@ -617,10 +617,10 @@ Session and date manager
 Each bucket is OPEN or CLOSED and is bound to a pool list, and each of the 32
 ring positions is bound to the pool list of one future date. A CLOSE closes
 its bucket when it is granted, and the close queue of the tick engine takes
-the bucket's list one cycle later, before any ROLL can rebind it. A ROLL makes the ring head's list the
-list of the bucket it names, binds every other closed bucket and the freed
-ring position to fresh lists, and opens every bucket, all in the cycle it is
-granted. This is the constant-time splice. The closed buckets take their
+the bucket's list one cycle later, before any ROLL can rebind it. A ROLL
+makes the ring head's list the list of the bucket it names, binds every other
+closed bucket and the freed ring position to fresh lists, and opens every
+bucket, all in the cycle it is granted. This is the constant-time splice. The closed buckets take their
 fresh lists from the free FIFO in bucket order, bucket k reading entry
 head+r where r is the number of closed buckets below k, so no search is
 needed. A drained pool list comes back to the free FIFO, often before the
@@ -742,8 +742,8 @@ The sequencer checks out the head of the due queue, POPs the list's nodes two
 cycles apart and checks the list back in when a restart finds it empty. The
 first POP is loaded straight from the CHECKOUT result, before its count has
 been looked at, so the first request of an idle block follows its due push
-within 14 cycles (``make unit-emitter``). A POP on an empty list only returns a mismatch, and the
-restart that follows loads the CHECKIN. Every later POP is chained, which
+within 14 cycles (``make unit-emitter``). A POP on an empty list only
+returns a mismatch, and the restart that follows loads the CHECKIN. Every later POP is chained, which
 means the list engine takes its node from the raw next pointer of the POP
 before it. The sequencer counts the POPs it still expects from the list's
 count and restarts from the reported head after a mismatch or once the count
