@@ -36,7 +36,8 @@ must read. Where the specification names a race window (event latency of 4
 to 64 cycles, the 72-cycle request window, an insert near cur, a CLOSE against
 its tick, the check window of an error log entry against a pop), the model
 keeps both outcomes open until a later observation settles it, and counters
-that depend on such a race are checked against a range. ``dv/README.rst`` describes how the testbench feeds it.
+that depend on such a race are checked against a range. The top-level
+testbench notes describe how the testbench feeds it.
 
 Unit benches
 ------------
@@ -268,7 +269,7 @@ leaves out of the build, such as c_err_handle_range at full size, which the
 run lists as "not built".
 
 We exclude only what no stimulus can reach by design, never a point that is
-merely hard to reach. Today these are the constant functions, which run at
+merely hard to reach. These are the constant functions, which run at
 elaboration only, and the default item of the cascade state case. The
 exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each
 with a line range and a comment giving the reason. A line range does not
@@ -429,7 +430,7 @@ c_close_waits               CLOSE whose close tick is ahead of cur
 c_close_late                CLOSE whose close tick is at or behind cur
 c_close_at_zero             CLOSE with close time 0
 c_close_behind_insert       CLOSE right behind a DAY INSERT into the same bucket
-c_close_push                the tick engine pushes a waiting close list
+c_close_push                the tick engine pushes a close list
 c_roll_during_drain         ROLL issued while the emitter has a list checked out
 c_pool_return               a drained list goes back to the pool
 c_pool_empty                no free pool list
@@ -556,8 +557,7 @@ partition, although neither takes the planted value. le_next_s5 holds the
 planted value only in the first cycle after reset, when le_class_s5 still
 holds SCRUB_START from reset, so le_res_last does not look at it. Cut free,
 le_class_s5 could be SCRUB_NODE in that cycle, and eqy then finds le_res_last
-taken from the planted next pointer. That was the only partition the proof
-failed on before these two registers were added.
+taken from the planted next pointer.
 
 ====================  ======================================  ============================================
 Proof                 Condition                               Reason
@@ -611,47 +611,29 @@ against it.
 Last results
 ~~~~~~~~~~~~
 
-The table has 26 kill rows and four equivalent rows, and none is waived.
-The reset values of mg_regs, mg_tick_engine and le_next_s4 are proved by
-eqy, the last one in all 418 partitions of mg_list_pipe_reset, and the
-arbiter's placement bubble by its miter. The mg_drain.v prefetch row is
-killed by overdue_sparse_grant, which sends overdue and ordinary requests
-through a sparse grant. The miter's front-end invariants let an AMEND or a
-reusing INSERT be issued as a pair. The figures and run time of the last
-``make mutants`` are in the Measured results of the Mineola-GTD README.
+The table has 26 kill rows, three equivalent rows and one waived row. The
+reset values of mg_regs and le_next_s4 are proved by eqy, the last one in all
+418 partitions of mg_list_pipe_reset, and the arbiter's placement bubble by
+its miter. The reset row of mg_tick_engine is waived with the reason given in
+its row. The mg_drain.v prefetch row is killed by overdue_sparse_grant, which
+sends overdue and ordinary requests through a sparse grant. The miter's
+front-end invariants let an AMEND or a reusing INSERT be issued as a pair.
+The figures and run time of the last ``make mutants`` are in the Mineola-GTD
+overview (Measured results).
 
 Status
 ------
 
-The figures of the last ``make coverage`` are in the Measured results of the
-Mineola-GTD README. The runs below show where the time goes.
+The figures of the last ``make coverage`` are in the Mineola-GTD overview
+(Measured results). The runs below show where the time goes.
 
-The first three runs were made with the coverage flow that came before lcov,
-when ``dv/coverage/tests.txt`` held 97 tests. One at ``JOBS=3`` on the shared
-machine, with ccache switched off, took 24 minutes of wall time and 51
-minutes of CPU time.
-Most of the time goes into the top-level tests. The testbench build took
-5 minutes on its one compile job, and the tests then took 16 minutes three
-at a time, the two horizon tests and scrub_long_list alone about 5 minutes
-each. The unit benches took 23 minutes beside them on two job slots, the
-list bench 17 minutes of it. An earlier run with the same builds and tests, with ccache
-starting from an empty cache and under a lighter load, took 19 minutes and
-49 CPU minutes, and ccache served 71 of its 202 compilations. A rerun
-from a fresh build folder with that cache kept (``MG_COV_CCACHE_DIR``)
-found every compilation in it and took 9.5 minutes and 25 CPU minutes at a
-load between 6 and 10, the tests taking 9 of them. A run at ``JOBS=8`` on an
-idle machine has not been measured.
-
-With the lcov flow and the 26 tests of the present selection, ``make
-coverage`` at ``JOBS=2`` took 19 minutes on the shared machine at a load
-between 8 and 17, with ccache serving 46 of its 103 compilations from the
+With an earlier selection of 26 tests, ``make coverage`` at ``JOBS=2`` took
+19 minutes on the shared machine at a load between 8 and 17, with ccache serving 46 of its 103 compilations from the
 run before. The tests took 8 minutes of it. Turning the 287 dumps into
 tracefiles, merging them and checking the result takes 73 seconds at a load
 near 8. In the ``make coverage-pick`` run before it, the 150 tests of the
-whole list took 24 minutes two at a time.
+list of that time took 24 minutes two at a time.
 
 The bound checkers read array elements through named scalars, so the
-simulation no longer copies the node RAMs every cycle for sampled values.
-That cut the CPU time of a top-level test by a factor of 13 to 14 (smoke
-from 38 to 3 seconds).
+simulation does not copy the node RAMs every cycle for sampled values.
 

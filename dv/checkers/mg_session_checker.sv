@@ -98,9 +98,10 @@ module mg_session_checker (
     closed_count += {SESS_BITS'(0), !ss_open[bucket]};
   end
 
-  // Lists handed to the emitter's drain
-  // A CLOSE releases its bucket's list to the drain at issue. The binding stays
-  // until the next ROLL, but the emitter may return the list before that.
+  // Lists released by a CLOSE
+  // A CLOSE releases its bucket's list at issue, to the close queue and then
+  // the drain. The binding stays until the next ROLL, but the emitter may
+  // return the list before that.
   logic [POOL_SIZE-1:0] released;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
