@@ -38,8 +38,9 @@ the book's event stream.
   forward time step expired in order, nothing expired again on a backward
   step.
 - CLOSE and ROLL events in band. A CLOSE carries its close time, so its list is
-  due right after the slot of its close tick whatever the cycle it arrives in,
-  and the ring head is spliced into its bucket in one cycle at a date roll.
+  due right after the slot of its close tick, or at once when cur has already
+  reached that tick, and the ring head is spliced into its bucket in one cycle
+  at a date roll.
 - 32-entry request window with tags bound at send and a four-entry prefetch
   queue, and exactly-once handling of cancels, fills and amends that race a
   request, including a stale-reject that overtakes its own event.
@@ -129,10 +130,10 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,424.6 ps and removal +164.3 ps on 6,767 of 6,767 reset pins (seventeenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 329,782 cells, 19,705 flops, 1,028 fakeregfile_128x64, 321,961 um2 (seventeenth run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC, mg_audit passes, mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus, mg_slot_table missed BC hold by 0.9 ps, and its second run, the tick engine and the front end were stopped in detailed routing, and the other four units have layouts on older SDCs only (table below) | `make pnr` |
-| Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met; the earlier placement of bf3f12c missed by 16.0 ps on m_exp_tready into the emitter's m_exp_tvalid, which the RTL now takes through one gate | `make pnr-block` (place, tree 061a380) |
+| Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met | `make pnr-block` (place, tree 061a380) |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree 061a380, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
-| Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`, 12 s in the CI run on two cores); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (dv/formal/README.rst, times at a load average near 15) | `make formal` |
+| Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (the formal proofs notes give each proof's time) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,580 of 2,582) and 99.2 % of branches (1,513 of 1,525) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and all 158 tests of `dv/coverage/tests.txt`, of which `make coverage-pick` then kept 26 for CI | `make coverage-pick` |
 | Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed and 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter) in the CI run below, and the tick engine's reset row waived since, because its eqy proof no longer finishes (known issues) | `make mutants` |
@@ -295,8 +296,8 @@ release back.
   unit layout has its reset as a port with a false path. No run times the
   reset tree or the clock skew between units of the whole block.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
-  page (about 8.2 cycles per page, 2.1 million cycles in all), so catch-up
-  grows with the elapsed pages rather than with the occupied slots only.
+  page, so catch-up grows with the elapsed pages rather than with the
+  occupied slots only (horizon_empty under Measured results).
 - The protocol models leave out ticks and request order, and the list
   pipeline model checks three operations in flight on one list only, with two
   in flight on two lists (the protocol models notes say what each leaves
@@ -317,10 +318,10 @@ release back.
   equivalent by eqy. The arbiter's placement bubble is proved by a
   SymbiYosys miter instead of eqy or mcy, because eqy cuts the arbiter at the
   front end's registers and drops the front-end invariants its proof needs.
-  The tick engine's reset row (te_op_chain_q) is waived. Its eqy proof passed
-  before the close queue was sorted, but the queue's 1,056-bit entry
-  register is now one partition, whose SAT induction had not finished after
-  900 s in the CI run nor after 15 minutes alone. Splitting the entries into
+  The tick engine's reset row (te_op_chain_q) is waived. The close queue's
+  1,152-bit entry register is one partition of its eqy proof, whose SAT
+  induction had not finished after 900 s in a CI run nor after 15 minutes
+  alone. Splitting the entries into
   registers of their own would give eqy one partition per entry. With the
   bubble counted as a waiver too, two rows are waived, the most the rule
   allows.
@@ -344,19 +345,14 @@ release back.
 - The expiry checker compares insertion sequences in 32 bits, which would
   wrap after 2^32 LINKs. No simulation comes near that.
 - The coverage selection was picked by `verilator_coverage --rank` from a
-  run of all 150 tests of `dv/coverage/tests.txt`, on a tree whose RTL
-  differs from this one in the node-word decode (now in the list engine) and
-  the emitter's gone compare (now at S4). The rank weighs points rather than
-  points per second and keeps the dual tests' points apart, so it keeps 26
-  tests (724 s of test time in that run, against 290 s for the 23 of the
-  earlier selection). `make coverage` fails when a test of the list is in
+  run of all 158 tests of `dv/coverage/tests.txt` on this RTL. The rank
+  weighs points rather than points per second and keeps the dual tests'
+  points apart, so it keeps 26 tests. `make coverage` fails when a test of the list is in
   neither part of the selection, so `make coverage-pick` must follow any
   change of the tests.
 - The branch figure of `make coverage` is lcov's count of Verilator's points
   on lines that hold two or more points, once per parameter set (verification
-  plan, Code coverage), so it cannot be compared with the 99.7 % (770 of 772)
-  of earlier releases. Nine of its 11 missed branches are single parameter
-  sets in the storage and tick benches. Three cover points that cannot be
+  plan, Code coverage). Three cover points that cannot be
   reached are excluded in `dv/coverage/check.py` with their reasons, because
   Verilator's `coverage_off` does not remove a cover property's counter.
 - `make lint` checks every RTL file against Verible's format and lint rules.
@@ -372,8 +368,8 @@ release back.
   that size's node RAM. `Env::peek` and `Env::poke` keep full-size word
   widths and depths. The netlist checks at NODE_AW=10 run only the 14 tests
   of `NETLIST_TESTS`, which fit that size.
-- far_time_forward checks orders filed far ahead of now_tick while cur
-  catches up, but the exact boundaries (T = cur, cur + 1, cur + H - 1 and
+- far_time_forward checks orders filed just ahead of cur while cur catches
+  up far below now_tick, but the exact boundaries (T = cur, cur + 1, cur + H - 1 and
   cur + H) only with now_tick far behind cur, in far_time_backward. While cur
   moves during catch-up the model cannot judge an order a horizon past cur,
   so PAST_HORIZON far below now_tick is not tested.
