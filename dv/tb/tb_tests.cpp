@@ -108,6 +108,7 @@ void test_amend_near_cur(Env& env);
 // tb_tests_far_time.cpp
 void test_far_time_backward(Env& env);
 void test_far_time_forward(Env& env);
+void test_far_time_held(Env& env);
 
 // tb_tests_recovery.cpp
 void test_ecc_single(Env& env);
@@ -320,6 +321,7 @@ const std::vector<TestEntry>& test_registry() {
       {"tick_high_bits", test_tick_high_bits, false, 400000},
       {"far_time_backward", test_far_time_backward, false, 400000},
       {"far_time_forward", test_far_time_forward, false, 600000},
+      {"far_time_held", test_far_time_held, false, 400000},
       {"counter_clear", test_counter_clear, false, 1000000},
       {"fault_info_second", test_fault_info_second, false, 1500000},
 

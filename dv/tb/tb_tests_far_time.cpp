@@ -100,6 +100,14 @@ void expect_keys(const RequestLog& log, const std::map<unsigned, uint64_t>& tick
   }
 }
 
+// An event the model leaves open to ELAPSED, which the test expects filed
+void open_filed(Env& env, uint64_t index, const char* what) {
+  const mg::EventRecord& r = env.model.record(index);
+  if (!(r.possible & mg::kEffect))
+    throw Fail(format("%s: the model takes ev#%" PRIu64 " %s as %s, the test expects it filed", what, index,
+                      r.event.text().c_str(), mg::error_name(r.code)));
+}
+
 }  // namespace
 
 // now_tick 2^49 ns behind cur. Every judgement is against cur, so TIME orders
@@ -260,6 +268,100 @@ void test_far_time_forward(Env& env) {
   if (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_CATCHING_UP)) throw Fail("CATCHING_UP clear before cur caught up");
   env.info(format("cur %" PRIu64 " when the orders at %" PRIu64 " were sent, %" PRIu64 " 70 cycles after", cur, ahead,
                   after));
+}
+
+// Two orders due in the start page with the grant withheld, then a step to
+// 2^49 ns past the start. cur must stop at the last tick of that page, so it
+// is known while now_tick is far ahead, and the boundaries of ELAPSED and of
+// the late CLOSE are judged against it.
+void test_far_time_held(Env& env) {
+  const uint64_t horizon = env.model.params().horizon();
+  const uint64_t start_tick = start_far(env, kStartNs);
+  // A level 0 page holds 256 ticks at full size and 4 at the small size, so
+  // edge ends the page of due at both
+  const uint64_t edge = (start_tick + 5) | 255;
+  const uint64_t due = edge - 3;
+  RequestLog log;
+  log.attach(env);
+  env.set_grant(Grant::kOff);
+
+  // Orders that wait behind the held list
+  std::vector<Expected> expected;
+  sure(env, expected, env.book.insert_day(0, 0, env.cycle()), 0, "DAY insert into bucket 0");
+  sure(env, expected, env.book.insert_day(1, 1, env.cycle()), 0, "DAY insert into bucket 1");
+  for (unsigned h = 2; h < 4; ++h)
+    sure(env, expected, env.book.insert_time(h, expiry_in(env, due), env.cycle()), 0, "INSERT before the page end");
+  env.run(150);
+  expect_codes(env, expected);
+
+  // Hold at the page end
+  step_far(env, kStartNs + kStepNs, "forward step");
+  uint64_t cur = env.read_cur_tick();
+  for (int polls = 0; cur < edge; ++polls) {
+    if (polls > 1000) throw Fail(format("CUR_TICK %" PRIu64 " after the forward step, expected %" PRIu64, cur, edge));
+    env.run(32);
+    cur = env.read_cur_tick();
+  }
+  if (cur != edge)
+    throw Fail(format("CUR_TICK %" PRIu64 " left the page of tick %" PRIu64 " with its due list waiting", cur, due));
+  env.run(2000);
+  if (env.read_cur_tick() != edge) throw Fail("CUR_TICK moved on with the grant withheld");
+  if (!(env.read(MG_GTD_STATUS) & MG_GTD_STATUS_CATCHING_UP)) throw Fail("CATCHING_UP clear while cur is held");
+
+  // Judged against the held tick
+  uint64_t first = env.model.events_seen();
+  env.send(Event::time_order(mg::kInsert, kSpare, 1, expiry_in(env, edge)));
+  env.send(Event::close(0, expiry_in(env, edge)));
+  env.send(Event::close(1, expiry_in(env, edge + 1)));
+  env.send(env.book.insert_time(4, expiry_in(env, edge + 1), env.cycle()));
+  env.send(env.book.insert_time(5, expiry_in(env, edge + horizon - 1), env.cycle()));
+  uint64_t last = newest(env);
+  env.run(env.model.record(last).cycle + 70 - env.cycle());
+  if (env.read_cur_tick() != edge) throw Fail("CUR_TICK moved while the events at the page end issued");
+  // The model bounds cur only by time_ns and CUR_TICK, so it leaves the two
+  // orders ahead of cur open to ELAPSED. CUR_TICK read before and after their
+  // issue pins cur, so we demand them filed.
+  expect_outcome(env, first, mg::kRejected, mg::kErrElapsed, "INSERT at cur");
+  expect_outcome(env, first + 1, mg::kEffect, 0, "CLOSE 0 at cur");
+  expect_outcome(env, first + 2, mg::kEffect, 0, "CLOSE 1 at cur + 1");
+  open_filed(env, first + 3, "INSERT at cur + 1");
+  open_filed(env, first + 4, "INSERT at cur + H - 1");
+  expected = {{first, mg::kErrElapsed, "INSERT at cur"},
+              {first + 1, 0, "CLOSE 0 at cur"},
+              {first + 2, 0, "CLOSE 1 at cur + 1"},
+              {first + 3, 0, "INSERT at cur + 1"},
+              {first + 4, 0, "INSERT at cur + H - 1"}};
+  expect_codes(env, expected);
+  if (!log.seen.empty()) throw Fail("a request was taken with the grant withheld");
+
+  // Time back past the page, then the grant
+  step_far(env, (edge + 10) * kNsPerTick + 1, "backward step");
+  if (env.read_cur_tick() != edge) throw Fail("CUR_TICK moved on the backward step");
+  env.set_grant(Grant::kAlways);
+  std::vector<unsigned> order = {2, 3, 0, 4, 1};
+  wait_requests(env, log, order.size(), 5000, "the requests around the page end");
+  env.run(2000);
+  wait_answered(env, Port::kEmpty, 5000);
+  expect_sequence(handles_of(log), order, "requests after the grant");
+  std::map<unsigned, uint64_t> ticks = {{2, due}, {3, due}, {4, edge + 1}, {5, edge + horizon - 1}};
+  expect_keys(log, ticks);
+  sync_cur(env, 32);
+  cur = env.read_cur_tick();
+  if (cur != edge + 10)
+    throw Fail(format("CUR_TICK %" PRIu64 " after catching up, expected %" PRIu64, cur, edge + 10));
+
+  // The order at cur + H - 1, where its tick is in reach
+  if (horizon <= 1u << 16) {
+    order.push_back(5);
+    step_far(env, (edge + horizon + 2) * kNsPerTick + 1, "step past cur + H");
+    wait_requests(env, log, order.size(), 20000, "the request at cur + H - 1");
+    env.run(2000);
+    wait_answered(env, Port::kEmpty, 5000);
+    expect_sequence(handles_of(log), order, "requests after the step past cur + H");
+    expect_keys(log, ticks);
+  }
+  env.check_counters();
+  expect_buckets(env);
 }
 
 }  // namespace tb
