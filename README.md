@@ -368,11 +368,12 @@ release back.
   that size's node RAM. `Env::peek` and `Env::poke` keep full-size word
   widths and depths. The netlist checks at NODE_AW=10 run only the 14 tests
   of `NETLIST_TESTS`, which fit that size.
-- far_time_forward checks orders filed just ahead of cur while cur catches
-  up far below now_tick, but the exact boundaries (T = cur, cur + 1, cur + H - 1 and
-  cur + H) only with now_tick far behind cur, in far_time_backward. While cur
-  moves during catch-up the model cannot judge an order a horizon past cur,
-  so PAST_HORIZON far below now_tick is not tested.
+- With now_tick far ahead of cur, far_time_held checks ELAPSED at cur, filing
+  at cur + 1 and cur + H - 1 and the late test of a CLOSE at cur and cur + 1,
+  with cur held at a page end by a due list that the withheld grant keeps
+  waiting. PAST_HORIZON at cur + H is tested only with now_tick far behind
+  cur (far_time_backward), because the model does not follow that hold and,
+  with cur anywhere up to now_tick, cannot judge an order a horizon past cur.
 - The close queue handles a PUSH grant in the cycle a CLOSE is taken, but the
   arbiter never grants the two together, so no top-level test reaches that
   path. The queue's insert also relies on the arbiter
