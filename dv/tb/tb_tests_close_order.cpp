@@ -21,12 +21,13 @@ namespace {
 constexpr uint64_t kNear = 10, kEarly = 50, kMiddle = 150, kLate = 200, kLater = 220;
 
 // Handles below 16 fit the small node RAM
-enum : unsigned { kDay0 = 1, kDay1 = 2, kTime1 = 3, kTime2 = 4, kVictim = 5, kDayAfter = 6 };
+enum : unsigned { kDay0 = 1, kDay1 = 2, kTime1 = 3, kTime2 = 4, kVictim = 5 };
 
 struct CloseBench {
   Env& env;
   RequestLog log;
   uint64_t cur = 0;
+  uint64_t first_event = 0;
 
   explicit CloseBench(Env& e, uint64_t tick = 0) : env(e) {
     if (tick) {
@@ -45,15 +46,31 @@ struct CloseBench {
     }
     env.book.timing = {2, 40, true};
     sync_cur(env, 32);
-    cur = env.model.cur_lo();
+    cur = env.now_tick();
+    if (env.model.cur_lo() != cur)
+      throw Fail(format("cur is %" PRIu64 " after the enable, time_ns gives %" PRIu64, env.model.cur_lo(), cur));
     if (kLater >= env.model.params().horizon())
       throw Fail(format("the test's close ticks lie past the horizon of %" PRIu64 " ticks", env.model.params().horizon()));
+    first_event = env.model.events_seen();
     log.attach(env);
   }
 
   uint64_t close_ns(uint64_t tick) { return (tick - 1) * kNsPerTick + 1 + env.rng() % kNsPerTick; }
 
+  // A case's tick ahead of cur, or the smaller one where the case's tick
+  // lies past the horizon of a small build
+  uint64_t ahead(uint64_t full, uint64_t small) const {
+    return cur + (full < env.model.params().horizon() ? full : small);
+  }
+
   void insert_day(unsigned handle, unsigned bucket) { env.send(env.book.insert_day(handle, bucket, env.cycle())); }
+
+  // Every event sent so far must take effect, or the checks that follow prove nothing
+  void expect_taken(const std::string& what) {
+    env.wait_events_sent();
+    for (uint64_t index = first_event; index < env.model.events_seen(); ++index)
+      expect_outcome(env, index, mg::kEffect, 0, what);
+  }
 
   // time_ns steps into the tick and stands there
   void step_time(uint64_t tick) {
@@ -72,6 +89,13 @@ struct CloseBench {
   void expect_still(const std::vector<unsigned>& expected, uint64_t cycles, const std::string& what) {
     env.wait_until([&] { return log.seen.size() >= expected.size(); }, cycles, what);
     env.run(cycles);
+    expect_sequence(handles(), expected, what);
+  }
+
+  // Every request of the test, then the end checks
+  void finish(const std::vector<unsigned>& expected, uint64_t limit, const std::string& what) {
+    env.wait_until([&] { return log.seen.size() >= expected.size(); }, limit, format("the requests of %s", what.c_str()));
+    env.final_checks();
     expect_sequence(handles(), expected, what);
   }
 };
@@ -128,42 +152,49 @@ struct DuePlan {
 void test_close_late_behind(Env& env) {
   CloseBench bench(env);
   const uint64_t c = bench.cur;
+  const uint64_t close_tick = bench.ahead(400, 200);
   bench.insert_day(kDay0, 0);
   bench.insert_day(kDay1, 1);
   insert_time(env, kTime1, c + kNear);
-  insert_time(env, kTime2, c + kMiddle);
-  env.send(Event::close(0, bench.close_ns(c + kLate)));
-  env.send(Event::close(1));
-  env.wait_events_sent();
-  uint64_t taken = env.model.record(newest(env)).cycle;
-  bench.expect_still({kDay1}, 3000, "the late CLOSE's order with time standing still");
-  env.info(format("late CLOSE's order rose %" PRIu64 " cycles after its last beat", bench.log.seen[0].first - taken));
+  insert_time(env, kTime2, bench.ahead(300, 150));
+  env.send(Event::close(0, close_tick * kNsPerTick));
+  env.send(Event::close(1, 0));
+  bench.expect_taken("an event of the late CLOSE case");
 
-  bench.step_time(c + kLate + 1);
-  env.wait_until([&] { return bench.log.seen.size() >= 4; }, 20000, "the orders once time passes the close tick");
-  env.final_checks();
-  expect_sequence(bench.handles(), {kDay1, kTime1, kTime2, kDay0}, "a late CLOSE behind a waiting one");
+  // A late list is due when its CLOSE issues, at most 64 cycles after the
+  // last beat, and we allow it the 40 cycles that a tick's first request may take
+  uint64_t taken = env.model.record(newest(env)).cycle;
+  uint64_t limit = uint64_t(env.model.params().latency_max) + 40;
+  bench.expect_still({kDay1}, 3000, "the late CLOSE's order with time standing still");
+  uint64_t latency = bench.log.seen[0].first - taken;
+  env.info(format("late CLOSE's order sent %" PRIu64 " cycles after its last beat", latency));
+  if (latency > limit)
+    throw Fail(format("the late CLOSE's order was sent %" PRIu64 " cycles after its last beat, the limit is %" PRIu64,
+                      latency, limit));
+
+  bench.step_time(close_tick + 1);
+  bench.finish({kDay1, kTime1, kTime2, kDay0}, 20000, "a late CLOSE behind a waiting one");
 }
 
 // Waiting closes leave by close tick, the later CLOSE first here
 void test_close_tick_order(Env& env) {
   CloseBench bench(env);
   const uint64_t c = bench.cur;
+  const uint64_t close_tick = bench.ahead(400, 200);
+  const uint64_t early = c + kEarly;
   bench.insert_day(kDay0, 0);
   bench.insert_day(kDay1, 1);
-  insert_time(env, kTime1, c + kMiddle);
-  env.send(Event::close(0, bench.close_ns(c + kLate)));
-  env.send(Event::close(1, bench.close_ns(c + kEarly)));
-  env.wait_events_sent();
+  insert_time(env, kTime1, bench.ahead(300, 150));
+  env.send(Event::close(0, close_tick * kNsPerTick));
+  env.send(Event::close(1, early * kNsPerTick));
+  bench.expect_taken("an event of the waiting closes case");
   bench.expect_still({}, 1000, "no request before the first close tick");
 
-  bench.step_time(c + kEarly + 1);
-  bench.expect_still({kDay1}, 3000, format("time standing at tick %" PRIu64 ", past the earlier close tick", c + kEarly + 1));
+  bench.step_time(early);
+  bench.expect_still({kDay1}, 3000, format("time standing at the earlier close tick %" PRIu64, early));
 
-  bench.step_time(c + kLate + 1);
-  env.wait_until([&] { return bench.log.seen.size() >= 3; }, 20000, "the orders once time passes both close ticks");
-  env.final_checks();
-  expect_sequence(bench.handles(), {kDay1, kTime1, kDay0}, "waiting closes out of stream order");
+  bench.step_time(close_tick + 1);
+  bench.finish({kDay1, kTime1, kDay0}, 20000, "waiting closes out of stream order");
 }
 
 // Every bucket waits for one close tick, then a ROLL reopens them and one
@@ -173,20 +204,22 @@ void test_close_no_forced(Env& env) {
   const uint64_t c = bench.cur;
   const unsigned buckets = unsigned(env.model.params().sessions);
   bench.insert_day(kDay0, 0);
-  insert_time(env, kTime1, c + kMiddle);
-  for (unsigned k = 0; k < buckets; ++k) env.send(Event::close(k, bench.close_ns(c + kLate)));
+  for (unsigned k = 0; k < buckets; ++k) env.send(Event::close(k, (c + kLate) * kNsPerTick));
   env.send(Event::roll(env.model.date() + 1, 0));
-  expect_outcome(env, newest(env), mg::kEffect, 0, "ROLL that reopens every bucket");
-  bench.insert_day(kDayAfter, 0);
-  env.send(Event::close(0, bench.close_ns(c + kLater)));
-  expect_outcome(env, newest(env), mg::kEffect, 0, format("CLOSE behind %u waiting closes", buckets));
-  env.wait_events_sent();
+  env.send(Event::close(0, (c + kLater) * kNsPerTick));
+  bench.expect_taken(format("an event of the case with %u closes waiting", buckets + 1));
   bench.expect_still({}, 3000, format("no request with %u closes waiting", buckets + 1));
 
+  // Nothing is due once cur has caught up with the tick before the close tick
+  bench.step_time(c + kLate - 1);
+  sync_cur(env, 32);
+  bench.expect_still({}, 3000, format("no request with time standing at tick %" PRIu64, c + kLate - 1));
+
+  bench.step_time(c + kLate);
+  bench.expect_still({kDay0}, 3000, format("time standing at the close tick %" PRIu64, c + kLate));
+
   bench.step_time(c + kLater + 1);
-  env.wait_until([&] { return bench.log.seen.size() >= 3; }, 20000, "the orders once time passes the close ticks");
-  env.final_checks();
-  expect_sequence(bench.handles(), {kTime1, kDay0, kDayAfter}, "a CLOSE that finds every bucket's CLOSE waiting");
+  bench.finish({kDay0}, 20000, "a CLOSE that finds every bucket's CLOSE waiting");
 }
 
 // Two closes wait out of tick order at a fault. The rebuild keeps both, and
@@ -212,9 +245,7 @@ void test_close_kept_rebuild(Env& env) {
   bench.expect_still({kDay1}, 3000, format("time standing at tick %" PRIu64 " after the rebuild", c + kEarly + 1));
 
   bench.step_time(c + kLater + 1);
-  env.wait_until([&] { return bench.log.seen.size() >= 3; }, 20000, "the orders once time passes both close ticks");
-  env.final_checks();
-  expect_sequence(bench.handles(), {kDay1, kTime1, kDay0}, "waiting closes kept across the rebuild");
+  bench.finish({kDay1, kTime1, kDay0}, 20000, "waiting closes kept across the rebuild");
   for (const auto& entry : bench.log.seen)
     if (entry.second.overdue) throw Fail(format("h=%u of a waiting CLOSE list sent as overdue", entry.second.handle));
 }
@@ -375,10 +406,7 @@ void test_close_queue_full(Env& env) {
   uint64_t last = plan.last_tick() + 1;
   plan.take(last, expected);
   bench.step_time(last);
-  env.wait_until([&] { return bench.log.seen.size() >= expected.size(); }, 60000,
-                 "the orders once time passes every close tick");
-  env.final_checks();
-  expect_sequence(bench.handles(), expected, format("%u waiting closes across a rebuild", capacity));
+  bench.finish(expected, 60000, format("%u waiting closes across a rebuild", capacity));
   for (const auto& entry : bench.log.seen)
     if (bool(entry.second.overdue) != (old.count(entry.second.handle) > 0))
       throw Fail(format("h=%u sent with the overdue bit %u", entry.second.handle, entry.second.overdue));
@@ -448,8 +476,7 @@ void test_close_tick_wrap(Env& env) {
     bench.expect_still(expected, 3000,
                        format("time standing at tick %" PRIu64 " (boundary %+d)", c + ahead, int(ahead) - 20));
   }
-  env.final_checks();
-  expect_sequence(bench.handles(), expected, format("closes across tick %" PRIu64, boundary));
+  bench.finish(expected, 0, format("closes across tick %" PRIu64, boundary));
 }
 
 }  // namespace tb
