@@ -177,6 +177,8 @@ void test_close_no_forced(Env& env);
 void test_close_kept_rebuild(Env& env);
 void test_close_queue_full(Env& env);
 void test_close_tick_wrap(Env& env);
+void test_close_next_page(Env& env);
+void test_close_push_sweep(Env& env);
 
 // tb_tests_perf.cpp
 void test_perf_event_rate(Env& env);
@@ -350,6 +352,8 @@ const std::vector<TestEntry>& test_registry() {
       {"close_kept_rebuild", test_close_kept_rebuild, false, 600000},
       {"close_queue_full", test_close_queue_full, false, 1000000},
       {"close_tick_wrap", test_close_tick_wrap, false, 400000},
+      {"close_next_page", test_close_next_page, false, 400000},
+      {"close_push_sweep", test_close_push_sweep, false, 1000000},
   };
   return tests;
 }

@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "Vmg_sweeper___024root.h"
 #include "tb_steps.h"
 #include "tb_tests.h"
 
@@ -477,6 +478,199 @@ void test_close_tick_wrap(Env& env) {
                        format("time standing at tick %" PRIu64 " (boundary %+d)", c + ahead, int(ahead) - 20));
   }
   bench.finish(expected, 0, format("closes across tick %" PRIu64, boundary));
+}
+
+// cur stands on the last tick of a page and a CLOSE waits on a tick of the
+// next page, with no order filed there up to the close tick. One jump of
+// time_ns past the close tick must still stop cur on it, for a close tick on
+// slot 0, 1, a middle slot and the last slot, each with a jump to the tick
+// after it and a jump into the page after.
+void test_close_next_page(Env& env) {
+  // Read from the build, because layout() serves only the full size
+  const uint64_t page = 1ull << Vmg_sweeper___024root::mg_sweeper__DOT__u_node_store__DOT__L0_BITS;
+  CloseBench bench(env, page * (4000 + env.rng() % 4000) - 1);
+  const unsigned buckets = unsigned(env.model.params().sessions);
+  DuePlan plan;
+  std::vector<unsigned> expected;
+
+  std::vector<std::pair<uint64_t, bool>> cases;
+  for (uint64_t slot : {uint64_t(0), uint64_t(1), 2 + env.rng() % (page - 3), page - 1})
+    for (bool short_jump : {true, false}) cases.push_back({slot, short_jump});
+  std::shuffle(cases.begin(), cases.end(), env.rng);
+
+  for (size_t round = 0; round < cases.size(); ++round) {
+    const uint64_t slot = cases[round].first;
+    const bool short_jump = cases[round].second;
+    const uint64_t next = bench.cur + 1;
+    const uint64_t close_tick = next + slot;
+    const uint64_t after = next + page;
+    const uint64_t last = after + page - 1;
+    const std::string name = format("round %zu (close tick %" PRIu64 " on slot %" PRIu64 " of the next page, %s jump)",
+                                    round, close_tick, slot, short_jump ? "short" : "long");
+
+    // Orders of the round, the handles reused once the last round's are answered
+    unsigned handle = 1;
+    const unsigned bucket = unsigned(env.rng() % buckets);
+    std::vector<unsigned> members;
+    for (unsigned k = 1 + unsigned(env.rng() % 2); k > 0; --k) {
+      bench.insert_day(handle, bucket);
+      members.push_back(handle++);
+    }
+    std::vector<uint64_t> times;
+    const uint64_t room = page - 1 - slot;
+    if (room) {
+      times.push_back(close_tick + 1 + (short_jump ? 0 : env.rng() % room));
+      times.push_back(close_tick + 1 + env.rng() % room);
+    }
+    times.push_back(short_jump && !room ? after : after + env.rng() % page);
+    times.push_back(after + env.rng() % page);
+    for (uint64_t tick : times) {
+      insert_time(env, handle, tick);
+      plan.time(tick, handle++);
+    }
+    env.send(Event::close(bucket, bench.close_ns(close_tick)));
+    plan.close(close_tick, members);
+    bench.expect_taken(format("an event of %s", name.c_str()));
+    if (env.model.waiting_closes() != 1)
+      throw Fail(format("the model holds %" PRIu64 " waiting closes in %s, the test meant 1",
+                        env.model.waiting_closes(), name.c_str()));
+    bench.expect_still(expected, 1000, format("no new request before the jump of %s", name.c_str()));
+
+    // One jump past the close tick, then on to the end of the page after
+    const uint64_t latest = *std::max_element(times.begin(), times.end());
+    const uint64_t target = short_jump ? close_tick + 1 : latest + env.rng() % (last - latest + 1);
+    std::vector<uint64_t> stands = {target};
+    if (target < last) stands.push_back(last);
+    for (uint64_t tick : stands) {
+      plan.take(tick, expected);
+      bench.step_time(tick);
+      bench.expect_still(expected, 2000, format("time standing at tick %" PRIu64 " in %s", tick, name.c_str()));
+      sync_cur(env, 0);
+      uint64_t cur = env.read_cur_tick();
+      if (cur != tick)
+        throw Fail(format("CUR_TICK %" PRIu64 " with time standing at tick %" PRIu64 " in %s", cur, tick, name.c_str()));
+    }
+    bench.cur = last;
+
+    wait_answered(env, Port::kEmpty, 20000);
+    if (round + 1 < cases.size()) {
+      env.send(Event::roll((env.model.date() + 1) & 0xFFFF, bucket));
+      expect_outcome(env, newest(env), mg::kEffect, 0, format("ROLL after %s", name.c_str()));
+    }
+  }
+  bench.finish(expected, 20000, "closes on the next page after a jump of time");
+}
+
+// A waiting close becomes due while a second CLOSE is being taken into the
+// close queue, ahead of a close that waits longer. The second CLOSE's last
+// beat is placed 20 cycles before the step of time_ns to 40 cycles after it,
+// one round per offset, each round after the last one's lists have gone.
+void test_close_push_sweep(Env& env) {
+  CloseBench bench(env);
+  const unsigned buckets = unsigned(env.model.params().sessions);
+  std::vector<bool> open(buckets, true);
+  std::vector<unsigned> expected;
+  int64_t lead_lo = INT64_MAX, lead_hi = INT64_MIN;
+
+  auto roll = [&](const std::string& why) {
+    unsigned closed = unsigned(std::find(open.begin(), open.end(), false) - open.begin());
+    env.send(Event::roll((env.model.date() + 1) & 0xFFFF, closed));
+    expect_outcome(env, newest(env), mg::kEffect, 0, why);
+    std::fill(open.begin(), open.end(), true);
+  };
+  // An open bucket, after a ROLL when every bucket is closed
+  auto take_bucket = [&](const std::string& why) {
+    if (std::find(open.begin(), open.end(), true) == open.end()) roll(why);
+    std::vector<unsigned> choices;
+    for (unsigned b = 0; b < buckets; ++b)
+      if (open[b]) choices.push_back(b);
+    unsigned b = choices[env.rng() % choices.size()];
+    open[b] = false;
+    return b;
+  };
+
+  for (int offset = -20; offset <= 40; ++offset) {
+    const uint64_t c = bench.cur;
+    const std::string name = format("the round with the second CLOSE %+d cycles from the step", offset);
+    if (std::count(open.begin(), open.end(), false)) roll(format("ROLL ahead of %s", name.c_str()));
+    const uint64_t round_start = env.model.events_seen();
+    DuePlan plan;
+    unsigned handle = 1;
+
+    // Close ticks. The first close is due at the step, onto its tick or one
+    // past it, and the second CLOSE waits ahead of at least one other close.
+    const uint64_t due_tick = c + 1 + env.rng() % 2;
+    const uint64_t target = due_tick + env.rng() % 2;
+    const unsigned others = 1 + unsigned(env.rng() % 2);
+    std::vector<uint64_t> spread(8);
+    std::iota(spread.begin(), spread.end(), target + 2);
+    std::shuffle(spread.begin(), spread.end(), env.rng);
+    spread.resize(others + 1);
+    std::sort(spread.begin(), spread.end());
+    const uint64_t second_tick = spread[env.rng() % others];
+    spread.erase(std::find(spread.begin(), spread.end(), second_tick));
+    std::shuffle(spread.begin(), spread.end(), env.rng);
+
+    // The waiting closes and the second CLOSE's bucket
+    auto close_with_order = [&](uint64_t tick) {
+      unsigned b = take_bucket(format("ROLL in %s", name.c_str()));
+      bench.insert_day(handle, b);
+      env.send(Event::close(b, bench.close_ns(tick)));
+      plan.close(tick, {handle++});
+    };
+    close_with_order(due_tick);
+    for (uint64_t tick : spread) close_with_order(tick);
+    const unsigned second_bucket = take_bucket(format("ROLL in %s", name.c_str()));
+    const unsigned second_order = handle++;
+    bench.insert_day(second_order, second_bucket);
+
+    // TIME orders on the first close tick now and then, between the later
+    // close ticks and after the last
+    const uint64_t latest = std::max(*std::max_element(spread.begin(), spread.end()), second_tick);
+    std::vector<uint64_t> times = {target + 1 + env.rng() % (latest - target), latest + 1};
+    if (env.rng() % 2) times.push_back(due_tick);
+    for (uint64_t tick : times) {
+      insert_time(env, handle, tick);
+      plan.time(tick, handle++);
+    }
+    env.wait_events_sent();
+    env.run(uint64_t(env.model.params().latency_max) + 16);
+    for (uint64_t index = round_start; index < env.model.events_seen(); ++index)
+      expect_outcome(env, index, mg::kEffect, 0, format("an event of %s", name.c_str()));
+
+    // An idle queue takes the last beat two cycles after the send
+    const uint64_t step = env.jump_time(target * kNsPerTick + 1);
+    const uint64_t beat = uint64_t(int64_t(step) + offset);
+    env.run(beat - 2 - env.cycle());
+    env.send(Event::close(second_bucket, bench.close_ns(second_tick)));
+    plan.close(second_tick, {second_order});
+    last_record(env, beat, "the second CLOSE");
+    expect_outcome(env, newest(env), mg::kEffect, 0, format("the second CLOSE of %s", name.c_str()));
+
+    // The first close's list, then the rest once time passes every close tick
+    const size_t before = bench.log.seen.size();
+    plan.take(target, expected);
+    bench.expect_still(expected, 600, format("time standing at tick %" PRIu64 " in %s", target, name.c_str()));
+    for (size_t k = before; k < bench.log.seen.size(); ++k)
+      if (bench.log.seen[k].second.cls == mg::kDay) {
+        int64_t lead = int64_t(bench.log.seen[k].first) - int64_t(beat);
+        lead_lo = std::min(lead_lo, lead);
+        lead_hi = std::max(lead_hi, lead);
+      }
+    plan.take(latest + 1, expected);
+    bench.step_time(latest + 1);
+    bench.expect_still(expected, 600, format("time standing past every close tick of %s", name.c_str()));
+    sync_cur(env, 0);
+    uint64_t cur = env.read_cur_tick();
+    if (cur != latest + 1)
+      throw Fail(format("CUR_TICK %" PRIu64 " with time standing at tick %" PRIu64 " after %s", cur, latest + 1,
+                        name.c_str()));
+    bench.cur = latest + 1;
+    wait_answered(env, Port::kEmpty, 20000);
+  }
+  env.info(format("first close's request %+" PRId64 " to %+" PRId64 " cycles from the second CLOSE's last beat",
+                  lead_lo, lead_hi));
+  bench.finish(expected, 20000, "a close due as a second CLOSE is taken");
 }
 
 }  // namespace tb
