@@ -169,6 +169,7 @@ class Bench {
   double close_share = 0.0;
   uint64_t close_span = 64;
   bool refuse_push = false;
+  uint64_t push_at = ~uint64_t{0};
   uint64_t trace_from = getenv("TB_TRACE") ? strtoull(getenv("TB_TRACE"), nullptr, 0) : ~uint64_t{0};
 
   uint64_t time_ns_ = 0;
@@ -247,8 +248,16 @@ class Bench {
     bool fe_take = close_wanted || (!bubble && !insert_requests_.empty()) ||
                    (!bubble && !held && fe_rate > 0 && uniform() < fe_rate);
     if (first_priority && top_->te_op_valid && top_->te_op_first && !held) fe_take = false;
+
+    // A PUSH planned for this cycle is granted even beside a CLOSE. The top
+    // never pairs the two, as the issue bus carries one operation a cycle, but
+    // the close queue takes a pop in the cycle of a take and the bench drives
+    // that pairing on purpose.
+    bool planned = top_->te_op_valid && top_->te_op_code == kLopPush && cycle == push_at &&
+                   (!fe_take || close_wanted) && !held;
     bool te_grant = false;
-    if (top_->te_op_valid && !fe_take && !held && uniform() >= refuse_rate) {
+    if (top_->te_op_valid && (!fe_take || planned) && !held &&
+        (planned || uniform() >= refuse_rate)) {
       te_grant = true;
       if (top_->te_op_chk && scoreboard_hit(top_->te_op_chk_lo, top_->te_op_chk_hi)) {
         te_grant = false;
@@ -257,7 +266,7 @@ class Bench {
           !lists_[checked_out_].empty()) {
         te_grant = false;
       }
-      if (top_->te_op_code == kLopPush && refuse_push) te_grant = false;
+      if (top_->te_op_code == kLopPush && refuse_push && !planned) te_grant = false;
     }
     top_->le_te_grant = te_grant;
     if (te_grant) {
@@ -1129,6 +1138,257 @@ void close_defer(uint64_t seed) {
   check(bench.errors == 0, "close defer model errors");
 }
 
+// Closes as the rule orders them, kept apart from the bench's own list: by
+// close tick, a late one at cur, equal ticks in stream order
+struct CloseRule {
+  struct Entry {
+    int list;
+    uint64_t order;
+  };
+  std::vector<Entry> queue;
+  std::vector<Entry> entered;
+
+  void enter(int list, uint64_t tick, bool late, uint64_t cur) {
+    Entry entry{list, late || tick <= cur ? cur : tick};
+    auto behind = std::upper_bound(
+        queue.begin(), queue.end(), entry.order,
+        [](uint64_t order, const Entry& other) { return order < other.order; });
+    queue.insert(behind, entry);
+    entered.push_back(entry);
+  }
+
+  bool due(uint64_t cur) const { return !queue.empty() && queue.front().order <= cur; }
+
+  std::vector<Entry> leaving() const {
+    std::vector<Entry> order = entered;
+    std::stable_sort(order.begin(), order.end(),
+                     [](const Entry& a, const Entry& b) { return a.order < b.order; });
+    return order;
+  }
+};
+
+// Steps the bench and holds every cycle's outputs against the rule
+class RuleWatch {
+ public:
+  explicit RuleWatch(Bench& bench) : bench_(bench) {}
+
+  int faults = 0;
+  uint64_t release = ~uint64_t{0};
+  uint64_t worst_wait = 0;
+  CloseRule rule;
+  std::vector<CloseRule::Entry> granted;
+  std::vector<uint64_t> grant_cycles;
+
+  void request(uint64_t tick, bool late) {
+    requests_.push_back({tick, late});
+    bench_.close_at(tick, late);
+  }
+
+  size_t requests_left() const { return requests_.size(); }
+
+  void step() {
+    Vmg_tick_engine* top = bench_.top();
+    uint64_t cur = top->te_cur;
+    bool offered = top->te_op_valid != 0;
+    int code = top->te_op_code;
+    int list = top->te_op_list;
+
+    // Outputs against the rule
+    if (!rule.queue.empty() && cur > rule.queue.front().order) {
+      fault("cur past the least close tick", cur, rule.queue.front().order);
+    }
+    if (offered && code == kLopPush) {
+      if (!rule.due(cur)) {
+        fault("PUSH offered with no close due", list, cur);
+      } else if (list != rule.queue.front().list) {
+        fault("PUSH offered of a list behind the head", list, rule.queue.front().list);
+      }
+    }
+    if (offered && code == kLopTick && !rule.queue.empty()) {
+      uint64_t target = ((cur + 1) >> L0B << L0B) | static_cast<uint64_t>(list);
+      if (rule.due(cur)) {
+        fault("TICK offered while a close is due", target, cur);
+      } else if (target > rule.queue.front().order) {
+        fault("TICK offered past the least close tick", target, rule.queue.front().order);
+      }
+    }
+
+    uint64_t cycle = bench_.cycle;
+    uint64_t issued = bench_.closes_issued;
+    uint64_t pushed = bench_.push_grants;
+    bench_.step();
+
+    // A grant leaves the head before a CLOSE of the same cycle enters
+    if (bench_.push_grants != pushed) {
+      if (rule.queue.empty()) {
+        fault("PUSH granted with the queue empty", list, cycle);
+      } else {
+        if (list != rule.queue.front().list) {
+          fault("PUSH granted of a list behind the head", list, rule.queue.front().list);
+        }
+        granted.push_back({list, cur});
+        rule.queue.erase(rule.queue.begin());
+      }
+      grant_cycles.push_back(cycle);
+      if (cycle >= release && due_from_ != ~uint64_t{0}) {
+        worst_wait = std::max(worst_wait, cycle - std::max(due_from_, release));
+      }
+      due_from_ = ~uint64_t{0};
+    }
+    if (bench_.closes_issued != issued) {
+      if (requests_.empty()) {
+        fault("CLOSE issued that was never requested", cycle);
+      } else {
+        int close_list = bench_.close_log.back().list;
+        for (auto& entry : rule.queue) {
+          if (entry.list == close_list) fault("CLOSE of a list already queued", close_list);
+        }
+        rule.enter(close_list, requests_.front().first, requests_.front().second, cur);
+        requests_.pop_front();
+      }
+    }
+    if (rule.due(bench_.top()->te_cur) && due_from_ == ~uint64_t{0}) due_from_ = bench_.cycle;
+  }
+
+  void run(int cycles) {
+    for (int cycle = 0; cycle < cycles; cycle++) step();
+  }
+
+ private:
+  void fault(const char* what, uint64_t a, uint64_t b = 0) {
+    faults++;
+    if (faults <= 5) {
+      printf("  cycle %lu: %s (%lu, %lu)\n", static_cast<unsigned long>(bench_.cycle), what,
+             static_cast<unsigned long>(a), static_cast<unsigned long>(b));
+    }
+  }
+
+  Bench& bench_;
+  std::deque<std::pair<uint64_t, bool>> requests_;
+  uint64_t due_from_ = ~uint64_t{0};
+};
+
+enum BesideKind { kAhead, kTail, kLateClose, kAtCur, kTie, kNearlyFull, kBesideKinds };
+
+const char* const kBesideNames[kBesideKinds] = {
+    "waiting, ahead of every waiting close", "waiting, behind every waiting close",
+    "late", "at cur, the due head's tick", "tied with the least waiting tick",
+    "waiting, into a queue one short of full"};
+
+// One CLOSE issued with its PUSH grant of the due head offset by the given
+// number of cycles. The queue takes the CLOSE a cycle after its issue and pops
+// a cycle after the grant, so offset 0 pops in the take cycle, 1 in the shift
+// cycle and 2 and 3 while the head and its flags settle.
+uint64_t close_beside_push(uint64_t seed, int kind, int offset) {
+  Bench bench(seed);
+  uint64_t cur = start_at(bench, kBaseTick + 4000);
+  RuleWatch watch(bench);
+  char name[160];
+  auto label = [&](const char* what) {
+    snprintf(name, sizeof name, "CLOSE %s, PUSH grant %+d: %s", kBesideNames[kind], offset, what);
+    return name;
+  };
+  bench.refuse_push = true;
+
+  // Orders in the slots around the close ticks
+  const uint64_t orders[] = {3, 6, 7, 10, 11, 14, 18, 19};
+  for (uint64_t order : orders) bench.insert_at(cur + order);
+
+  // Queue ahead of the new close, due ones at its head
+  std::vector<std::pair<uint64_t, bool>> queued;
+  if (kind == kNearlyFull) {
+    queued.push_back({cur - 2, true});
+    for (uint64_t index = 0; index + 2 < kCloseMax; index++) {
+      queued.push_back({cur + 8 + (index * 5) % 13, false});
+    }
+  } else {
+    queued = {{cur - 2, true}, {cur, false}, {cur + 10, false}, {cur + 14, false}};
+    queued.resize(std::min(queued.size(), kCloseMax - 1));
+  }
+  for (auto& close : queued) watch.request(close.first, close.second);
+  for (int cycle = 0; cycle < 2000 && watch.requests_left() != 0; cycle++) watch.step();
+  watch.run(40);
+  bool ready = watch.rule.queue.size() == queued.size() && bench.top()->te_op_valid &&
+               bench.top()->te_op_code == kLopPush && watch.grant_cycles.empty();
+  check(ready, label("queue filled and its due head's PUSH offered"));
+
+  // The coincidence
+  uint64_t issue = bench.cycle + 2;
+  bench.push_at = issue + offset;
+  while (bench.cycle < issue) watch.step();
+  const uint64_t ticks[kBesideKinds] = {cur + 6, cur + 18, 0, cur, cur + 10, cur + 12};
+  watch.request(ticks[kind], kind == kLateClose);
+  uint64_t issued = bench.closes_issued;
+  watch.step();
+  bool issued_now = bench.closes_issued == issued + 1;
+  while (bench.cycle <= bench.push_at) watch.step();
+  bool granted_now = std::find(watch.grant_cycles.begin(), watch.grant_cycles.end(),
+                               bench.push_at) != watch.grant_cycles.end();
+  check(issued_now && granted_now, label("CLOSE and PUSH grant in their planned cycles"));
+
+  // Due closes, then the waiting ones as time moves on
+  watch.release = bench.cycle;
+  bench.refuse_push = false;
+  watch.run(60);
+  auto catch_up_to = [&](uint64_t tick) {
+    bench.time_ns_ = tick * kNsPerTick + 400000;
+    int calm = 0;
+    for (int cycle = 0; cycle < 50000 && calm < 64; cycle++) {
+      watch.step();
+      bool done = bench.top()->te_cur >= bench.top()->te_now_tick && bench.quiet() &&
+                  watch.rule.queue.empty();
+      calm = done ? calm + 1 : 0;
+    }
+  };
+  catch_up_to(cur + 25);
+
+  // A full queue afterwards. A stale entry left by the coincidence would take
+  // a place, and the last of these inserts would find the queue full, which
+  // the tick checker asserts against.
+  for (uint64_t index = 0; index < kCloseMax; index++) {
+    watch.request(cur + 26 + (index * 7) % 15, false);
+  }
+  for (int cycle = 0; cycle < 2000 && watch.requests_left() != 0; cycle++) watch.step();
+  catch_up_to(cur + 50);
+
+  // Leaving order, each close once, with cur at its close tick
+  std::vector<CloseRule::Entry> leaving = watch.rule.leaving();
+  bool in_order = watch.requests_left() == 0 && watch.granted.size() == leaving.size() &&
+                  bench.closes_waiting() == 0;
+  for (size_t index = 0; in_order && index < leaving.size(); index++) {
+    in_order = watch.granted[index].list == leaving[index].list &&
+               watch.granted[index].order == leaving[index].order;
+  }
+  check(in_order, label("close lists leave in rule order, each once, at their close ticks"));
+
+  // Every slot and close at its tick, a close right after its slot
+  std::vector<double> expected;
+  for (uint64_t order : orders) expected.push_back(static_cast<double>(order));
+  for (auto& entry : leaving) expected.push_back(static_cast<double>(entry.order - cur) + 0.5);
+  std::sort(expected.begin(), expected.end());
+  std::vector<double> places = due_places(bench, cur);
+  if (places != expected) print_places("  due", places);
+  check(places == expected, label("slots and close lists interleave by tick"));
+
+  check(watch.faults == 0, label("outputs follow the rule cycle by cycle"));
+  check(watch.worst_wait <= 12, label("a due head pushes at once"));
+  check(bench.top()->te_cur == bench.top()->te_now_tick && bench.errors == 0,
+        label("catch-up and bench model errors"));
+  return watch.worst_wait;
+}
+
+void close_beside_push_all(uint64_t seed) {
+  for (int kind = 0; kind < kBesideKinds; kind++) {
+    uint64_t worst = 0;
+    for (int offset = -1; offset <= 4; offset++) {
+      worst = std::max(worst, close_beside_push(seed + offset + 1, kind, offset));
+    }
+    printf("CLOSE %s, PUSH grant -1 to +4 cycles from its issue: due to PUSH grant at most %lu "
+           "cycles\n",
+           kBesideNames[kind], static_cast<unsigned long>(worst));
+  }
+}
+
 // A TICK that skips empty slots stops at the close tick
 void close_skip(uint64_t seed) {
   Bench bench(seed);
@@ -1382,6 +1642,7 @@ int main(int argc, char** argv) {
   close_earlier_behind_later(seed);
   close_more_than_buckets(seed);
   close_defer(seed);
+  close_beside_push_all(seed);
   if (kWheelBits >= 20) {
     close_hold(seed);
     close_late(seed);
