@@ -525,8 +525,11 @@ head        2       head copy, then its due, clip and slot flags
 
 A PUSH grant pops the head in any of these cycles. In the take cycle the
 registered vector moves up with the entries, and in the shift cycle the pop
-and the insert are applied together. The front end cannot issue a second
-CLOSE before the shift, so one insert is in flight at a time.
+and the insert are applied together. In the block a pop never falls in the
+take cycle, because the take follows the CLOSE's grant by one cycle as the
+pop follows the PUSH's, and the arbiter grants one operation a cycle. The
+tick unit bench drives that case all the same. The front end cannot issue a
+second CLOSE before the shift, so one insert is in flight at a time.
 
 The head decides what the engine may do.
 

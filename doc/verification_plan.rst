@@ -55,7 +55,9 @@ list           mg_list_engine with storage       a list model, every pair of ope
                and mg_audit                      distances 1 to 7, random interleavings, the
                                                  arbiter order and the scrubber's walk
 tick           mg_time_track, mg_tick_engine     time steps of every size, catch-up, cascades,
-                                                 close order, against a behavioural list engine
+                                                 close order, a CLOSE taken in each cycle
+                                                 around a PUSH grant of the due head, against a
+                                                 behavioural list engine
 emitter        mg_emitter                        drain order, first-request latency, kills, tags,
                                                  faults, against a behavioural list engine
 =============  ================================  =================================================

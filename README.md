@@ -374,11 +374,17 @@ release back.
   waiting. PAST_HORIZON at cur + H is tested only with now_tick far behind
   cur (far_time_backward), because the model does not follow that hold and,
   with cur anywhere up to now_tick, cannot judge an order a horizon past cur.
-- The close queue handles a PUSH grant in the cycle a CLOSE is taken, but the
+- The close queue handles a PUSH grant in the cycle a CLOSE is taken, and
+  the tick unit bench drives it (`make unit-tick`), but in the block the
   arbiter never grants the two together, so no top-level test reaches that
-  path. The queue's insert also relies on the arbiter
-  granting the front end nothing in the cycle after a CLOSE, which the tick
-  checker asserts.
+  path, and a fault planted there changed nothing in 24 top-level tests with
+  CLOSEs. The queue's insert also relies on the arbiter granting the front
+  end nothing in the cycle after a CLOSE, which the tick checker asserts.
+- No test checks the cycle in which the close queue offers a due close's
+  PUSH, only the order. A planted fault that settles the head's flags one
+  cycle early passed mix_close_ticks, close_no_forced and mix_sessions. It
+  can only make a PUSH leave earlier, never out of order, and it was not
+  proved equivalent.
 - Some performance tests measure a stricter or a different interval than
   their target states. perf_first_request runs time at 2,500 ns per cycle and
   holds its traffic case to the idle bound of 40 cycles (perf_first_request_pages
