@@ -377,7 +377,8 @@ release back.
 - The close queue handles a PUSH grant in the cycle a CLOSE is taken, and
   the tick unit bench drives it (`make unit-tick`), but in the block the
   arbiter never grants the two together, so no top-level test reaches that
-  path, and a fault planted there changed nothing in 24 top-level tests with
+  path. A fault planted there passed close_queue_full, mix_close_ticks and
+  mix_sessions, and a probe saw no such pop in 24 top-level tests with
   CLOSEs. The queue's insert also relies on the arbiter granting the front
   end nothing in the cycle after a CLOSE, which the tick checker asserts.
 - No test checks the cycle in which the close queue offers a due close's
