@@ -295,6 +295,18 @@ release back.
   +98.3 ps), but the block was not taken through clock tree synthesis, and a
   unit layout has its reset as a port with a false path. No run times the
   reset tree or the clock skew between units of the whole block.
+- The unit layouts are optimistic at the inputs with the 10 % budget. That
+  budget counts from the ideal clock edge, while the driving unit's flop
+  launches one clock insertion delay late (116 to 174 ps at WC in the routed
+  audit and list engine) and then needs its clock-to-Q (80 to 89 ps), about
+  200 to 260 ps in all, so such an input may be up to about 100 ps later
+  than its layout assumed. `make pnr-block` times those paths whole, but only
+  to placement and with ideal clocks. The SDC also sets no input transition,
+  driving cell, output load or clock uncertainty, and the comment on the
+  output minimum understates the capturing flops' hold times (up to 35 ps at
+  BC for falling data and 74 ps at WC, 50 ps at a macro pin), which the
+  receiving unit's own 0 ps input minimum covers. These were found by timing
+  the synthesized unit netlists in OpenSTA after the layouts had started.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
   page, so catch-up grows with the elapsed pages rather than with the
   occupied slots only (horizon_empty under Measured results).
