@@ -295,6 +295,18 @@ release back.
   +98.3 ps), but the block was not taken through clock tree synthesis, and a
   unit layout has its reset as a port with a false path. No run times the
   reset tree or the clock skew between units of the whole block.
+- The unit layouts are optimistic at the inputs with the 10 % budget. That
+  budget counts from the ideal clock edge, while the driving unit's flop
+  launches one clock insertion delay late (116 to 174 ps at WC in the routed
+  audit and list engine) and then needs its clock-to-Q (80 to 89 ps), about
+  200 to 260 ps in all, so such an input may be up to about 100 ps later
+  than its layout assumed. `make pnr-block` times those paths whole, but only
+  to placement and with ideal clocks. The SDC also sets no input transition,
+  driving cell, output load or clock uncertainty, and the comment on the
+  output minimum understates the capturing flops' hold times (up to 35 ps at
+  BC for falling data and 74 ps at WC, 50 ps at a macro pin), which the
+  receiving unit's own 0 ps input minimum covers. These were found by timing
+  the synthesized unit netlists in OpenSTA after the layouts had started.
 - A forward step over the whole horizon costs a TICK and an ADVANCE per empty
   page, so catch-up grows with the elapsed pages rather than with the
   occupied slots only (horizon_empty under Measured results).
@@ -374,11 +386,18 @@ release back.
   waiting. PAST_HORIZON at cur + H is tested only with now_tick far behind
   cur (far_time_backward), because the model does not follow that hold and,
   with cur anywhere up to now_tick, cannot judge an order a horizon past cur.
-- The close queue handles a PUSH grant in the cycle a CLOSE is taken, but the
+- The close queue handles a PUSH grant in the cycle a CLOSE is taken, and
+  the tick unit bench drives it (`make unit-tick`), but in the block the
   arbiter never grants the two together, so no top-level test reaches that
-  path. The queue's insert also relies on the arbiter
-  granting the front end nothing in the cycle after a CLOSE, which the tick
-  checker asserts.
+  path. A fault planted there passed close_queue_full, mix_close_ticks and
+  mix_sessions, and a probe saw no such pop in 24 top-level tests with
+  CLOSEs. The queue's insert also relies on the arbiter granting the front
+  end nothing in the cycle after a CLOSE, which the tick checker asserts.
+- No test checks the cycle in which the close queue offers a due close's
+  PUSH, only the order. A planted fault that settles the head's flags one
+  cycle early passed mix_close_ticks, close_no_forced and mix_sessions. It
+  can only make a PUSH leave earlier, never out of order, and it was not
+  proved equivalent.
 - Some performance tests measure a stricter or a different interval than
   their target states. perf_first_request runs time at 2,500 ns per cycle and
   holds its traffic case to the idle bound of 40 cycles (perf_first_request_pages
