@@ -126,16 +126,16 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Scrubber round with a CLOSE draining the walked list, SCRUB_INTERVAL 0 / 3 | the same bound | 13,634 / 13,599 cycles | `make test` (scrub_round_drain) |
 | now_tick after a time step of up to 2^26 ticks, and of any size | 64 and 1,024 cycles | at most 57 and 93 cycles | `make test` (dv/unit/tick) |
 | Catch-up after a forward step over the whole horizon, empty and sparse wheel | none | 2,146,574 and 2,165,749 cycles | `make test` (horizon_empty, horizon_sparse) |
-| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +129.4 ps (the tick register of the front end's converter), no violating endpoint of 132,394, worst input path +767.1 ps (ideal clocks before placement, eighteenth run, on this tree) | `make synth` |
+| 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +129.4 ps (the tick register of the front end's converter), no violating endpoint of 132,394, worst input path +767.1 ps (ideal clocks before placement, eighteenth run, on d22ef80, whose RTL is this tree's) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,424.6 ps and removal +164.3 ps on 6,767 of 6,767 reset pins (eighteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 329,782 cells, 19,705 flops, 1,028 fakeregfile_128x64, 321,961 um2 (eighteenth run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC, mg_audit passes, mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus, mg_slot_table missed BC hold by 0.9 ps, and its second run, the tick engine and the front end were stopped in detailed routing, and the other four units have layouts on older SDCs only (table below) | `make pnr` |
 | Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met | `make pnr-block` (place, tree 061a380) |
-| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (tree 061a380, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
+| Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (synthesized on d22ef80, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (the formal proofs notes give each proof's time) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
-| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,580 of 2,582) and 99.2 % of branches (1,513 of 1,525) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and all 158 tests of `dv/coverage/tests.txt`, of which `make coverage-pick` then kept 26 for CI | `make coverage-pick` |
+| Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,580 of 2,582) and 99.3 % of branches (1,514 of 1,525) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and all 161 tests of `dv/coverage/tests.txt`, of which `make coverage-pick` then kept 26 for CI | `make coverage-pick` |
 | Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed and 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter) in the CI run below, and the tick engine's reset row waived since, because its eqy proof no longer finishes (known issues) | `make mutants` |
 | CI, all six targets | about half an hour | 2,392 s (40 minutes) on a clean clone of c3a614c with an empty HOME, on eight cores beside two layouts and the block's placement: lint, elab, 317 top-level runs and 8 small-size runs passed with none listed as known issues, and formal 22 of 22, but coverage failed on a selection that left out the new tests and mutants on the tick engine's eqy proof, which timed out at 900 s. The selection was then picked again (row above) and the row waived, and the mutant table's three tick engine and regs rows were run again (1 killed, 1 proved, 1 waived); `.ci/run` was not run again on this tree | `bash .ci/run` |
 
@@ -357,7 +357,7 @@ release back.
 - The expiry checker compares insertion sequences in 32 bits, which would
   wrap after 2^32 LINKs. No simulation comes near that.
 - The coverage selection was picked by `verilator_coverage --rank` from a
-  run of all 158 tests of `dv/coverage/tests.txt` on this RTL. The rank
+  run of all 161 tests of `dv/coverage/tests.txt` on this RTL. The rank
   weighs points rather than points per second and keeps the dual tests'
   points apart, so it keeps 26 tests. `make coverage` fails when a test of the list is in
   neither part of the selection, so `make coverage-pick` must follow any
