@@ -115,6 +115,15 @@ ifneq ($(strip $(MG_HOLD_MARGIN_$(PNR_UNIT))),)
 export HOLD_SLACK_MARGIN = $(MG_HOLD_MARGIN_$(PNR_UNIT))
 endif
 
+# The front end's te_cur inputs meet hold through buffers that also lie on
+# their setup paths to fe_op_list, and detailed routing took 19 ps from the
+# slack that repair had left after global routing, so its repair keeps a
+# setup margin (ps).
+MG_SETUP_MARGIN_frontend = 30
+ifneq ($(strip $(MG_SETUP_MARGIN_$(PNR_UNIT))),)
+export SETUP_SLACK_MARGIN = $(MG_SETUP_MARGIN_$(PNR_UNIT))
+endif
+
 # Detailed placement may move a cell far enough to leave the short rows
 # between macros, where the first layout attempt found no legal site.
 export DETAIL_PLACEMENT_ARGS ?= -max_displacement {1000 200}
