@@ -136,8 +136,8 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (the formal proofs notes give each proof's time) | `make formal` |
 | Protocol models | no error | request protocol, with the handle of a refiled order reused after its second pop, 2,740,929 states in 177 s, list pipeline with three operations in flight 2,733,864 states in 219 s, with two on two lists 595,252 states in 45 s, at MODEL_THREADS=2 and a load average near 20 | `make model` |
 | Line and branch coverage, cover points | 90 % and 90 %, every point hit | 99.9 % of lines (2,580 of 2,582) and 99.3 % of branches (1,514 of 1,525) as lcov counts them, 116 of 116 cover points hit and 3 excluded, from the unit benches and all 161 tests of `dv/coverage/tests.txt`, of which `make coverage-pick` then kept 26 for CI | `make coverage-pick` |
-| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed and 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter) in the CI run below, and the tick engine's reset row waived since, because its eqy proof no longer finishes (known issues) | `make mutants` |
-| CI, all six targets | about half an hour | 2,392 s (40 minutes) on a clean clone of c3a614c with an empty HOME, on eight cores beside two layouts and the block's placement: lint, elab, 317 top-level runs and 8 small-size runs passed with none listed as known issues, and formal 22 of 22, but coverage failed on a selection that left out the new tests and mutants on the tick engine's eqy proof, which timed out at 900 s. The selection was then picked again (row above) and the row waived, and the mutant table's three tick engine and regs rows were run again (1 killed, 1 proved, 1 waived); `.ci/run` was not run again on this tree | `bash .ci/run` |
+| Mutants | every survivor killed by a new test or proved equivalent by eqy or mcy, at most two waived with a reason | 26 killed and 3 proved equivalent (two reset values by eqy, the arbiter's placement bubble by a SymbiYosys miter), and the tick engine's reset row waived (known issues), in 1,695 s of the CI run below, on one core beside coverage | `make mutants` |
+| CI, all six targets | about half an hour | passed in 5,160 s (86 minutes) on a clean clone of b579dea with an empty HOME, restricted to two cores by taskset while unit layouts ran on the other six: lint, elab, 321 top-level runs and 11 small-size runs with none listed as known issues, formal 22 of 22, coverage and mutants (rows above). Not run on eight cores for this tree | `bash .ci/run` |
 
 ### Layout by unit
 
@@ -273,14 +273,15 @@ release back.
   threshold. The tests cannot see F and H at the ports, so they hold each
   round to the bound with both at their largest, which is loose (about
   18.7 million cycles against a measured 165,656 in scrub_guarded).
-- CI was run on two cores only by restricting `.ci/run` to two cores of this
-  8-core machine with taskset, while layouts ran on the other six. It took
-  66 minutes of the 120 allowed, of which the lint, test and elaboration
-  phase took about 32, the proofs 12 and coverage beside the mutants 22. A
-  2-core machine with slower cores or memory would take longer, in
-  proportion to its speed. On four cores or fewer `.ci/run` runs the proofs
-  alone on every core so that their wall-clock time-outs do not fire, and
-  raises the wall-clock mutant time-out by 8 / cores, to 3,600 s on two.
+- `.ci/run` on two cores took 86 of its 120 minutes (the CI row under
+  Measured results), of which the lint, test and elaboration phase took
+  about 40, the proofs 16 and coverage beside the mutants 29. The two cores
+  were two of this 8-core machine, restricted by taskset while layouts ran
+  on the other six, and a 2-core machine with slower cores or memory would
+  take longer, in proportion to its speed. On four cores or fewer `.ci/run`
+  runs the proofs alone on every core so that their wall-clock time-outs do
+  not fire, and raises the wall-clock mutant time-out by 8 / cores, to
+  3,600 s on two.
 - `make netlist-test` builds the testbench on the netlist with behavioural
   models of its two flop cells (DFFHQx4 and DFFASRHQNx1, in
   `dv/netlist/flops.v`), because Verilator 5.052 gets the platform's
@@ -337,12 +338,6 @@ release back.
   registers of their own would give eqy one partition per entry. With the
   bubble counted as a waiver too, two rows are waived, the most the rule
   allows.
-- `.ci/run` was run once on this work, on c3a614c, and failed in coverage
-  and mutants (the CI row under Measured results). Both causes were mended.
-  `make coverage-pick` then passed its coverage run of the whole list,
-  `make coverage` on the new selection passed on a clean clone of 95b1144,
-  and the tick engine and regs rows of the mutant table were run again, but
-  the whole table and `.ci/run` itself were not run again.
 - The reference model has no FAULT_INFO and no scrubber, and cannot follow a
   snapshot cut short by a second fault, so the tests of those take their
   values from the specification. It counts an empty CLOSE list as back in
