@@ -130,7 +130,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,424.6 ps and removal +164.3 ps on 6,767 of 6,767 reset pins (eighteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 329,782 cells, 19,705 flops, 1,028 fakeregfile_128x64, 321,961 um2 (eighteenth run) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC, mg_audit passes, mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus, mg_slot_table missed BC hold by 0.9 ps, and its second run, the tick engine and the front end were stopped in detailed routing, and the other four units have layouts on older SDCs only (table below) | `make pnr` |
-| Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met | `make pnr-block` (place, tree 061a380) |
+| Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met | `make pnr-block` (place, tree 061a380, whose RTL and SDC are this tree's) |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (synthesized on d22ef80, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
 | Formal proofs and covers at 16 nodes with four-slot levels | every proof passes, every cover reached, every BMC at least as deep as the induction that passes, with both depths stated; the whole-block BMCs also at least their deepest cover plus the 40-cycle latency bound | list integrity by BMC at depth 12 in three groups (members 388 s, chain 641 s, pipeline 197 s) with a fully forwarded relink cover at step 11, and the S4 order of every successful POP by BMC at depth 20 under the placement rule (`list:pop_order`); the whole-block first-request latency by BMC at depth 45 (cover at step 4), TIME and session order and generation by BMC at depth 40 and 32 from two more start states, short of 44, with all six covers reached at steps 2 to 4; the emitter's kill property by induction (k=3, BMC depth 20) with five covers; queues, find-next-set and request window by induction (depths 6 to 8, BMC as deep), the window's gone hit tied to its S5 compare among them; SECDED by BMC at depth 2 (the formal proofs notes give each proof's time) | `make formal` |
