@@ -129,7 +129,7 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 | 600 MHz at the slow corner, full size, after pre-placement buffering | no negative slack | met: worst slack +129.4 ps (the tick register of the front end's converter), no violating endpoint of 132,394, worst input path +767.1 ps (ideal clocks before placement, eighteenth run, on d22ef80, whose RTL is this tree's) | `make synth` |
 | Reset release at the slow corner, full size, after pre-placement buffering | no negative recovery slack | recovery +1,424.6 ps and removal +164.3 ps on 6,767 of 6,767 reset pins (eighteenth run) | `make synth` |
 | Cells, flops and macros, full size, after buffering | none | 329,782 cells, 19,705 flops, 1,028 fakeregfile_128x64, 321,961 um2 (eighteenth run) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC, mg_audit passes, mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus, mg_slot_table missed BC hold by 0.9 ps, and its second run, the tick engine and the front end were stopped in detailed routing, and the other four units have layouts on older SDCs only (table below) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC | under the released SDC eight of the nine units pass, the front end on its second run, and mg_list_engine is routed without DRC and misses WC setup by 142.8 ps at output ports of its S5 result bus (table below) | `make pnr` |
 | Whole block at NODE_AW=10 after placement, WC and BC | no negative slack | met with ideal clocks and wires estimated from the placement: setup +57.2 ps at WC (u_tick_engine to u_frontend, the closest pair of units), hold +1.2 ps at BC (an input), no violating endpoint, every path between two units met | `make pnr-block` (place, tree 061a380, whose RTL and SDC are this tree's) |
 | Netlist at NODE_AW=10 from unknown state | every control output known after reset | passed on the netlist of this RTL (synthesized on d22ef80, 135,901 cells with 16 macros), every control output known 1,524 cycles after release | `make netlist-reset` |
 | Netlist at NODE_AW=10 against the model | one top-level test passes | 14 of 14 tests pass (smoke, close_vs_tick, registers, errors, framing, protocol, classes, mix_basic, mix_random, mix_sessions, mix_close_ticks, mix_errors, close_roll, gtd_offsets) on the same netlist, with behavioural models of the two flop cells in Verilator | `make netlist-test` |
@@ -144,40 +144,45 @@ The top-level figures come from `make test` and are printed as `METRIC` and
 Each unit is laid out alone by `make pnr PNR_UNIT=<unit>` from `syn/config.mk`
 and `syn/constraints.sdc`, at full size except where the Size column says
 otherwise. Paths between units are timed whole by `make synth` before
-placement and by `make pnr-block` at NODE_AW=10 after it. The SDC column
-gives the blob of `syn/constraints.sdc` in the run's tree. 854e606 is the
-released SDC: the maximum external delay is 10 % of the period at a unit
-port that meets a flop of the next unit straight and 30 % at every other
-port, and every port has a minimum delay of its own for hold (0 ps at an
-input, -10 ps at an output). In 43c1639 every port had 30 %, c5365ba had
-the released maximum delays and 5cc78d1 all but the emitter's S4 input, and
-in all three the maximum was also the earliest arrival that hold saw. Rows on those SDCs are older
-layouts that were not made again under 854e606 (first known issue). Every
-row's tree holds the released RTL of its unit, except mg_emitter, whose
-TVALID logic changed after its run. Slack is in ps.
+placement and by `make pnr-block` at NODE_AW=10 after it. Every row was timed
+under the released SDC (blob 854e606 of `syn/constraints.sdc`): the maximum
+external delay is 10 % of the period at a unit port that meets a flop of the
+next unit straight and 30 % at every other port, and every port has a
+minimum delay of its own for hold (0 ps at an input, -10 ps at an output).
+Every row's tree holds the released RTL of its unit. Slack is in ps, and
+every finished row was read by `make pnr-report`.
 
 | Unit | Size | Tree | SDC | Cells | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | mg_audit | full | 5f19d97 | 854e606 | 2,891 | 2,994 of 2,994 | 0 | +128.6 / +656.6 | +26.8 / +5.3 | pass |
-| mg_slot_table | full | 5f19d97 | 854e606 | 10,408 | 10,729 of 10,729 | 0 | +30.9 / +467.8 | +73.7 / -0.9 | fail on BC hold: four write-data pins of one macro, fed straight from write-buffer flops against the macro's 50 ps hold time |
-| mg_slot_table | full | 7cbe80b | 854e606 | 11,228 after global routing | - | - | +17.1 after global routing | +13.7 after global routing | stopped in detailed routing, unfinished |
+| mg_slot_table | full | 7cbe80b | 854e606 | 10,556 | 10,877 of 10,877 | 0 | +43.2 / +468.0 | +84.2 / +14.2 | pass |
 | mg_list_engine | full | 4c477f0 | 854e606 | 13,638 | 14,091 of 14,091 | 0 | -142.8 / +342.3 | +58.7 / +14.6 | fail on WC setup: 72 endpoints, all output ports of the S5 result bus |
-| mg_tick_engine | full | 3b95155 | 854e606 | 27,860 after global routing | - | - | +157.4 after global routing | +24.4 after global routing | stopped in detailed routing, unfinished |
-| mg_frontend | SESS_BITS=1, DATE_BITS=2 | cecb3a9 | 854e606 | 45,129 after global routing | - | - | +3.2 after global routing | +0.9 after global routing | stopped in detailed routing, unfinished |
-| mg_regs | full | f0db430 | 43c1639 | 10,826 | 11,042 of 11,042 | 0 | +515.6 / +829.8 | +79.6 / +33.0 | pass on the older SDC |
-| mg_session | full | 128e693 | 43c1639 | 14,074 | 14,055 of 14,055 | 0 | +181.4 / +840.1 | +99.7 / +46.3 | pass on the older SDC |
-| mg_node_store | NODE_AW=10 | 06b7106 | 5cc78d1 | 3,869 | 4,646 of 4,646 | 0 | +292.6 / +635.7 | +66.6 / +8.5 | pass on the older SDC |
-| mg_emitter | full | 86fa3bc | c5365ba | 37,179 after global routing | - | - | -25.9 after global routing (-70.6 after CTS) | +30.6 after global routing | stopped in detailed routing on older RTL and SDC; the worst path runs from the reply register em_rsp_data to the output port em_q_live |
+| mg_tick_engine | full | 3b95155 | 854e606 | 26,720 | 26,829 of 26,829 | 0 | +199.5 / +796.8 | +65.0 / +27.3 | pass |
+| mg_frontend | SESS_BITS=1, DATE_BITS=2 | cecb3a9 | 854e606 | 43,377 | 43,813 of 43,813 | 0 | -15.6 / +696.0 | +58.8 / +23.3 | fail on WC setup: 2 endpoints of fe_op_list, reached from te_cur through the hold buffers of that input |
+| mg_frontend | SESS_BITS=1, DATE_BITS=2 | b9ee4e5 | 854e606 | 43,441 | 43,877 of 43,877 | 0 | +4.8 / +717.7 | +58.3 / +24.4 | pass |
+| mg_regs | full | 3dd4fd5 | 854e606 | 12,689 | 12,906 of 12,906 | 0 | +478.8 / +833.9 | +78.9 / +17.3 | pass |
+| mg_session | full | 3dd4fd5 | 854e606 | 14,434 | 14,415 of 14,415 | 0 | +188.4 / +831.4 | +68.2 / +22.1 | pass |
+| mg_node_store | NODE_AW=10 | 3dd4fd5 | 854e606 | 5,502 | 6,279 of 6,279 | 0 | +276.9 / +648.5 | +67.4 / +8.9 | pass |
+| mg_emitter | full | 3dd4fd5 | 854e606 | 39,570 | 39,650 of 39,650 | 0 | +26.2 / +357.7 | +50.1 / +20.6 | pass |
 
-The rows on 854e606 of the audit, the first slot table run and the list engine
-were read by `make pnr-report`, and the rows of the second slot table run, the
-tick engine and the front end give the flow's own metrics after global routing
-(cells counted with taps and hold buffers), because their detailed routing had
-not finished when this README was written. The rows on older SDCs are those of
-earlier layouts, whose folders are not on this machine. The audit took 19
-minutes with a peak of 1.8 GB. In the audit, hold repair after clock tree
-synthesis inserted 756 buffers at inputs that meet a flop straight, and in the
-tick engine 2,852, because every input may now arrive at the clock edge.
+The tick engine, the second slot table run and the first front end run were
+stopped in detailed routing once and resumed from their global routes on the
+same tree, as `make pnr` does when a unit's folder was started on its tree.
+The front end's second run started from the placement of its first, with a
+30 ps setup margin in repair (`MG_SETUP_MARGIN_frontend` in `syn/config.mk`,
+which no step up to placement reads) and six threads. Its worst path is
+still te_cur into fe_op_list, and the emitter's runs from the reply register
+em_rsp_data to the output port em_q_live. The slot table's first run
+(5f19d97), before its repair kept a 10 ps hold margin, missed BC hold by
+0.9 ps at four write-data pins of one macro, which are fed straight from
+write-buffer flops against the macro's 50 ps hold time. The list engine's run
+came before hold repair could insert buffers past the flow's limit of 20 %
+of the instances, which it did not need. Hold repair inserted 756 buffers in
+the audit, 2,852 in the tick engine, 4,324 in the front end and 4,444 in the
+emitter, at inputs that meet a flop straight, because such an input may
+arrive at the ideal clock edge while the unit's flops see the clock 100 to
+230 ps later. Run times and peak memory are in the synthesis notes (Memory
+and time).
 
 ## Known issues
 
@@ -193,37 +198,26 @@ release back.
 
 - Not every unit layout passes under the released SDC (854e606), and the
   requirements ask every layout of a release to pass (`make pnr`, table under
-  Layout by unit). mg_audit passes. mg_list_engine, on its fourth attempt, is
-  routed with every net and no DRC and meets hold at both corners, but misses
-  WC setup by 142.8 ps at 72 output ports of the S5 result bus (le_res_head,
+  Layout by unit). Eight of the nine units pass. mg_list_engine is routed
+  with every net and no DRC and meets hold at both corners, but misses WC
+  setup by 142.8 ps at 72 output ports of the S5 result bus (le_res_head,
   le_res_count, le_res_key, le_res_gen, le_res_class, le_res_status,
-  le_due_push). Its best figure, -137.6 ps, was on c5365ba. These paths run
-  from the S6 write record through the S5 forwarding and execute logic to the
-  port, whose 30 % output delay counts from an ideal clock edge while the
-  launching flop's clock arrives about 168 ps late after clock tree synthesis.
-  In the block the receiving flops sit behind the same clock tree, and the
-  whole paths have at least +129.4 ps in `make synth` and +70.6 ps after
-  placement in `make pnr-block` (list engine to emitter, ideal clocks).
-  mg_slot_table missed BC hold by 0.9 ps at four write-data pins of one macro
-  on its first attempt. Its second, with a 10 ps hold margin in repair, met
-  setup by 17.1 ps and hold by 13.7 ps after global routing. It, the tick
-  engine (+157.4 ps setup and +24.4 ps hold after global routing) and the
-  front end (+3.2 and +0.9 ps) were stopped in detailed routing, unfinished,
-  to free the machine for the CI run and the coverage selection. The front
-  end's first router iteration ran for over an hour
-  beside other jobs. mg_regs, mg_session and mg_node_store have passing
-  layouts on older SDCs only, whose hold minimum was the maximum budget, so
-  their hold at the ports is not shown. mg_emitter was not laid out again. Its
-  last attempt, on older RTL and SDC, stopped in routing at -25.9 ps WC setup
-  after global routing, on a path of the same kind as the list engine's (the
-  reply register em_rsp_data to the output port em_q_live), and its TVALID
-  logic has changed since. The fix left for the list engine and the emitter is
-  to budget the clock insertion delay at the unit ports, for example by a
-  virtual clock with that latency for the unit's port delays, or to register
-  the result bus and em_q_live at a cycle of latency for every unit that reads
-  them. The front end is laid out at SESS_BITS=1 and DATE_BITS=2, the least
-  reduction tried that takes it under 40,000 cells (39,698 by the flow's
-  synthesis, and 41,476 at SESS_BITS=2 and DATE_BITS=4).
+  le_due_push), after four attempts. Its best figure, on an earlier SDC, was
+  -137.6 ps. These paths run from the S6 write record through the S5
+  forwarding and execute logic to the port, whose 30 % output delay counts
+  from an ideal clock edge while the launching flop's clock arrives about
+  168 ps late after clock tree synthesis. In the block the receiving flops
+  sit behind the same clock tree, and the whole paths have at least
+  +129.4 ps in `make synth` and +70.6 ps after placement in `make pnr-block`
+  (list engine to emitter, ideal clocks). The fix left is to budget the
+  clock insertion delay at the unit ports, for example by a virtual clock
+  with that latency for the unit's port delays, or to register the result
+  bus at a cycle of latency for every unit that reads it. The front end
+  passes with +4.8 ps of WC setup on te_cur into fe_op_list, through hold
+  buffers of that input, and missed by 15.6 ps there before its repair kept
+  a 30 ps setup margin. It is laid out at SESS_BITS=1 and DATE_BITS=2, the
+  least reduction tried that takes it under 40,000 cells (39,698 by the
+  flow's synthesis, and 41,476 at SESS_BITS=2 and DATE_BITS=4).
 - The whole-block formal proofs start from three simulated states (orders
   filed just before the first requests, just before a second tick's requests
   and just before a session list's requests) and check every continuation
