@@ -819,16 +819,22 @@ void check(bool ok, const char* what) {
   }
 }
 
-// Run until cur has caught up and nothing is in flight
-uint64_t settle(Bench& bench, uint64_t limit) {
+// Run until cur has caught up and nothing is in flight, and done() holds too,
+// for 64 cycles. step advances the bench by one cycle.
+template <typename Step, typename Done>
+uint64_t settle(Bench& bench, uint64_t limit, Step step, Done done) {
   uint64_t start = bench.cycle;
   int calm = 0;
   while (bench.cycle - start < limit && calm < 64) {
-    bench.step();
+    step();
     bool caught_up = bench.top()->te_cur >= bench.top()->te_now_tick;
-    calm = (caught_up && bench.quiet()) ? calm + 1 : 0;
+    calm = (caught_up && bench.quiet() && done()) ? calm + 1 : 0;
   }
   return bench.cycle - start;
+}
+
+uint64_t settle(Bench& bench, uint64_t limit) {
+  return settle(bench, limit, [&] { bench.step(); }, [] { return true; });
 }
 
 void start(Bench& bench, uint64_t time_ns) {
@@ -1332,13 +1338,7 @@ uint64_t close_beside_push(uint64_t seed, int kind, int offset) {
   watch.run(60);
   auto catch_up_to = [&](uint64_t tick) {
     bench.time_ns_ = tick * kNsPerTick + 400000;
-    int calm = 0;
-    for (int cycle = 0; cycle < 50000 && calm < 64; cycle++) {
-      watch.step();
-      bool done = bench.top()->te_cur >= bench.top()->te_now_tick && bench.quiet() &&
-                  watch.rule.queue.empty();
-      calm = done ? calm + 1 : 0;
-    }
+    settle(bench, 50000, [&] { watch.step(); }, [&] { return watch.rule.queue.empty(); });
   };
   catch_up_to(cur + 25);
 
